@@ -1,0 +1,479 @@
+Ankogel-MIMO detector specification
+===================================
+
+Ankogel-MIMO detects one received vector of up to four spatial streams per
+clock and returns max-log LLRs for each stream's LDPC decoder. A packet is a
+run of tones that share one set of settings. Each tone has one channel matrix
+H and one received vector y per data symbol. We take an MMSE-extended sorted QR
+decomposition of every tone's H once, keep R, Q^H and the column order in a
+ping-pong store, and detect every y of the packet against it with a real-valued
+K-best search over eight layers. While one packet is detected, the QR
+decomposition of the next packet fills the other bank of the store.
+
+This document gives every number that the bit-true model and the RTL must
+share. What is seen at the ports and registers is in the interface
+specification (interface.rst). The algorithm follows the paper "VLSI
+architecture of a K-best detector for MIMO-OFDM wireless communication
+systems" (Jian and Shi, Journal of Semiconductors 30(7), 2009), sections 3.2
+and 4.
+
+.. code-block:: text
+
+   APB ==> ank_regs -- context --+                                          o_irq
+                                 v
+   H ===> ank_ingest == H ==> ank_qrd ==> ank_rstore -- bank 0 | bank 1
+   y ===>     ||                             | Q^H, meta      | R slices
+              ++======== y ============> ank_rotate == z ==> layer 1 ==> ... ==> layer 8
+                                             ^                                   |
+                                             |                       ank_llr <===+
+                                             +------ credits ------- ank_out ===> LLR
+
+Build parameters
+----------------
+
+The core is parameterized by antenna count, largest constellation and largest
+K. The shipped builds are below. Types in ``ank_pkg`` are sized for the
+largest build, and a smaller build drives the unused fields with zero.
+
+============== ============ ================ ======= =========================
+build          ``N_ANT``    ``QAM_MAX``      ``KMAX`` use
+============== ============ ================ ======= =========================
+full           4            256-QAM (code 3) 16      make synth, all tests
+small          2            16-QAM (code 1)  4       make pnr
+============== ============ ================ ======= =========================
+
+The receive antenna count equals ``N_ANT``.
+
+Notation
+--------
+
+All arithmetic below is on integers. ``rnd(v, n)`` for ``n > 0`` is
+``floor((v + 2^(n-1)) / 2^n)``, that is, round half up, and for ``n <= 0`` it
+is ``v * 2^(-n)``. ``sat(v, w)`` clamps ``v`` to the ``w``-bit two's
+complement range. ``>>>`` is an arithmetic shift right, which is a floor
+division by a power of two. Streams, rows and columns are numbered from 0.
+
+Constellations
+--------------
+
+Each stream uses a square QAM whose real and imaginary parts are PAM levels
+in the odd-integer lattice. ``L`` is the number of levels per dimension and
+``q`` the bits per dimension.
+
+======== ====== === === ====================== ================= =================
+QAM      code   L   q   E_j = 2(M-1)/3         ``COL_SCALE``     ``COL_SCALE_SQ``
+======== ====== === === ====================== ================= =================
+QPSK     0      2   1   2                      46341             32768
+16-QAM   1      4   2   10                     20724             6554
+64-QAM   2      8   3   42                     10112             1560
+256-QAM  3      16  4   170                    5026              386
+======== ====== === === ====================== ================= =================
+
+``COL_SCALE`` is ``round(2^16 / sqrt(E_j))`` and ``COL_SCALE_SQ`` is
+``round(2^16 / E_j)``. A PAM level ``s`` is held as its index
+``idx = (s + L - 1) / 2``, a 4-bit value from 0 to ``L-1``, so
+``s = 2 idx - (L - 1)``.
+
+Packet settings
+---------------
+
+A context holds the stream count ``N`` (1 to ``N_ANT``), each stream's
+constellation, the K mode, the noise variance ``N0``, the tone count (1 to
+1,024), the symbol count (1 to 4,096), the LLR standard, the LLR clip level
+``CLIP`` (1 to 127) and ``RANK_THRESH``. Streams ``j >= N`` are absent.
+
+``N0`` is an unsigned 32-bit value with 4 fractional bits (``N0reg``), in
+units of the squared port LSB of one complex component pair, that is, the
+variance of the complex noise on y.
+
+Ingest derives three terms per context with a sequential unit, before any H
+takes the context:
+
+* ``SQRT_N0 = floor(sqrt(N0reg))``, 16 bits. It is ``sqrt(N0)`` with 2
+  fractional bits.
+* For ``N0reg > 0``: ``lz = floor(log2(N0reg))``, ``INV_EXP = lz - 15``
+  (-15 to 16), ``nm = N0reg >> INV_EXP`` when ``INV_EXP >= 0`` and
+  ``N0reg << -INV_EXP`` otherwise (so ``2^15 <= nm < 2^16``), and
+  ``INV_MANT = floor((2^31 - 1) / nm)``. Then ``1/N0`` is close to
+  ``INV_MANT * 2^(-27 - INV_EXP)``.
+* For ``N0reg = 0`` (zero forcing): ``INV_MANT = 65535``, ``INV_EXP = -16``
+  and the flag ``N0_ZERO`` is set. The LLR unit then clips every LLR whose
+  difference is not zero, as given under LLR scaling.
+
+The square root and the mantissa are found bit by bit, one bit per clock,
+with no divide operator.
+
+Ingest scaling and the tone exponent
+-------------------------------------
+
+Ingest multiplies column ``j`` of H by the stream's ``COL_SCALE`` and forms
+the MMSE extension entry of the stream. Both are taken to the common scale
+``2^18``::
+
+   A_raw[r][j] = H[r][j] * COL_SCALE[q_j] * 4        (real and imaginary parts)
+   X_raw[j]    = SQRT_N0 * COL_SCALE[q_j]            (real, non-negative)
+
+Columns and extension entries of absent streams are zero. ``mx`` is the
+largest of ``|Re A_raw|``, ``|Im A_raw|`` and ``X_raw`` over the tone. With
+``b = floor(log2(mx))`` (and ``b = 0`` when ``mx = 0``) the shift is
+``sh = 12 - b`` and the tone exponent is ``e_t = 30 - b``, from -4 to 30 in a
+6-bit signed field. Every value is then taken to 16 bits::
+
+   A[r][j] = rnd(A_raw[r][j], -sh)      (a left shift when sh >= 0)
+   X[j]    = rnd(X_raw[j], -sh)
+
+The largest magnitude then lies in ``[2^12, 2^13]``, so ``A = H c 2^e_t`` and
+``X = sqrt(N0) c 2^e_t`` to within rounding. An all-zero tone with ``N0 = 0``
+gives a zero matrix and ``e_t = 30``. y passes ingest unscaled.
+
+MMSE-extended sorted QR decomposition
+-------------------------------------
+
+The QRD decomposes the 8x4 extended matrix ``[A; diag(X)]`` with ``[I4; 0]``
+appended as four more columns, so that the same rotations leave Q^H in the
+appended columns of the first four rows. It is Wubben's sorted QR with the
+pivot chosen by least downdated column norm, built from CORDIC rotations.
+
+Working values
+~~~~~~~~~~~~~~
+
+The working matrix has eight row slots of eight complex entries (columns 0 to
+3 are the matrix, columns 4 to 7 the appended identity). Values are 22-bit
+signed with 4 guard bits, so a 16-bit value ``v`` enters as ``v << 4``.
+
+* Slot ``r < 4``: ``A[r][0..3]`` and ``2^14`` in appended column ``4 + r``.
+* Slot ``4 + j``: ``X[j]`` in column ``j``, every other entry zero.
+
+Initial column norms are 32-bit, from the 16-bit values::
+
+   n[j] = sum over r of (Re A[r][j]^2 + Im A[r][j]^2) + X[j]^2
+
+CORDIC pass
+~~~~~~~~~~~
+
+A pass vectors one pair ``(x, y)`` and applies the same micro-rotations to a
+set of follower pairs ``(a, b)``:
+
+1. If ``x < 0``, negate ``x``, ``y`` and every ``a`` and ``b``.
+2. For ``k = 0`` to 11, all values updated together from their old values:
+
+   * if ``y >= 0``: ``x += y >>> k``, ``y -= x >>> k``, and for each follower
+     ``a += b >>> k``, ``b -= a >>> k``;
+   * otherwise: ``x -= y >>> k``, ``y += x >>> k``, and for each follower
+     ``a -= b >>> k``, ``b += a >>> k``.
+
+3. Gain compensation of every value, ``v = rnd(v * 39797, 16)``, where
+   39797 is ``round(2^16 / 1.6467602)``.
+4. ``y`` is set to 0.
+
+The result ``x`` is non-negative. No value leaves the 22-bit range for legal
+inputs, because every column norm stays below ``3 * 2^13`` and the CORDIC gain
+is below 1.65.
+
+Stages
+~~~~~~
+
+Stage ``i`` (0 to 3) picks the pivot ``p_i``: the unpicked column of an
+active stream with the least ``n``, the lowest index on a tie. When every
+active column has been picked, the lowest unpicked index is taken, so absent
+streams come last. The stage works on the active row list of five slots::
+
+   L = [slots i .. 3 in ascending order] + [slot 4+p_0, ..., slot 4+p_(i-1)] + [slot 4+p_i]
+
+and runs four passes:
+
+============ ================================ ========================================
+pass         vectored pair                     followers
+============ ================================ ========================================
+1            each row of L: (Re, Im) of its     (Re, Im) of every other entry of the
+             entry in column p_i                same row (seven pairs); five passes
+                                                side by side
+2            (Re L0[p_i], Re L1[p_i]) and       for every other column c:
+             (Re L2[p_i], Re L3[p_i])           (Re La[c], Re Lb[c]) and
+                                                (Im La[c], Im Lb[c]); L4 is unchanged
+3            (Re L0[p_i], Re L2[p_i])           as pass 2; L1, L3, L4 unchanged
+4            (Re L0[p_i], Re L4[p_i])           as pass 2; L1, L2, L3 unchanged
+============ ================================ ========================================
+
+A slot that is not rotated in a pass keeps its values exactly, with no gain
+compensation. After pass 1 each pivot entry is real (its imaginary part was
+set to 0). After passes 2 to 4 the second row's pivot entry is set to zero and
+the first row holds the folded value. ``L0`` is slot ``i``, which becomes row
+``i`` of R and Q^H::
+
+   R[i][c]  = sat(rnd(slot_i[c], 4), 16)           for c = 0 .. 3
+   QH[i][r] = sat(rnd(slot_i[4 + r], 4), 16)       for r = 0 .. 3
+
+Then the norms of unpicked columns are downdated with the 16-bit values,
+``n[c] = max(0, n[c] - Re R[i][c]^2 - Im R[i][c]^2)``.
+
+After the last stage, row ``m`` of R is in the detection frame: its diagonal
+``R_mm = R[m][p_m]`` and its entries ``R[m][p_j]`` for ``j > m``. The stream
+detected on row ``m`` is ``perm[m] = p_m``. The rank flag of the tone is set
+when any row ``m < N`` has ``R_mm < RANK_THRESH``.
+
+Latency
+~~~~~~~
+
+The QRD takes one matrix every two clocks. Each CORDIC retires two
+micro-rotations per clock and does the two operations of one matrix on
+alternate clocks. The latency from the last H beat of a packet into ingest to
+the last store write of that packet is itemized below and asserted in the QRD
+testbench.
+
+=============================== ========
+step                            clocks
+=============================== ========
+ingest scaling and exponent     4
+initial norms and first pick    3
+16 passes of 8 clocks           128
+three downdates and picks       9
+store write                     1
+total                           145
+=============================== ========
+
+A pass is 6 clocks of micro-rotations, 1 clock for the registered direction
+bits and 1 clock of gain compensation. With the last tone's second beat at
+clock 2,047 of a 1,024-tone packet, the packet completes by clock 2,192, within
+the 2,200 of the QRD speed target.
+
+Store contents
+~~~~~~~~~~~~~~
+
+Per bank and tone the store holds:
+
+* Q^H rows 0 to 3, four complex 16-bit entries each (``QONE = 2^14``),
+  written as soon as the row is final;
+* R slices 1 to 4. Slice ``p`` holds row ``m = N - p``: ``rmm = R_mm`` and
+  ``off[k-1] = R[m][p_(m+k)]`` for ``k = 1`` to ``p - 1``, the row detected at
+  stage pair ``p - k``. Entries beyond ``p - 1`` are zero. Slices ``p > N``
+  are written with zeros. A slice is written once the pick that completes its
+  order is known;
+* the meta word: ``perm``, ``e_t`` and the rank flag.
+
+Rotation
+--------
+
+The rotator forms ``z = Q^H y`` exactly and takes it to the scale of R::
+
+   acc_re[i] = sum over r of (Re QH[i][r] Re y[r] - Im QH[i][r] Im y[r])
+   acc_im[i] = sum over r of (Re QH[i][r] Im y[r] + Im QH[i][r] Re y[r])
+   z[i]      = sat(rnd(acc, 14 - e_t), 22)
+
+A saturated component sets the vector's ``zsat`` flag.
+
+Detection
+---------
+
+Layers
+~~~~~~
+
+Stage pair ``p`` (1 to 4) works on complex row ``m = N - p``. Its first stage
+(stage ``2p - 1``) detects the real part of the row's symbol and its second
+(stage ``2p``) the imaginary part. Pairs ``p > N`` pass the list through with
+the same latency. Stage 1 always expands the root. The layer constellation of
+row ``m`` is that of stream ``perm[m]``.
+
+On the first stage of a pair each path computes, from its decided symbols::
+
+   uc = z[m] - sum for k = 1 .. p-1 of off[k-1] * s(pair p-k)
+
+with ``s = sI + j sQ`` the symbol the path decided at stage pair ``p - k``
+(stages ``2(p-k) - 1`` and ``2(p-k)``). The stage uses ``u = Re uc`` and
+keeps ``Im uc`` as the path's pending u for the second stage, which uses it
+unchanged. Both use ``R = rmm``. ``u`` is 24-bit signed and exact.
+
+Order tables
+~~~~~~~~~~~~
+
+The region of a path is ``min(floor(|u| / |R|), L - 2)``, computed as the
+number of thresholds ``k |R|`` (``k = 1 .. L-2``) with ``|u| >= k |R|``. So
+``|u| = k |R|`` belongs to the region above, and ``R = 0`` gives region
+``L - 2``. Row ``r`` of the order table lists the levels in ascending order of
+``|r + 0.5 - s|``. The branches are the table row multiplied by
+``sign(u) * sign(R)`` with ``sign(0) = +1``. This is the paper's rule of
+section 3.2: for 16-QAM with ``sign(u) = sign(R)`` and ``|u| >= 2|R|`` the
+order is ``[3 1 -1 -3]``, and Table 1 for 64-QAM is reproduced row by row.
+
+====== ================================== ====== ==========================
+QAM    region 0 .. L-2, sign(u)=sign(R)    QAM    region
+====== ================================== ====== ==========================
+QPSK   0: 1 -1                             16     0: 1 -1 3 -3
+                                                  1: 1 3 -1 -3
+                                                  2: 3 1 -1 -3
+====== ================================== ====== ==========================
+
+The 64- and 256-QAM rows follow from the same rule and are generated into the
+RTL from it.
+
+Branches and PEDs
+~~~~~~~~~~~~~~~~~
+
+For branch ``n`` of a path with level ``s``::
+
+   e   = u - R s                        (exact, 25-bit signed)
+   PED = min(parent + (e^2 >> 14), 2^20 - 1)
+
+The list has up to K paths in ascending (PED, candidate index) order. The
+paths in ranks 0 to 7 are lanes 0 to 7. At K=16 the list is carried over two
+consecutive clocks, ranks 0 to 7 (half 0) and then 8 to 15 (half 1). The
+number of branches per path rank, each capped at ``L``, is:
+
+===== ==================================== ============================
+K     ranks 0..7                           ranks 8..15
+===== ==================================== ============================
+4     3 3 2 2 - - - -                      -
+8     6 6 4 4 3 3 2 2                      -
+16    6 6 4 4 3 3 2 2                      3 3 2 2 2 2 1 1
+===== ==================================== ============================
+
+A branch of rank ``n`` of the path of rank ``a`` has the candidate index
+``(a, n)``, ordered by ``a`` and then ``n``. This is the order of
+``a * 6 + n``, and the RTL holds it as the 7-bit value ``{a[3:0], n[2:0]}``.
+The root stage has one parent of PED 0 and expands it to ``min(K, L)``
+branches in table order. Root branch ``n`` has candidate index ``(n, 0)`` and
+is placed in lane ``n mod 8`` of half ``n / 8``. A stage of a pair beyond
+``N`` passes the list through as one branch per path with ``e = 0``, index
+``(a, 0)`` and level index 0.
+
+Sorter
+~~~~~~
+
+Each stage keeps exactly the K smallest valid candidates in ascending order of
+``(PED, candidate index)``. When there are fewer than K valid candidates the
+remaining ranks are invalid. A survivor's history is its parent's with the new
+level index at position ``stage - 1``. On the first stage of a pair the
+survivor's pending u is its parent's ``Im uc``, and on the second it is unused
+(zero).
+
+Every stage has the same latency in every mode, ``LAYER_LAT`` clocks
+(``MCU_LAT + SORTER_LAT + PATHS_LAT`` in ``ank_pkg``). At K=16 the sorter
+works on ranks 0 to 7 and then 8 to 15, and a halves node merges the two
+16-entry lists and emits ranks 0 to 7 and then 8 to 15. K=4 and K=8 vectors
+pass the halves node through a matching delay.
+
+LLR computation
+---------------
+
+The final list after stage 8 holds up to K paths. Stream ``j`` was detected
+on row ``m`` with ``perm[m] = j``, at stage pair ``p = N - m``. Its I level
+is the path's history at stage ``2p - 1`` and its Q level at stage ``2p``.
+
+MMSE term
+~~~~~~~~~
+
+The extension rows add ``N0 sum_j |s_j|^2 / E_j`` to every PED, which biases
+the LLRs, so it is taken out before the minimum search. Per vector and active
+stream::
+
+   P_j  = N0reg * COL_SCALE_SQ[q_j]
+   X2_j = min(rnd(P_j, 26 - 2 e_t), 2^28 - 1)         (8 fractional bits)
+
+and per valid path::
+
+   T     = sum over active j of (sI_j^2 + sQ_j^2) * X2_j
+   PEDC  = sat(PED - rnd(T, 8), 24)
+
+Labels
+~~~~~~
+
+The 802.11 label of level index ``idx`` is the Gray code
+``idx ^ (idx >> 1)`` on ``q`` bits, and the 38.211 label is its bitwise
+complement. Label bit 0 is the most significant bit. For 16-QAM the I levels
+-3, -1, +1, +3 are 00, 01, 11, 10 in 802.11 and 11, 10, 00, 01 in 38.211.
+
+Max-log LLR and scaling
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For each active stream, dimension (I, Q) and label bit ``b``, ``M0`` and
+``M1`` are the least PEDC over valid paths whose label bit is 0 and 1.
+With both present, ``D = M1 - M0`` and::
+
+   sh  = 11 + INV_EXP + 2 e_t
+   LLR = clamp(rnd(D * INV_MANT, sh), -CLIP, CLIP)
+
+LLRs have 2 fractional bits and are positive for bit 0. When ``N0_ZERO`` is
+set, ``LLR = CLIP`` for ``D > 0``, ``-CLIP`` for ``D < 0`` and 0 for ``D = 0``.
+A bit with no path at 1 gets ``+CLIP``, and a bit with no path at 0 gets
+``-CLIP``.
+
+The vector's flags are ``llr_clip`` (some LLR equals ``+-CLIP``), ``ped_sat``
+(some valid final path has PED ``2^20 - 1``), ``zsat``, ``rank_def`` and
+``perr`` (the y beat was padded or had a wrong index).
+
+Output bit order
+~~~~~~~~~~~~~~~~
+
+Stream ``j``'s LLRs go in bytes ``8j`` to ``8j + 2q - 1``. In 802.11 order
+byte ``8j + n`` is I bit ``n`` for ``n < q`` and Q bit ``n - q`` after. In
+38.211 order byte ``8j + 2n`` is I bit ``n`` and byte ``8j + 2n + 1`` is Q bit
+``n``. tkeep marks those bytes of active streams, and every other byte is
+zero.
+
+Pipeline and flow control
+-------------------------
+
+============================== ================================
+section                        latency (clocks)
+============================== ================================
+rotator, admission to layer 1  ``ROT_LAT`` = 6
+each layer stage               ``LAYER_LAT`` = 20
+LLR unit                       ``LLR_LAT`` = 8
+output FIFO write              1
+admission to FIFO              175
+============================== ================================
+
+The pipeline never stalls. The rotator admits a vector only against a credit
+from the output FIFO, which has 256 entries, more than the vectors in flight
+between admission and the FIFO. A K=16 vector takes two consecutive admission
+slots. When ready returns after a stall the FIFO head is presented on the
+next clock, and a full-rate stream resumes without a gap. The release bound is
+therefore one clock.
+
+Store ownership
+---------------
+
+The two banks each have a state and the context of their packet.
+
+=========== ================================== ================================
+from        to                                  event
+=========== ================================== ================================
+FREE        FILLING                             QRD accepts a packet's first matrix
+FILLING     READY                               QRD's last write of the packet
+READY       ACTIVE                              rotator admits the packet's first vector
+ACTIVE      FREE                                the packet's last vector enters the FIFO
+=========== ================================== ================================
+
+Packets take banks alternately from bank 0 after reset. The bank bit travels
+with every matrix and vector. The QRD writes only a FILLING bank and the
+rotator and layers read only an ACTIVE one. ank_llr and ank_out read the
+bank's context until it returns to FREE.
+
+Framing
+-------
+
+Framing is by count. A packet has ``2 T`` H beats and ``T S`` y beats, with
+``T`` tones and ``S`` symbols, y ordered by symbol and then tone. The tlast
+bit and the indices are checked against the count.
+
+* A beat with the wrong index is used in its counted place and flagged.
+* An early tlast ends the packet's intake. The rest of the packet is padded
+  with zeros and flagged.
+* A count that ends without tlast is flagged. Beats are then discarded until
+  either a beat with first-beat indices arrives, which starts the next
+  packet, or a beat with tlast has been discarded.
+
+Each of these raises a protocol error. So every packet yields exactly ``T S``
+output vectors, and one surplus beat cannot shift later packets against their
+H.
+
+Counting for the paper's example
+--------------------------------
+
+For a hard-output 2x2 16-QAM search at K=4 the model counts branches and
+comparisons in the paper's way. The root expands 4 branches, the two middle
+layers 3 + 3 + 2 + 2 each, and the last layer each of the 4 survivors to its
+first branch only, 28 in all. A comparison of a sequential merge emits one
+candidate, so a layer takes at most 3 (group 1, 6 to 3), 2 (group 2, 4 to 2)
+and 4 (5 to 4) comparisons, and the last layer 3 to find the least of four,
+21 per vector, within the paper's bound of 29.

@@ -1,0 +1,281 @@
+// Shared types, widths and constants of the Ankogel-MIMO detector
+package ank_pkg;
+
+  // Build limits
+  localparam int unsigned ANT_MAX = 4;
+  localparam int unsigned LAYERS_MAX = 2 * ANT_MAX;
+  localparam int unsigned TONES_MAX = 1024;
+  localparam int unsigned TONE_W = 10;
+  localparam int unsigned SYMBOL_W = 12;
+  localparam int unsigned LANES = 8;
+  localparam int unsigned K_MAX = 16;
+  localparam int unsigned PAM_MAX = 16;
+  localparam int unsigned PAM_IDX_W = 4;
+  localparam int unsigned BITS_PER_DIM_MAX = 4;
+
+  // Port formats
+  localparam int unsigned IQ_W = 16;
+  localparam int unsigned H_TDATA_W = 256;
+  localparam int unsigned H_TUSER_W = TONE_W;
+  localparam int unsigned Y_TDATA_W = 128;
+  localparam int unsigned Y_TUSER_W = SYMBOL_W + TONE_W;
+  localparam int unsigned O_TDATA_W = 256;
+  localparam int unsigned O_TKEEP_W = O_TDATA_W / 8;
+  localparam int unsigned O_TUSER_W = 32;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // Number formats
+  localparam int unsigned N0_W = 32;
+  localparam int unsigned N0_FRAC = 4;
+  localparam int unsigned SQRT_N0_W = 16;
+  localparam int unsigned INV_MANT_W = 16;
+  localparam int unsigned EXP_W = 6;
+  localparam int signed E_T_MIN = -4;
+  localparam int signed E_T_MAX = 30;
+  localparam int unsigned NORM_TOP = 12;
+  localparam int unsigned QRD_W = 22;
+  localparam int unsigned QRD_GUARD = 4;
+  localparam int unsigned QRD_ITER = 12;
+  localparam int unsigned CORDIC_KINV = 39797;
+  localparam int unsigned QONE_LOG2 = 14;
+  localparam int unsigned NORM_W = 32;
+  localparam int unsigned Z_W = 22;
+  localparam int unsigned U_W = 24;
+  localparam int unsigned E_W = 25;
+  localparam int unsigned PED_W = 20;
+  localparam int unsigned PED_SHIFT = 14;
+  localparam logic [PED_W-1:0] PED_MAX = '1;
+  localparam int unsigned PEDC_W = 24;
+  localparam int unsigned REG_X_W = 28;
+  localparam int unsigned REG_X_FRAC = 8;
+  localparam int unsigned LLR_W = 8;
+  localparam int unsigned LLR_FRAC = 2;
+  localparam int unsigned CLIP_W = 7;
+  localparam int unsigned CAND_IDX_W = 7;
+  localparam int unsigned B_MAX = 6;
+
+  // Column scale c_j = 1/sqrt(E_j) and 1/E_j, 16 fractional bits
+  localparam logic [15:0] COL_SCALE [4] = '{16'd46341, 16'd20724, 16'd10112, 16'd5026};
+  localparam logic [15:0] COL_SCALE_SQ [4] = '{16'd32768, 16'd6554, 16'd1560, 16'd386};
+
+  // Pipeline
+  localparam int unsigned MCU_LAT = 7;
+  localparam int unsigned SORTER_LAT = 12;
+  localparam int unsigned PATHS_LAT = 1;
+  localparam int unsigned LAYER_LAT = MCU_LAT + SORTER_LAT + PATHS_LAT;
+  localparam int unsigned OUT_FIFO_DEPTH = 256;
+  localparam int unsigned CREDIT_W = $clog2(OUT_FIFO_DEPTH + 1);
+  localparam int unsigned SOFT_RESET_CYCLES = 4;
+  localparam int unsigned CTX_QUEUE_DEPTH = 2;
+
+  typedef enum logic [1:0] {
+    QAM4   = 2'd0,
+    QAM16  = 2'd1,
+    QAM64  = 2'd2,
+    QAM256 = 2'd3
+  } qam_e;
+
+  typedef enum logic [1:0] {
+    KMODE_4  = 2'd0,
+    KMODE_8  = 2'd1,
+    KMODE_16 = 2'd2
+  } kmode_e;
+
+  typedef enum logic [1:0] {
+    BANK_FREE    = 2'd0,
+    BANK_FILLING = 2'd1,
+    BANK_READY   = 2'd2,
+    BANK_ACTIVE  = 2'd3
+  } bank_state_e;
+
+  typedef enum logic {
+    LLR_STD_80211 = 1'b0,
+    LLR_STD_38211 = 1'b1
+  } llr_std_e;
+
+  typedef struct packed {
+    logic signed [IQ_W-1:0] im;
+    logic signed [IQ_W-1:0] re;
+  } cplx16_t;
+
+  typedef struct packed {
+    logic signed [Z_W-1:0] im;
+    logic signed [Z_W-1:0] re;
+  } cplx_z_t;
+
+  // Committed packet settings
+  typedef struct packed {
+    logic [2:0]            nstreams;
+    qam_e [ANT_MAX-1:0]    qam;
+    kmode_e                kmode;
+    logic [N0_W-1:0]       n0;
+    logic [TONE_W-1:0]     tones_m1;
+    logic [SYMBOL_W-1:0]   symbols_m1;
+    llr_std_e              llr_std;
+    logic [CLIP_W-1:0]     clip;
+    logic [15:0]           rank_thresh;
+  } ctx_t;
+
+  // Settings with the noise terms derived by ingest
+  typedef struct packed {
+    ctx_t                    cfg;
+    logic [SQRT_N0_W-1:0]    sqrt_n0;
+    logic [INV_MANT_W-1:0]   inv_mant;
+    logic signed [EXP_W-1:0] inv_exp;
+    logic                    n0_zero;
+  } ctx_der_t;
+
+  // Normalized extended matrix of one tone, ingest to QRD
+  typedef struct packed {
+    cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] h;
+    logic [ANT_MAX-1:0][IQ_W-1:0]       ext;
+    logic signed [EXP_W-1:0]            e_t;
+    logic [TONE_W-1:0]                  tone;
+    logic                               first;
+    logic                               last;
+    logic                               bank;
+    ctx_der_t                           ctx;
+  } qrd_in_t;
+
+  // Received vector, ingest to rotator
+  typedef struct packed {
+    cplx16_t [ANT_MAX-1:0] y;
+    logic [TONE_W-1:0]     tone;
+    logic [SYMBOL_W-1:0]   symbol;
+    logic                  first;
+    logic                  last;
+    logic                  perr;
+  } y_vec_t;
+
+  // Per-tone meta word: perm[m] is the stream detected on row m
+  typedef struct packed {
+    logic [ANT_MAX-1:0][1:0] perm;
+    logic signed [EXP_W-1:0] e_t;
+    logic                    rank_def;
+  } meta_t;
+
+  localparam int unsigned META_W = $bits(meta_t);
+  localparam int unsigned QH_ROW_W = ANT_MAX * $bits(cplx16_t);
+
+  // R slice p: R_mm and the entries R_m,m+k for k = 1 to p-1
+  typedef struct packed {
+    cplx16_t [ANT_MAX-2:0]  off;
+    logic [IQ_W-1:0]        rmm;
+  } r_slice_t;
+
+  localparam int unsigned R_SLICE_W = $bits(r_slice_t);
+
+  // One write into a store slice
+  typedef struct packed {
+    logic                  we;
+    logic                  bank;
+    logic [TONE_W-1:0]     tone;
+  } store_wr_t;
+
+  // One read of a store slice; data follows one clock later
+  typedef struct packed {
+    logic                  re;
+    logic                  bank;
+    logic [TONE_W-1:0]     tone;
+  } store_rd_t;
+
+  // Sideband of a vector through the detection chain
+  typedef struct packed {
+    logic                        bank;
+    logic [TONE_W-1:0]           tone;
+    logic [SYMBOL_W-1:0]         symbol;
+    logic                        first;
+    logic                        last;
+    logic [2:0]                  nstreams;
+    kmode_e                      kmode;
+    qam_e [ANT_MAX-1:0]          row_qam;
+    meta_t                       meta;
+    logic                        zsat;
+    logic                        perr;
+    cplx_z_t [ANT_MAX-1:0]       z;
+    logic [IQ_W-1:0]             rmm;
+  } vec_sb_t;
+
+  // One surviving path in a list lane
+  typedef struct packed {
+    logic                                  valid;
+    logic [PED_W-1:0]                      ped;
+    logic [LAYERS_MAX-1:0][PAM_IDX_W-1:0]  hist;
+    logic signed [U_W-1:0]                 u_pend;
+  } path_t;
+
+  typedef path_t [LANES-1:0] list_t;
+
+  // One expanded branch; parent rank then branch rank order the PED ties
+  typedef struct packed {
+    logic                    valid;
+    logic [PED_W-1:0]        ped;
+    logic [3:0]              parent;
+    logic [2:0]              branch;
+  } cand_t;
+
+  // MCU output of one lane: branches in ascending order with their symbols
+  typedef struct packed {
+    cand_t [B_MAX-1:0]                   cand;
+    logic [B_MAX-1:0][PAM_IDX_W-1:0]     sym;
+  } lane_exp_t;
+
+  // Max-log LLRs of one vector per stream, label bit 0 is the MSB
+  typedef struct packed {
+    logic signed [ANT_MAX-1:0][BITS_PER_DIM_MAX-1:0][LLR_W-1:0] llr_i;
+    logic signed [ANT_MAX-1:0][BITS_PER_DIM_MAX-1:0][LLR_W-1:0] llr_q;
+  } llr_vec_t;
+
+  // Vector flags carried to the output tuser
+  typedef struct packed {
+    logic perr;
+    logic llr_clip;
+    logic ped_sat;
+    logic zsat;
+    logic rank_def;
+  } vec_flags_t;
+
+  typedef struct packed {
+    logic                  bank;
+    logic [TONE_W-1:0]     tone;
+    logic [SYMBOL_W-1:0]   symbol;
+    logic                  last;
+    logic [2:0]            nstreams;
+    qam_e [ANT_MAX-1:0]    qam;
+    llr_std_e              llr_std;
+    vec_flags_t            flags;
+  } llr_sb_t;
+
+  // Statistics and interrupt events, one pulse each
+  typedef struct packed {
+    logic vector_out;
+    logic packet_done;
+    logic rank_def_tone;
+    logic ped_sat;
+    logic llr_clip;
+    logic zsat;
+    logic proto_err;
+    logic ctx_taken;
+    logic stall_cycle;
+  } events_t;
+
+  // Branch counts per list rank: K=4, K=8, and the second K=16 half
+  localparam int unsigned BRANCHES_K4 [LANES] = '{3, 3, 2, 2, 0, 0, 0, 0};
+  localparam int unsigned BRANCHES_K8 [LANES] = '{6, 6, 4, 4, 3, 3, 2, 2};
+  localparam int unsigned BRANCHES_K16_HI [LANES] = '{3, 3, 2, 2, 2, 2, 1, 1};
+  localparam int unsigned BRANCHES_SLOT [LANES] = '{6, 6, 4, 4, 3, 3, 2, 2};
+
+  function automatic int unsigned bits_per_dim(qam_e q);
+    return int'(q) + 1;
+  endfunction
+
+  function automatic int unsigned pam_levels(qam_e q);
+    return 2 << int'(q);
+  endfunction
+
+  function automatic int unsigned k_value(kmode_e k);
+    return 4 << int'(k);
+  endfunction
+
+endpackage
