@@ -477,3 +477,21 @@ first branch only, 28 in all. A comparison of a sequential merge emits one
 candidate, so a layer takes at most 3 (group 1, 6 to 3), 2 (group 2, 4 to 2)
 and 4 (5 to 4) comparisons, and the last layer 3 to find the least of four,
 21 per vector, within the paper's bound of 29.
+
+Build J
+-------
+
+Build J is not built yet. Its descriptor ring follows these rules, which the
+design and its tests must keep:
+
+* Jobs retire strictly in ring order, and a job's status is written only after
+  every LLR write of the job and the previous job's status write have their
+  responses. RING_TAIL and the job interrupt move only after that.
+* A write burst is issued only when all its beats are buffered, so a started
+  burst always completes.
+* A soft reset stops issuing, completes the write bursts already started,
+  accepts and drops read data and waits for every outstanding response. It
+  then cancels every job that has not retired, sets RING_TAIL and the fetch
+  pointer to RING_HEAD and keeps fetching disabled until software enables the
+  ring again. Cancelled jobs get no status write, so software owns their
+  buffers as soon as the soft reset ends.

@@ -1,0 +1,141 @@
+Design review
+=============
+
+The architecture was reviewed before design work began, by reviewers who had
+only the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second reading of the plan against the
+requirements added four cases (R1 to R4). Each fault below has its failing
+case, its severity, the fix now in the design and the test or run that covers
+it. Where that test has not landed or does not pass yet, the last column says
+so.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - H beat 0 waits on an empty queue. A commit at t is taken by H at t+1,
+       before the noise terms are derived, so the first tones get a wrong
+       extension and the packet a wrong LLR scale.
+     - serious
+     - A queue entry carries a derived bit and H takes only derived entries.
+       Derivation runs on the entries in order.
+     - top_dr1, ingest unit bench
+   * - DR2
+     - The rotator's meta reads and ank_llr's reads of an older tone meet on
+       one one-port macro, and ank_out reads the bank context after the bank
+       could be reclaimed.
+     - serious
+     - e_t, the permutation and the rank flag travel in the vector sideband.
+       The first stage of a pair forwards R_mm. The bank is freed only when
+       the packet's last vector enters the output FIFO.
+     - top_dr2, rstore unit bench
+   * - DR3
+     - At K=16 no node merges paths 1 to 8 with paths 9 to 16, so the children
+       of paths 9 to 16 are lost when parents have PEDs 0 to 15.
+     - serious
+     - Merges keep 16 entries and a halves node merges the two 16-lists. K=4
+       and K=8 pass a matching delay.
+     - sorter proof, sorter unit bench, top_kmix
+   * - DR4
+     - In build J a soft reset during a half-issued write burst waits forever
+       for beats that never come.
+     - serious
+     - A write burst is issued only when all its beats are buffered.
+     - build J is not built yet
+   * - DR5
+     - In build J an illegal descriptor behind a long job retires first, so
+       software reuses the running job's buffers.
+     - serious
+     - Jobs retire strictly in ring order, status writes after the previous
+       one's response.
+     - build J is not built yet
+   * - DR6
+     - R rows written in detection order before the later picks are known put
+       off-diagonal entries against the wrong symbols (order 2, 3, 0, 1).
+     - serious
+     - Each R slice is written when the pick that completes its order is
+       known.
+     - QRD unit bench, top_dr6
+   * - DR7
+     - 802.11 and 38.211 labels are complements, so a bit-order change alone
+       gives every LLR of one standard the wrong sign.
+     - serious
+     - ank_llr uses the packet's label table, and ank_out only orders bits.
+     - llr unit bench, model label tests, top_dr7
+   * - DR8
+     - A packet's first vector is admitted on the previous packet's ACTIVE
+       bank when a short packet sits between two long ones.
+     - serious
+     - The first vector waits for READY and takes the bank to ACTIVE. Later
+       vectors follow the rotator's own bank record.
+     - rstore and rotate unit benches, top_dr8
+   * - DR9
+     - Normalizing into [2^14, 2^15) lets R_ii overflow 16 bits, and a 20-bit
+       z saturates often at 256-QAM.
+     - serious
+     - Normalize into [2^12, 2^13] and carry z at 22 bits.
+     - QRD unit bench, top_dr9
+   * - DR10
+     - Sixteen passes of 8 clocks leave no room for the pivot steps within
+       2,200 clocks.
+     - serious
+     - 12 iterations a pass with registered direction bits, and an itemized
+       budget of 145 clocks.
+     - QRD speed check in the QRD unit bench
+   * - DR11
+     - Build J with six outstanding reads falls behind during every QRD.
+     - serious
+     - About 11 reads in flight with y first and landing buffers sized for the
+       peak.
+     - build J is not built yet
+   * - DR12
+     - APB refused during soft reset stalls software polling STATUS.
+     - minor
+     - APB stays live and STATUS shows the soft reset.
+     - regs unit bench, top_reset
+   * - DR13
+     - An output FIFO on two alternating one-port banks reads and writes one
+       bank in the same clock.
+     - minor
+     - The FIFO uses 1R1W register files.
+     - out unit bench, top_stall
+   * - R1
+     - The final PED holds N0 sum |s_j|^2 / E_j from the extension rows. Four
+       16-QAM streams with nearly cancelling columns give an LLR of the wrong
+       sign above magnitude 2, and a floating-point model of the same
+       algorithm shares the error.
+     - serious
+     - ank_llr subtracts the term, in PED scale, from every final path before
+       the minimum search. The floating-point reference LLRs use
+       ||y - Hs||^2 alone.
+     - llr unit bench, model test of the case
+   * - R2
+     - One surplus y beat pairs every later packet's y with the wrong H, and
+       nothing is flagged after the first packet.
+     - serious
+     - After a count that ends without tlast, beats are discarded until a
+       first-index beat, which starts the next packet, or a tlast beat.
+     - ingest unit bench, model framing tests, top_proto
+   * - R3
+     - In build J a soft reset leaves jobs 2 to 4 in the ring, and the block
+       runs them again into buffers that software has reused.
+     - serious
+     - Soft reset cancels every unretired job, sets RING_TAIL and the fetch
+       pointer to RING_HEAD, and keeps fetching off until software enables
+       the ring again.
+     - rule in the specification, build J is not built yet
+   * - R4
+     - A commit during soft reset is accepted into a queue held empty and
+       lost, and the next packet hangs.
+     - serious
+     - A commit during soft reset is refused with result 3 and flagged.
+     - regs unit bench, top_reset
