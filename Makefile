@@ -1,0 +1,49 @@
+# Ankogel-MIMO build and test entry points
+
+TOP    ?= ank_mimo_s
+RTL_F  ?= rtl/ank_mimo_s.f
+SEED   ?= 1
+BUILD  ?= build
+ONLY   ?=
+JOBS   ?= $(shell nproc)
+
+include tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab formal mutants clean print-tools
+
+all: lint test elab
+
+# Lint: Verilator with every warning, then slang
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) rtl/lint.vlt
+
+lint-slang:
+	slang --top $(TOP) -f $(RTL_F)
+
+# Model tests, unit benches and top-level tests
+test:
+	SIM="$(SIM)" python3 dv/run_tests.py --build $(BUILD)/test --seed $(SEED) \
+		--jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+
+# Synthesis reads the whole design: no latch, loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	$(ELAB) > $(BUILD)/elab/elab.log 2>&1 || (tail -40 $(BUILD)/elab/elab.log; exit 1)
+	tail -5 $(BUILD)/elab/elab.log
+
+# Sorter and order proofs
+formal:
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal
+
+# Planted faults, each on a copy of the RTL
+mutants:
+	SIM="$(SIM)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)
+
+# Commands the flow needs on the machine
+print-tools:
+	@echo verilator slang sby yosys python3 $(firstword $(SIM)) $(ELAB_TOOL)

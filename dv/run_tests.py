@@ -1,0 +1,185 @@
+#!/usr/bin/env python3
+"""Runs the model tests, the unit benches and the top-level tests, and sums up."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
+UNITTEST_RE = re.compile(r"^Ran (\d+) tests? in .*\n\n(OK.*|FAILED.*)$", re.M)
+
+
+def known_issues():
+    """Tests listed as known failures, with their reasons."""
+    listed = {}
+    path = ROOT / "dv" / "known_issues.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                listed[name] = reason.strip()
+    return listed
+
+
+def unit_tests():
+    tests = []
+    for files in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
+        unit = files.parent.name
+        tests.append({
+            "name": f"unit_{unit}",
+            "gen": files.parent / "gen.py",
+            "files": files.relative_to(ROOT),
+            "top": f"tb_{unit}",
+            "args": [],
+        })
+    return tests
+
+
+def top_tests():
+    tests = []
+    listing = ROOT / "dv" / "tb" / "tests.txt"
+    if not listing.exists():
+        return tests
+    for line in listing.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        words = shlex.split(line)
+        name = words[0]
+        tests.append({
+            "name": name,
+            "case": ROOT / "dv" / "tests" / "cases" / f"{name}.json",
+            "files": Path("dv/tb/files.f"),
+            "top": "tb_top",
+            "args": [f"+test={name}"] + words[1:],
+        })
+    return tests
+
+
+def run(cmd, log, timeout):
+    with open(log, "a") as handle:
+        handle.write("$ " + " ".join(str(c) for c in cmd) + "\n")
+        handle.flush()
+        try:
+            proc = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+            return proc.returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"\ntime-out after {timeout} s\n")
+            return -1
+
+
+def run_sim_test(test, sim, build, seed, timeout):
+    out = build / test["name"]
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "run.log"
+    log.write_text("")
+    start = time.time()
+    gen = test.get("gen")
+    if gen is not None and gen.exists():
+        if run([sys.executable, str(gen), "--out", str(out)], log, timeout) != 0:
+            return test["name"], "FAIL", "vector generation failed", time.time() - start
+    case = test.get("case")
+    if case is not None:
+        if not case.exists():
+            return test["name"], "FAIL", f"missing case file {case.name}", 0.0
+        generator = ROOT / "dv" / "model" / "gen_top.py"
+        if run([sys.executable, str(generator), "--case", str(case), "--out", str(out)],
+               log, timeout) != 0:
+            return test["name"], "FAIL", "model generation failed", time.time() - start
+    cmd = shlex.split(sim) + ["-f", str(test["files"]), "--top", test["top"],
+                              "--seed", str(seed), f"+vecdir={out}"] + test["args"]
+    code = run(cmd, log, timeout)
+    text = log.read_text(errors="replace")
+    results = RESULT_RE.findall(text)
+    elapsed = time.time() - start
+    if code != 0:
+        return test["name"], "FAIL", f"exit code {code}", elapsed
+    if not results:
+        return test["name"], "FAIL", "no RESULT line", elapsed
+    passed, failed = (int(v) for v in results[-1])
+    if failed or passed == 0:
+        return test["name"], "FAIL", f"{passed} passed, {failed} failed", elapsed
+    return test["name"], "PASS", f"{passed} checks", elapsed
+
+
+def run_model_tests(build, timeout):
+    out = build / "model"
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "run.log"
+    log.write_text("")
+    start = time.time()
+    if not (ROOT / "dv" / "model" / "tests").is_dir():
+        return "model", "FAIL", "no model tests", 0.0
+    code = run([sys.executable, "-m", "unittest", "discover", "-s", "dv/model/tests",
+                "-t", "dv/model"], log, timeout)
+    text = log.read_text(errors="replace")
+    match = UNITTEST_RE.search(text)
+    elapsed = time.time() - start
+    if code != 0 or match is None or not match.group(2).startswith("OK"):
+        return "model", "FAIL", f"exit code {code}", elapsed
+    if int(match.group(1)) == 0:
+        return "model", "FAIL", "no test ran", elapsed
+    return "model", "PASS", f"{match.group(1)} tests", elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--only", default="", help="comma-separated test names")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    sim = os.environ.get("SIM")
+    if not sim:
+        print("SIM is not set; run through make test")
+        return 2
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+
+    tests = unit_tests() + top_tests()
+    only = {name for name in args.only.split(",") if name}
+    run_model = not only or "model" in only
+    if only:
+        tests = [t for t in tests if t["name"] in only]
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_sim_test, t, sim, build, args.seed, args.timeout) for t in tests]
+        if run_model:
+            futures.append(pool.submit(run_model_tests, build, args.timeout))
+        for future in concurrent.futures.as_completed(futures):
+            name, status, note, elapsed = future.result()
+            print(f"{status:5} {name:24} {elapsed:7.1f} s  {note}", flush=True)
+            results.append((name, status, note))
+
+    listed = known_issues()
+    passed = [r for r in results if r[1] == "PASS"]
+    known = [r for r in results if r[1] == "FAIL" and r[0] in listed]
+    failed = [r for r in results if r[1] == "FAIL" and r[0] not in listed]
+    now_passing = [r for r in passed if r[0] in listed]
+
+    print()
+    for name, _, note in sorted(known):
+        print(f"known issue, failing as listed: {name} ({note}): {listed[name]}")
+    for name, _, _ in sorted(now_passing):
+        print(f"listed as a known issue but now passing: {name}")
+    for name, _, note in sorted(failed):
+        print(f"failed: {name} ({note}), log in {build / name / 'run.log'}")
+    print(f"{len(known)} known issues failing, not counted below")
+    print(f"test: {len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
