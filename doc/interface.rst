@@ -133,7 +133,9 @@ address   name               access reset        content
 0x060     CNT_STALL          RC     0            cycles with LLR valid and not ready
 ========= ================== ====== ============ ============================================
 
-RO registers ignore writes. COMMIT reads as zero. K codes are 0 for K=4, 1
+An access is decoded and read in its setup clock, and a write takes effect
+in its access clock. An address that is not a multiple of 4 completes with
+``o_pslverr``. RO registers ignore writes. COMMIT reads as zero. K codes are 0 for K=4, 1
 for K=8 and 2 for K=16. QAM codes are 0 for QPSK to 3 for 256-QAM. The LLR
 standard is 0 for IEEE 802.11 and 1 for 3GPP TS 38.211.
 
@@ -166,16 +168,19 @@ bit     event             raised when
 3       PROTO_ERR         a protocol error on either input stream
 ======= ================= ===========================================================
 
-Writing 1 to an INT_STATUS bit clears it. An event in the same clock as the
-clearing write leaves the bit set. ``o_irq`` is high while any bit of
+Writing 1 to an INT_STATUS bit clears it. An event in the access clock of the
+clearing write leaves the bit set, and an event in its setup clock is cleared
+by it. INT_ENABLE has bits 3:0. ``o_irq`` is high while any bit of
 ``INT_STATUS & INT_ENABLE`` is set.
 
 Counters
 ~~~~~~~~
 
 Counters are 32 bits and stop at their largest value. Reading a counter
-returns its value and clears it (RC). An event in the same clock as the read
-is kept, so the counter reads 1 afterwards. Writes to a counter are ignored.
+returns its value and clears it (RC). An event in either clock of the read is
+kept, so the counter reads 1 afterwards. Writes to a counter are ignored.
+Protocol errors count one per faulty beat of each stream, and beats discarded
+after a missing tlast count none.
 
 Commit
 ------
@@ -190,6 +195,9 @@ CNT_REFUSED record it, when
   build's largest constellation, or a clip level of 0;
 * the queue holds two contexts at the start of the clock;
 * a soft reset is in progress.
+
+When several causes apply, the result code is that of the first in the order
+3, 1, 2.
 
 A commit and an H packet taking a context in the same clock both happen, but a
 commit into a queue that was full at the start of that clock is refused. The
@@ -207,8 +215,9 @@ bank and pipeline. All ready outputs and ``o_llr_tvalid`` are low while it is
 low. APB transfers are not accepted while it is low. The first access after
 it rises is served normally.
 
-Writing 1 to CTRL.SOFT_RESET resets the data path for 4 clocks and then the
-bit clears itself. STATUS.SOFT_RESET is high for those clocks. It empties the
+Writing 1 to CTRL.SOFT_RESET resets the data path for the 4 clocks after the
+write's access clock, and then the bit clears itself. Writing it again during
+a soft reset starts the 4 clocks again. STATUS.SOFT_RESET is high for those clocks. It empties the
 context queue, frees both banks, flushes the pipeline and the output FIFO and
 drops ``o_llr_tvalid``. Registers, counters, interrupt state and the settings
 shadow are kept. The stream inputs hold their ready low and the output its

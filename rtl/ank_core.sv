@@ -50,8 +50,13 @@ module ank_core
 );
 
   // Data path reset
+  //
+  // The block reset reaches the data path in its first clock, so no stream
+  // port takes a beat while i_rst_n is low. The soft reset comes registered.
   logic soft_rst;
   logic dp_rst_n_r;
+  logic dp_rst_n;
+  logic out_tvalid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -60,6 +65,9 @@ module ank_core
       dp_rst_n_r <= !soft_rst;
     end
   end
+
+  assign dp_rst_n = i_rst_n && dp_rst_n_r;
+  assign o_llr_tvalid = out_tvalid && dp_rst_n;
 
   // Context queue
   logic                         ctx_push;
@@ -160,7 +168,7 @@ module ank_core
     .N_ANT (N_ANT)
   ) u_ingest (
     .i_clk          (i_clk),
-    .i_rst_n        (dp_rst_n_r),
+    .i_rst_n        (dp_rst_n),
     .i_ctx_push     (ctx_push),
     .i_ctx          (ctx_push_data),
     .o_ctx_level    (ctx_level),
@@ -189,7 +197,7 @@ module ank_core
     .N_ANT (N_ANT)
   ) u_qrd (
     .i_clk          (i_clk),
-    .i_rst_n        (dp_rst_n_r),
+    .i_rst_n        (dp_rst_n),
     .i_valid        (qrd_in_valid),
     .o_ready        (qrd_in_ready),
     .i_mat          (qrd_in),
@@ -213,7 +221,7 @@ module ank_core
     .N_ANT (N_ANT)
   ) u_rstore (
     .i_clk          (i_clk),
-    .i_rst_n        (dp_rst_n_r),
+    .i_rst_n        (dp_rst_n),
     .i_claim        (claim),
     .i_claim_bank   (claim_bank),
     .i_claim_ctx    (claim_ctx),
@@ -242,7 +250,7 @@ module ank_core
     .N_ANT (N_ANT)
   ) u_rotate (
     .i_clk           (i_clk),
-    .i_rst_n         (dp_rst_n_r),
+    .i_rst_n         (dp_rst_n),
     .i_y_valid       (yv_valid),
     .o_y_ready       (yv_ready),
     .i_y             (yv),
@@ -271,7 +279,7 @@ module ank_core
       .KMAX  (KMAX)
     ) u_layer (
       .i_clk     (i_clk),
-      .i_rst_n   (dp_rst_n_r),
+      .i_rst_n   (dp_rst_n),
       .i_valid   (chain_valid[s]),
       .i_half    (chain_half[s]),
       .i_sb      (chain_sb[s]),
@@ -293,7 +301,7 @@ module ank_core
     .N_ANT (N_ANT)
   ) u_llr (
     .i_clk          (i_clk),
-    .i_rst_n        (dp_rst_n_r),
+    .i_rst_n        (dp_rst_n),
     .i_valid        (chain_valid[LAYERS_MAX]),
     .i_half         (chain_half[LAYERS_MAX]),
     .i_sb           (chain_sb[LAYERS_MAX]),
@@ -306,11 +314,11 @@ module ank_core
 
   ank_out u_out (
     .i_clk             (i_clk),
-    .i_rst_n           (dp_rst_n_r),
+    .i_rst_n           (dp_rst_n),
     .i_valid           (llr_valid),
     .i_llr             (llr),
     .i_sb              (llr_sb),
-    .o_llr_tvalid      (o_llr_tvalid),
+    .o_llr_tvalid      (out_tvalid),
     .i_llr_tready      (i_llr_tready),
     .o_llr_tdata       (o_llr_tdata),
     .o_llr_tkeep       (o_llr_tkeep),
