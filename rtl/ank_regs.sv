@@ -1,0 +1,389 @@
+// Register file of the detector on APB.
+//
+// Every access takes two clocks. We decode the address in the setup clock and
+// register the read data, PSLVERR and PREADY for the access clock, so a counter
+// is read and cleared at the end of the setup clock. Writes land at the end of
+// the access clock, and COMMIT and CTRL.SOFT_RESET act in that clock from
+// selects registered in the setup clock.
+module ank_regs
+  import ank_pkg::*;
+#(
+    parameter int unsigned N_ANT   = 4,
+    parameter int unsigned QAM_MAX = 3,
+    parameter int unsigned KMAX    = 16,
+    parameter bit          BUILD_J = 1'b0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
+
+    output logic       o_ctx_push,
+    output ctx_t       o_ctx,
+    input  logic [1:0] i_ctx_level,
+
+    output logic              o_soft_rst,
+    input  bank_state_e [1:0] i_bank_state,
+    input  logic              i_idle,
+    input  events_t           i_events,
+    output logic              o_irq
+);
+
+  // Register map
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INT_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INT_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_MODE = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_QAM = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_N0 = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_SIZE = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_RANK_THRESH = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BASE = 12'h040;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h414E_4B01;
+  localparam int unsigned NUM_COUNTERS = 9;
+  localparam int unsigned INT_BITS = 4;
+  localparam int unsigned SOFT_CNT_W = $clog2(SOFT_RESET_CYCLES + 1);
+
+  // Counter slots in address order
+  localparam int unsigned CNT_VECTORS = 0;
+  localparam int unsigned CNT_PACKETS = 1;
+  localparam int unsigned CNT_RANK_DEF = 2;
+  localparam int unsigned CNT_PED_SAT = 3;
+  localparam int unsigned CNT_LLR_CLIP = 4;
+  localparam int unsigned CNT_ZSAT = 5;
+  localparam int unsigned CNT_PROTO_ERR = 6;
+  localparam int unsigned CNT_REFUSED = 7;
+  localparam int unsigned CNT_STALL = 8;
+
+  // Interrupt bits
+  localparam int unsigned INT_PACKET_DONE = 0;
+  localparam int unsigned INT_CTX_TAKEN = 1;
+  localparam int unsigned INT_COMMIT_REFUSED = 2;
+  localparam int unsigned INT_PROTO_ERR = 3;
+
+  // Codes the build supports
+  localparam logic [3:0] QAM_OK = 4'((32'd1 << (QAM_MAX + 1)) - 1);
+  localparam logic [3:0] KCODE_OK = {1'b0, KMAX >= 16, KMAX >= 8, KMAX >= 4};
+
+  typedef enum logic [1:0] {
+    COMMIT_TAKEN      = 2'd0,
+    COMMIT_ILLEGAL    = 2'd1,
+    COMMIT_QUEUE_FULL = 2'd2,
+    COMMIT_SOFT_RESET = 2'd3
+  } commit_result_e;
+
+  // Settings shadow fields
+  typedef struct packed {
+    logic [2:0]        nstreams;
+    logic [1:0]        kcode;
+    logic              llr_std;
+    logic [CLIP_W-1:0] clip;
+  } cfg_mode_t;
+
+  localparam cfg_mode_t MODE_RESET = '{nstreams: 3'd4, kcode: 2'd1, llr_std: 1'b0, clip: 7'h7F};
+  localparam logic [ANT_MAX-1:0][1:0] QAM_RESET = {ANT_MAX{2'd2}};
+  localparam logic [TONE_W-1:0] TONES_M1_RESET = 10'd1023;
+  localparam logic [SYMBOL_W-1:0] SYMBOLS_M1_RESET = 12'd7;
+
+  // APB phases
+  logic setup;
+  logic access;
+  logic write_access;
+
+  assign setup = i_psel && !i_penable;
+  assign access = i_psel && i_penable;
+  assign write_access = access && i_pwrite;
+
+  // State
+  logic           [  APB_DATA_W-1:0]       prdata_r;
+  logic                                    pready_r;
+  logic                                    pslverr_r;
+  logic                                    commit_sel_r;
+  logic                                    soft_start_r;
+  logic           [  SOFT_CNT_W-1:0]       soft_cnt_r;
+  logic           [  SOFT_CNT_W-1:0]       soft_cnt_nxt;
+  commit_result_e                          commit_result_r;
+  logic           [    INT_BITS-1:0]       int_status_r;
+  logic           [    INT_BITS-1:0]       int_status_nxt;
+  logic           [    INT_BITS-1:0]       int_enable_r;
+  cfg_mode_t                               mode_r;
+  logic           [     ANT_MAX-1:0][ 1:0] qam_r;
+  logic           [        N0_W-1:0]       n0_r;
+  logic           [      TONE_W-1:0]       tones_m1_r;
+  logic           [    SYMBOL_W-1:0]       symbols_m1_r;
+  logic           [            15:0]       rank_thresh_r;
+  logic           [NUM_COUNTERS-1:0][31:0] cnt_r;
+  logic           [NUM_COUNTERS-1:0][31:0] cnt_nxt;
+
+  // Address decode
+  logic                                    mapped;
+  logic                                    is_counter;
+  logic           [             3:0]       counter_sel;
+  logic           [  APB_DATA_W-1:0]       read_value;
+
+  assign counter_sel = i_paddr[5:2];
+  assign is_counter = (i_paddr[APB_ADDR_W-1:6] == ADDR_CNT_BASE[APB_ADDR_W-1:6]) &&
+                      (i_paddr[1:0] == 2'b00) &&
+                      (32'(counter_sel) < NUM_COUNTERS);
+
+  always_comb begin
+    mapped = 1'b1;
+    unique case (i_paddr)
+      ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS, ADDR_INT_STATUS, ADDR_INT_ENABLE,
+      ADDR_CFG_MODE, ADDR_CFG_QAM, ADDR_CFG_N0, ADDR_CFG_SIZE, ADDR_CFG_RANK_THRESH,
+      ADDR_COMMIT:
+      mapped = 1'b1;
+      default: mapped = is_counter;
+    endcase
+  end
+
+  // Soft reset
+  logic soft_busy;
+
+  assign soft_busy  = (soft_cnt_r != '0);
+  assign o_soft_rst = soft_start_r || (soft_cnt_r > SOFT_CNT_W'(1));
+
+  always_comb begin
+    soft_cnt_nxt = soft_cnt_r;
+    if (soft_start_r) begin
+      soft_cnt_nxt = SOFT_CNT_W'(SOFT_RESET_CYCLES);
+    end else if (soft_busy) begin
+      soft_cnt_nxt = soft_cnt_r - SOFT_CNT_W'(1);
+    end
+  end
+
+  // Read data
+  logic [APB_DATA_W-1:0] build_value;
+  logic [APB_DATA_W-1:0] status_value;
+
+  assign build_value = {15'd0, BUILD_J, 3'd0, 5'(KMAX), 2'd0, 2'(QAM_MAX), 4'(N_ANT)};
+  assign status_value = {
+    22'd0, commit_result_r, soft_busy, i_idle, i_ctx_level, i_bank_state[1], i_bank_state[0]
+  };
+
+  always_comb begin
+    read_value = '0;
+    unique case (i_paddr)
+      ADDR_ID: read_value = ID_VALUE;
+      ADDR_BUILD: read_value = build_value;
+      ADDR_CTRL: read_value = {31'd0, soft_busy};
+      ADDR_STATUS: read_value = status_value;
+      ADDR_INT_STATUS: read_value = 32'(int_status_r);
+      ADDR_INT_ENABLE: read_value = 32'(int_enable_r);
+      ADDR_CFG_MODE: begin
+        read_value[2:0] = mode_r.nstreams;
+        read_value[5:4] = mode_r.kcode;
+        read_value[8] = mode_r.llr_std;
+        read_value[22:16] = mode_r.clip;
+      end
+      ADDR_CFG_QAM: begin
+        for (int j = 0; j < ANT_MAX; j++) begin
+          read_value[4*j+:2] = qam_r[j];
+        end
+      end
+      ADDR_CFG_N0: read_value = n0_r;
+      ADDR_CFG_SIZE: read_value = {4'd0, symbols_m1_r, 6'd0, tones_m1_r};
+      ADDR_CFG_RANK_THRESH: read_value = {16'd0, rank_thresh_r};
+      default: begin
+        for (int i = 0; i < NUM_COUNTERS; i++) begin
+          if (is_counter && (32'(counter_sel) == i)) begin
+            read_value = cnt_r[i];
+          end
+        end
+      end
+    endcase
+  end
+
+  // APB response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prdata_r <= '0;
+      pready_r <= 1'b0;
+      pslverr_r <= 1'b0;
+      commit_sel_r <= 1'b0;
+      soft_start_r <= 1'b0;
+    end else begin
+      pready_r <= setup;
+      pslverr_r <= setup && !mapped;
+      prdata_r <= (setup && !i_pwrite) ? read_value : '0;
+      commit_sel_r <= setup && i_pwrite && (i_paddr == ADDR_COMMIT);
+      soft_start_r <= setup && i_pwrite && (i_paddr == ADDR_CTRL) && i_pwdata[0];
+    end
+  end
+
+  assign o_prdata  = prdata_r;
+  assign o_pready  = pready_r && i_rst_n;
+  assign o_pslverr = pslverr_r;
+
+  // Commit check
+  logic           illegal;
+  logic           commit_refused;
+  commit_result_e commit_code;
+
+  always_comb begin
+    illegal = (mode_r.nstreams == 3'd0) || (32'(mode_r.nstreams) > N_ANT);
+    illegal |= !KCODE_OK[mode_r.kcode];
+    illegal |= (mode_r.clip == '0);
+    for (int j = 0; j < ANT_MAX; j++) begin
+      if ((j < 32'(mode_r.nstreams)) && !QAM_OK[qam_r[j]]) begin
+        illegal = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (soft_busy) begin
+      commit_code = COMMIT_SOFT_RESET;
+    end else if (illegal) begin
+      commit_code = COMMIT_ILLEGAL;
+    end else if (i_ctx_level >= 2'(CTX_QUEUE_DEPTH)) begin
+      commit_code = COMMIT_QUEUE_FULL;
+    end else begin
+      commit_code = COMMIT_TAKEN;
+    end
+  end
+
+  assign commit_refused = commit_sel_r && (commit_code != COMMIT_TAKEN);
+  assign o_ctx_push = commit_sel_r && (commit_code == COMMIT_TAKEN);
+
+  always_comb begin
+    o_ctx = '0;
+    o_ctx.nstreams = mode_r.nstreams;
+    for (int j = 0; j < ANT_MAX; j++) begin
+      o_ctx.qam[j] = qam_e'(qam_r[j]);
+    end
+    o_ctx.kmode = kmode_e'(mode_r.kcode);
+    o_ctx.n0 = n0_r;
+    o_ctx.tones_m1 = tones_m1_r;
+    o_ctx.symbols_m1 = symbols_m1_r;
+    o_ctx.llr_std = llr_std_e'(mode_r.llr_std);
+    o_ctx.clip = mode_r.clip;
+    o_ctx.rank_thresh = rank_thresh_r;
+  end
+
+  // Settings and control writes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soft_cnt_r <= '0;
+      commit_result_r <= COMMIT_TAKEN;
+      int_enable_r <= '0;
+      mode_r <= MODE_RESET;
+      qam_r <= QAM_RESET;
+      n0_r <= '0;
+      tones_m1_r <= TONES_M1_RESET;
+      symbols_m1_r <= SYMBOLS_M1_RESET;
+      rank_thresh_r <= '0;
+    end else begin
+      soft_cnt_r <= soft_cnt_nxt;
+      if (commit_sel_r) begin
+        commit_result_r <= commit_code;
+      end
+      if (write_access) begin
+        unique case (i_paddr)
+          ADDR_INT_ENABLE: int_enable_r <= i_pwdata[INT_BITS-1:0];
+          ADDR_CFG_MODE: begin
+            mode_r.nstreams <= i_pwdata[2:0];
+            mode_r.kcode <= i_pwdata[5:4];
+            mode_r.llr_std <= i_pwdata[8];
+            mode_r.clip <= i_pwdata[22:16];
+          end
+          ADDR_CFG_QAM: begin
+            for (int j = 0; j < ANT_MAX; j++) begin
+              qam_r[j] <= i_pwdata[4*j+:2];
+            end
+          end
+          ADDR_CFG_N0: n0_r <= i_pwdata;
+          ADDR_CFG_SIZE: begin
+            tones_m1_r   <= i_pwdata[9:0];
+            symbols_m1_r <= i_pwdata[27:16];
+          end
+          ADDR_CFG_RANK_THRESH: rank_thresh_r <= i_pwdata[15:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Interrupt status
+  logic [INT_BITS-1:0] int_events;
+  logic [INT_BITS-1:0] int_clear;
+
+  assign int_events[INT_PACKET_DONE] = i_events.packet_done;
+  assign int_events[INT_CTX_TAKEN] = i_events.ctx_taken;
+  assign int_events[INT_COMMIT_REFUSED] = commit_refused;
+  assign int_events[INT_PROTO_ERR] = i_events.proto_err;
+  assign int_clear = (write_access && (i_paddr == ADDR_INT_STATUS)) ? i_pwdata[INT_BITS-1:0] : '0;
+  assign int_status_nxt = (int_status_r & ~int_clear) | int_events;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int_status_r <= '0;
+    end else begin
+      int_status_r <= int_status_nxt;
+    end
+  end
+
+  assign o_irq = |(int_status_r & int_enable_r);
+
+  // Statistics counters
+  logic [NUM_COUNTERS-1:0] cnt_event;
+
+  assign cnt_event[CNT_VECTORS] = i_events.vector_out;
+  assign cnt_event[CNT_PACKETS] = i_events.packet_done;
+  assign cnt_event[CNT_RANK_DEF] = i_events.rank_def_tone;
+  assign cnt_event[CNT_PED_SAT] = i_events.ped_sat;
+  assign cnt_event[CNT_LLR_CLIP] = i_events.llr_clip;
+  assign cnt_event[CNT_ZSAT] = i_events.zsat;
+  assign cnt_event[CNT_PROTO_ERR] = i_events.proto_err;
+  assign cnt_event[CNT_REFUSED] = commit_refused;
+  assign cnt_event[CNT_STALL] = i_events.stall_cycle;
+
+  always_comb begin
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (setup && !i_pwrite && is_counter && (32'(counter_sel) == i)) begin
+        cnt_nxt[i] = {31'd0, cnt_event[i]};
+      end else if (cnt_event[i] && (cnt_r[i] != '1)) begin
+        cnt_nxt[i] = cnt_r[i] + 32'd1;
+      end else begin
+        cnt_nxt[i] = cnt_r[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r <= '0;
+    end else begin
+      cnt_r <= cnt_nxt;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // APB protocol and commit invariants
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access);
+
+  a_ready_in_access_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> access);
+
+  a_push_only_when_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ctx_push |-> (i_ctx_level < 2'(CTX_QUEUE_DEPTH)) && !soft_busy);
+
+  a_no_push_in_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_soft_rst |-> !o_ctx_push);
+`endif
+
+endmodule

@@ -1,0 +1,124 @@
+/* Ankogel-MIMO register map as software sees it on APB */
+#ifndef ANK_REGS_H
+#define ANK_REGS_H
+
+/* Byte addresses */
+#define ANK_REG_ID               0x000u
+#define ANK_REG_BUILD            0x004u
+#define ANK_REG_CTRL             0x008u
+#define ANK_REG_STATUS           0x00Cu
+#define ANK_REG_INT_STATUS       0x010u
+#define ANK_REG_INT_ENABLE       0x014u
+#define ANK_REG_CFG_MODE         0x020u
+#define ANK_REG_CFG_QAM          0x024u
+#define ANK_REG_CFG_N0           0x028u
+#define ANK_REG_CFG_SIZE         0x02Cu
+#define ANK_REG_CFG_RANK_THRESH  0x030u
+#define ANK_REG_COMMIT           0x034u
+#define ANK_REG_CNT_VECTORS      0x040u
+#define ANK_REG_CNT_PACKETS      0x044u
+#define ANK_REG_CNT_RANK_DEF     0x048u
+#define ANK_REG_CNT_PED_SAT      0x04Cu
+#define ANK_REG_CNT_LLR_CLIP     0x050u
+#define ANK_REG_CNT_ZSAT         0x054u
+#define ANK_REG_CNT_PROTO_ERR    0x058u
+#define ANK_REG_CNT_REFUSED      0x05Cu
+#define ANK_REG_CNT_STALL        0x060u
+
+/* Reset values */
+#define ANK_ID_VALUE             0x414E4B01u
+#define ANK_CTRL_RESET           0x00000000u
+#define ANK_STATUS_RESET         0x00000040u
+#define ANK_INT_STATUS_RESET     0x00000000u
+#define ANK_INT_ENABLE_RESET     0x00000000u
+#define ANK_CFG_MODE_RESET       0x007F0014u
+#define ANK_CFG_QAM_RESET        0x00002222u
+#define ANK_CFG_N0_RESET         0x00000000u
+#define ANK_CFG_SIZE_RESET       0x000703FFu
+#define ANK_CFG_RANK_THRESH_RESET 0x00000000u
+#define ANK_CNT_RESET            0x00000000u
+
+/* BUILD */
+#define ANK_BUILD_ANT_SHIFT      0u
+#define ANK_BUILD_ANT_MASK       0x0000000Fu
+#define ANK_BUILD_QAM_SHIFT      4u
+#define ANK_BUILD_QAM_MASK       0x00000030u
+#define ANK_BUILD_KMAX_SHIFT     8u
+#define ANK_BUILD_KMAX_MASK      0x00001F00u
+#define ANK_BUILD_J_SHIFT        16u
+#define ANK_BUILD_J_MASK         0x00010000u
+
+/* CTRL */
+#define ANK_CTRL_SOFT_RESET_SHIFT 0u
+#define ANK_CTRL_SOFT_RESET_MASK 0x00000001u
+
+/* STATUS */
+#define ANK_STATUS_BANK0_SHIFT   0u
+#define ANK_STATUS_BANK0_MASK    0x00000003u
+#define ANK_STATUS_BANK1_SHIFT   2u
+#define ANK_STATUS_BANK1_MASK    0x0000000Cu
+#define ANK_STATUS_QUEUE_SHIFT   4u
+#define ANK_STATUS_QUEUE_MASK    0x00000030u
+#define ANK_STATUS_IDLE_SHIFT    6u
+#define ANK_STATUS_IDLE_MASK     0x00000040u
+#define ANK_STATUS_SOFT_RESET_SHIFT 7u
+#define ANK_STATUS_SOFT_RESET_MASK 0x00000080u
+#define ANK_STATUS_COMMIT_RESULT_SHIFT 8u
+#define ANK_STATUS_COMMIT_RESULT_MASK 0x00000300u
+
+#define ANK_BANK_FREE            0u
+#define ANK_BANK_FILLING         1u
+#define ANK_BANK_READY           2u
+#define ANK_BANK_ACTIVE          3u
+
+#define ANK_COMMIT_TAKEN         0u
+#define ANK_COMMIT_ILLEGAL       1u
+#define ANK_COMMIT_QUEUE_FULL    2u
+#define ANK_COMMIT_SOFT_RESET    3u
+
+/* INT_STATUS and INT_ENABLE */
+#define ANK_INT_PACKET_DONE      0x00000001u
+#define ANK_INT_CTX_TAKEN        0x00000002u
+#define ANK_INT_COMMIT_REFUSED   0x00000004u
+#define ANK_INT_PROTO_ERR        0x00000008u
+#define ANK_INT_MASK             0x0000000Fu
+
+/* CFG_MODE */
+#define ANK_CFG_MODE_N_SHIFT     0u
+#define ANK_CFG_MODE_N_MASK      0x00000007u
+#define ANK_CFG_MODE_K_SHIFT     4u
+#define ANK_CFG_MODE_K_MASK      0x00000030u
+#define ANK_CFG_MODE_STD_SHIFT   8u
+#define ANK_CFG_MODE_STD_MASK    0x00000100u
+#define ANK_CFG_MODE_CLIP_SHIFT  16u
+#define ANK_CFG_MODE_CLIP_MASK   0x007F0000u
+
+#define ANK_K4                   0u
+#define ANK_K8                   1u
+#define ANK_K16                  2u
+#define ANK_STD_80211            0u
+#define ANK_STD_38211            1u
+
+/* CFG_QAM, one field per stream */
+#define ANK_CFG_QAM_SHIFT(j)     (4u * (j))
+#define ANK_CFG_QAM_MASK(j)      (0x3u << (4u * (j)))
+
+#define ANK_QPSK                 0u
+#define ANK_QAM16                1u
+#define ANK_QAM64                2u
+#define ANK_QAM256               3u
+
+/* CFG_N0 holds N0 with 4 fractional bits */
+#define ANK_CFG_N0_FRAC_BITS     4u
+
+/* CFG_SIZE holds counts minus one */
+#define ANK_CFG_SIZE_TONES_SHIFT 0u
+#define ANK_CFG_SIZE_TONES_MASK  0x000003FFu
+#define ANK_CFG_SIZE_SYMBOLS_SHIFT 16u
+#define ANK_CFG_SIZE_SYMBOLS_MASK 0x0FFF0000u
+
+/* CFG_RANK_THRESH */
+#define ANK_CFG_RANK_THRESH_SHIFT 0u
+#define ANK_CFG_RANK_THRESH_MASK 0x0000FFFFu
+
+#endif /* ANK_REGS_H */
