@@ -1,0 +1,859 @@
+// Unit testbench of ingest against a reference written from the specification
+module tb_ingest #(
+    parameter int unsigned DUT_ANT = 4
+);
+  import ank_pkg::*;
+
+  localparam int unsigned WATCHDOG_CLOCKS = 400000;
+  localparam int unsigned DERIVE_LIMIT = 40;
+  localparam int unsigned RATE_TONES = 64;
+  localparam int unsigned RATE_Y = 96;
+
+  // Clock, reset, checks
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   passed = 0;
+  int   failed = 0;
+
+  always #5 clk = !clk;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%0t: %s", $time, what);
+    end
+  endfunction
+
+  initial begin
+    repeat (WATCHDOG_CLOCKS) @(posedge clk);
+    $fatal(1, "watchdog: testbench did not finish in %0d clocks", WATCHDOG_CLOCKS);
+  end
+
+  // DUT
+  logic                    ctx_push;
+  ctx_t                    ctx_in;
+  logic    [          1:0] ctx_level;
+  logic                    h_tvalid;
+  logic                    h_tready;
+  logic    [H_TDATA_W-1:0] h_tdata;
+  logic    [H_TUSER_W-1:0] h_tuser;
+  logic                    h_tlast;
+  logic                    y_tvalid;
+  logic                    y_tready;
+  logic    [Y_TDATA_W-1:0] y_tdata;
+  logic    [Y_TUSER_W-1:0] y_tuser;
+  logic                    y_tlast;
+  logic                    qrd_valid;
+  logic                    qrd_ready;
+  qrd_in_t                 qrd;
+  logic                    yv_valid;
+  logic                    yv_ready;
+  y_vec_t                  yv;
+  logic                    ev_proto_err;
+  logic                    ev_ctx_taken;
+  logic                    busy;
+
+  ank_ingest #(
+      .N_ANT(DUT_ANT)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_ctx_push    (ctx_push),
+      .i_ctx         (ctx_in),
+      .o_ctx_level   (ctx_level),
+      .i_h_tvalid    (h_tvalid),
+      .o_h_tready    (h_tready),
+      .i_h_tdata     (h_tdata),
+      .i_h_tuser     (h_tuser),
+      .i_h_tlast     (h_tlast),
+      .i_y_tvalid    (y_tvalid),
+      .o_y_tready    (y_tready),
+      .i_y_tdata     (y_tdata),
+      .i_y_tuser     (y_tuser),
+      .i_y_tlast     (y_tlast),
+      .o_qrd_valid   (qrd_valid),
+      .i_qrd_ready   (qrd_ready),
+      .o_qrd         (qrd),
+      .o_y_valid     (yv_valid),
+      .i_y_ready     (yv_ready),
+      .o_y           (yv),
+      .o_ev_proto_err(ev_proto_err),
+      .o_ev_ctx_taken(ev_ctx_taken),
+      .o_busy        (busy)
+  );
+
+  // Reference noise terms
+  typedef struct {
+    int unsigned sqrt_n0;
+    int unsigned inv_mant;
+    int          inv_exp;
+    bit          n0_zero;
+  } derived_t;
+
+  function automatic derived_t ref_derive(input longint unsigned n0);
+    derived_t        d;
+    longint          s;
+    int              lz;
+    longint unsigned nm;
+    if (n0 == 0) begin
+      d.sqrt_n0  = 0;
+      d.inv_mant = 65535;
+      d.inv_exp  = -16;
+      d.n0_zero  = 1'b1;
+      return d;
+    end
+    s = longint'($floor($sqrt(real'(n0))));
+    while (s * s > longint'(n0)) s--;
+    while ((s + 1) * (s + 1) <= longint'(n0)) s++;
+    lz = 0;
+    while ((64'd1 << (lz + 1)) <= n0) lz++;
+    d.sqrt_n0 = 32'(s);
+    d.inv_exp = lz - 15;
+    nm = (d.inv_exp >= 0) ? (n0 >> d.inv_exp) : (n0 << -d.inv_exp);
+    d.inv_mant = 32'((64'd2147483647) / nm);
+    d.n0_zero = 1'b0;
+    return d;
+  endfunction
+
+  // Reference scaling and tone exponent
+  function automatic longint ref_rnd(input longint v, input int n);
+    if (n <= 0) begin
+      return v * (64'sd1 <<< (-n));
+    end
+    return (v + (64'sd1 <<< (n - 1))) >>> n;
+  endfunction
+
+  typedef struct {
+    int re[4][4];
+    int im[4][4];
+  } cmat_t;
+
+  typedef struct {
+    cmat_t a;
+    int    x [4];
+    int    e_t;
+  } norm_t;
+
+  function automatic longint col_scale(input int q);
+    unique case (q)
+      0: return 46341;
+      1: return 20724;
+      2: return 10112;
+      default: return 5026;
+    endcase
+  endfunction
+
+  function automatic norm_t ref_tone(input cmat_t h, input ctx_t c, input derived_t d);
+    norm_t  out;
+    longint a_re [4] [4];
+    longint a_im [4] [4];
+    longint x_raw[4];
+    longint mx;
+    int     b;
+    int     sh;
+    mx = 0;
+    for (int j = 0; j < 4; j++) begin
+      bit active;
+      active   = (j < int'(c.nstreams));
+      x_raw[j] = active ? longint'(d.sqrt_n0) * col_scale(int'(c.qam[j])) : 0;
+      if (x_raw[j] > mx) mx = x_raw[j];
+      for (int r = 0; r < 4; r++) begin
+        a_re[r][j] = (active && (r < DUT_ANT)) ?
+            longint'(h.re[r][j]) * col_scale(int'(c.qam[j])) * 4 : 0;
+        a_im[r][j] = (active && (r < DUT_ANT)) ?
+            longint'(h.im[r][j]) * col_scale(int'(c.qam[j])) * 4 : 0;
+        if (a_re[r][j] > mx) mx = a_re[r][j];
+        if (-a_re[r][j] > mx) mx = -a_re[r][j];
+        if (a_im[r][j] > mx) mx = a_im[r][j];
+        if (-a_im[r][j] > mx) mx = -a_im[r][j];
+      end
+    end
+    b = 0;
+    while ((mx >> (b + 1)) != 0) b++;
+    sh = 12 - b;
+    out.e_t = 30 - b;
+    for (int j = 0; j < 4; j++) begin
+      out.x[j] = int'(ref_rnd(x_raw[j], -sh));
+      for (int r = 0; r < 4; r++) begin
+        out.a.re[r][j] = int'(ref_rnd(a_re[r][j], -sh));
+        out.a.im[r][j] = int'(ref_rnd(a_im[r][j], -sh));
+      end
+    end
+    return out;
+  endfunction
+
+  // Expected outputs
+  typedef struct {
+    norm_t    n;
+    int       tone;
+    bit       first;
+    bit       last;
+    bit       bank;
+    ctx_t     cfg;
+    derived_t d;
+  } exp_qrd_t;
+
+  typedef struct {
+    int re[4];
+    int im[4];
+    int tone;
+    int symbol;
+    bit first;
+    bit last;
+    bit perr;
+  } exp_y_t;
+
+  typedef struct {
+    logic [H_TDATA_W-1:0] data;
+    logic [H_TUSER_W-1:0] user;
+    logic                 last;
+  } h_beat_t;
+
+  typedef struct {
+    logic [Y_TDATA_W-1:0] data;
+    logic [Y_TUSER_W-1:0] user;
+    logic                 last;
+  } y_beat_t;
+
+  typedef enum {
+    FR_CLEAN,
+    FR_EARLY,
+    FR_MISSING,
+    FR_SURPLUS,
+    FR_INDEX,
+    FR_INDEX_ALL
+  } fault_e;
+
+  exp_qrd_t exp_qrd             [$];
+  exp_y_t   exp_y               [$];
+  h_beat_t  h_beats             [$];
+  y_beat_t  y_beats             [$];
+  ctx_t     ctx_list            [$];
+  int       expected_errors = 0;
+  int       seen_errors = 0;
+  int       seen_taken = 0;
+  int       packets_built = 0;
+
+  function automatic logic signed [15:0] rand_iq(input int style);
+    unique case (style)
+      0: return 16'($urandom);
+      1: return 16'($signed(4'($urandom)));
+      2: return ($urandom_range(0, 1) != 0) ? 16'sh8000 : 16'sh7FFF;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic ctx_t rand_ctx(input int tones, input int symbols, input longint unsigned n0);
+    ctx_t c;
+    c = '0;
+    c.nstreams = 3'($urandom_range(1, DUT_ANT));
+    for (int j = 0; j < 4; j++) c.qam[j] = qam_e'($urandom_range(0, 3));
+    c.kmode = kmode_e'($urandom_range(0, 2));
+    c.n0 = 32'(n0);
+    c.tones_m1 = 10'(tones - 1);
+    c.symbols_m1 = 12'(symbols - 1);
+    c.llr_std = llr_std_e'($urandom_range(0, 1));
+    c.clip = 7'($urandom_range(1, 127));
+    c.rank_thresh = 16'($urandom);
+    return c;
+  endfunction
+
+  function automatic longint unsigned rand_n0();
+    unique case ($urandom_range(
+        0, 5
+    ))
+      0: return 0;
+      1: return $urandom_range(1, 64);
+      2: return 64'd1 << $urandom_range(0, 31);
+      3: return 64'hFFFF_FFFF;
+      default: return longint'($urandom);
+    endcase
+  endfunction
+
+  // One packet on both streams with an optional framing fault on each
+  function automatic void build_packet(input ctx_t c, input fault_e h_fault, input fault_e y_fault,
+                                       input int tone_style);
+    int       tones;
+    int       symbols;
+    int       beats;
+    int       cut;
+    derived_t d;
+    cmat_t    h       [];
+    bit       sent    [];
+    tones = int'(c.tones_m1) + 1;
+    symbols = int'(c.symbols_m1) + 1;
+    d = ref_derive(c.n0);
+    ctx_list.push_back(c);
+
+    // H beats
+    beats = 2 * tones;
+    h = new[tones];
+    sent = new[beats];
+    cut = (beats > 1) ? $urandom_range(0, beats - 2) : 0;
+    for (int t = 0; t < tones; t++) begin
+      int style;
+      style = (tone_style >= 0) ? tone_style : $urandom_range(0, 3);
+      for (int r = 0; r < 4; r++) begin
+        for (int col = 0; col < 4; col++) begin
+          h[t].re[r][col] = int'(rand_iq(style));
+          h[t].im[r][col] = int'(rand_iq(style));
+        end
+      end
+    end
+    for (int b = 0; b < beats; b++) begin
+      h_beat_t beat;
+      int      t;
+      t = b / 2;
+      if ((h_fault == FR_EARLY) && (b > cut)) begin
+        sent[b] = 1'b0;
+        continue;
+      end
+      sent[b] = 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        for (int r = 0; r < 4; r++) begin
+          beat.data[32*(4*k+r)+:16] = 16'(h[t].re[r][2*(b%2)+k]);
+          beat.data[32*(4*k+r)+16+:16] = 16'(h[t].im[r][2*(b%2)+k]);
+        end
+      end
+      beat.user = 10'(t);
+      beat.last = (b == beats - 1);
+      if ((h_fault == FR_EARLY) && (b == cut)) beat.last = 1'b1;
+      if ((h_fault == FR_MISSING) || (h_fault == FR_SURPLUS)) beat.last = 1'b0;
+      if ((h_fault == FR_INDEX) && (b == cut)) beat.user = beat.user ^ 10'h2A5;
+      if (h_fault == FR_INDEX_ALL) begin
+        beat.user = beat.user ^ 10'h2A5;
+        expected_errors++;
+      end
+      h_beats.push_back(beat);
+    end
+    if (h_fault == FR_SURPLUS) begin
+      h_beat_t extra;
+      extra.data = {8{32'hDEAD_BEEF}};
+      extra.user = 10'(tones + 1);
+      extra.last = 1'b1;
+      h_beats.push_back(extra);
+    end
+    if ((h_fault != FR_CLEAN) && (h_fault != FR_INDEX_ALL)) expected_errors++;
+
+    // Expected matrices, with padded beats at zero
+    for (int t = 0; t < tones; t++) begin
+      exp_qrd_t e;
+      cmat_t    m;
+      m = h[t];
+      for (int half = 0; half < 2; half++) begin
+        if (!sent[2*t+half]) begin
+          for (int r = 0; r < 4; r++) begin
+            for (int k = 0; k < 2; k++) begin
+              m.re[r][2*half+k] = 0;
+              m.im[r][2*half+k] = 0;
+            end
+          end
+        end
+      end
+      e.n = ref_tone(m, c, d);
+      e.tone = t;
+      e.first = (t == 0);
+      e.last = (t == tones - 1);
+      e.bank = packets_built[0];
+      e.cfg = c;
+      e.d = d;
+      exp_qrd.push_back(e);
+    end
+
+    // y beats, symbol-major
+    beats = tones * symbols;
+    cut   = (beats > 1) ? $urandom_range(0, beats - 2) : 0;
+    for (int b = 0; b < beats; b++) begin
+      y_beat_t beat;
+      exp_y_t  e;
+      int      t;
+      int      s;
+      t = b % tones;
+      s = b / tones;
+      for (int r = 0; r < 4; r++) begin
+        e.re[r] = int'(rand_iq(0));
+        e.im[r] = int'(rand_iq(0));
+        beat.data[32*r+:16] = 16'(e.re[r]);
+        beat.data[32*r+16+:16] = 16'(e.im[r]);
+        if (r >= DUT_ANT) begin
+          e.re[r] = 0;
+          e.im[r] = 0;
+        end
+      end
+      beat.user = {12'(s), 10'(t)};
+      beat.last = (b == beats - 1);
+      e.tone = t;
+      e.symbol = s;
+      e.first = (b == 0);
+      e.last = (b == beats - 1);
+      e.perr = 1'b0;
+      if ((y_fault == FR_EARLY) && (b == cut)) beat.last = 1'b1;
+      if ((y_fault == FR_MISSING) || (y_fault == FR_SURPLUS)) beat.last = 1'b0;
+      if (y_fault == FR_INDEX_ALL) begin
+        beat.user = beat.user ^ 22'h15A5A5;
+        e.perr = 1'b1;
+        expected_errors++;
+      end
+      if ((y_fault == FR_INDEX) && (b == cut)) begin
+        beat.user = beat.user ^ 22'h15A5A5;
+        e.perr = 1'b1;
+      end
+      if ((y_fault == FR_EARLY) && (b > cut)) begin
+        for (int r = 0; r < 4; r++) begin
+          e.re[r] = 0;
+          e.im[r] = 0;
+        end
+        e.perr = 1'b1;
+      end else begin
+        y_beats.push_back(beat);
+      end
+      exp_y.push_back(e);
+    end
+    if (y_fault == FR_SURPLUS) begin
+      y_beat_t extra;
+      extra.data = {4{32'hBAD0_0BAD}};
+      extra.user = {12'd3, 10'd5};
+      extra.last = 1'b0;
+      y_beats.push_back(extra);
+      extra.user = {12'd0, 10'd9};
+      extra.last = 1'b1;
+      y_beats.push_back(extra);
+    end
+    if ((y_fault != FR_CLEAN) && (y_fault != FR_INDEX_ALL)) expected_errors++;
+    packets_built++;
+  endfunction
+
+  // Stream sources and sinks
+  int unsigned h_gap_pct = 0;
+  int unsigned y_gap_pct = 0;
+  int unsigned qrd_stall_pct = 0;
+  int unsigned y_stall_pct = 0;
+  bit          auto_push = 1'b1;
+  bit          sources_on = 1'b1;
+
+  bit          h_hold = 1'b0;
+  bit          y_hold = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !sources_on) begin
+      h_hold <= 1'b0;
+      y_hold <= 1'b0;
+    end else begin
+      h_hold <= h_tvalid && !h_tready;
+      y_hold <= y_tvalid && !y_tready;
+      if (h_tvalid && h_tready) begin
+        void'(h_beats.pop_front());
+      end
+      if (y_tvalid && y_tready) begin
+        void'(y_beats.pop_front());
+      end
+    end
+  end
+
+  // A valid beat stays up until it is taken
+  always @(negedge clk) begin
+    if (!rst_n || !sources_on) begin
+      h_tvalid <= 1'b0;
+      y_tvalid <= 1'b0;
+    end else begin
+      h_tvalid  <= h_hold || ((h_beats.size() != 0) && ($urandom_range(0, 99) >= h_gap_pct));
+      y_tvalid  <= y_hold || ((y_beats.size() != 0) && ($urandom_range(0, 99) >= y_gap_pct));
+      qrd_ready <= ($urandom_range(0, 99) >= qrd_stall_pct);
+      yv_ready  <= ($urandom_range(0, 99) >= y_stall_pct);
+    end
+  end
+
+  always_comb begin
+    h_tdata = (h_beats.size() != 0) ? h_beats[0].data : '0;
+    h_tuser = (h_beats.size() != 0) ? h_beats[0].user : '0;
+    h_tlast = (h_beats.size() != 0) ? h_beats[0].last : 1'b0;
+    y_tdata = (y_beats.size() != 0) ? y_beats[0].data : '0;
+    y_tuser = (y_beats.size() != 0) ? y_beats[0].user : '0;
+    y_tlast = (y_beats.size() != 0) ? y_beats[0].last : 1'b0;
+  end
+
+  // Context pushes, never into a full queue
+  logic manual_push = 1'b0;
+  ctx_t manual_ctx = '0;
+
+  always @(negedge clk) begin
+    if (auto_push) begin
+      ctx_push <= 1'b0;
+      if (rst_n && (ctx_list.size() != 0) && (ctx_level < 2'd2) && !ctx_push) begin
+        ctx_push <= 1'b1;
+        ctx_in   <= ctx_list.pop_front();
+      end
+    end else begin
+      ctx_push <= manual_push;
+      ctx_in   <= manual_ctx;
+    end
+  end
+
+  // Scoreboards
+  int qrd_seen = 0;
+  int y_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ev_proto_err) seen_errors++;
+      if (ev_ctx_taken) seen_taken++;
+      if (qrd_valid && qrd_ready) begin
+        qrd_seen++;
+        if (exp_qrd.size() == 0) begin
+          check(1'b0, "matrix with none expected");
+        end else begin
+          exp_qrd_t e;
+          bit       ok;
+          e  = exp_qrd.pop_front();
+          ok = 1'b1;
+          for (int r = 0; r < 4; r++) begin
+            for (int col = 0; col < 4; col++) begin
+              ok &= (int'(qrd.h[r][col].re) == e.n.a.re[r][col]);
+              ok &= (int'(qrd.h[r][col].im) == e.n.a.im[r][col]);
+            end
+          end
+          check(ok, $sformatf("matrix %0d tone %0d: scaled H", qrd_seen, e.tone));
+          ok = 1'b1;
+          for (int j = 0; j < 4; j++) ok &= (int'(qrd.ext[j]) == e.n.x[j]);
+          check(ok, $sformatf(
+                "matrix %0d tone %0d: extension %p expected %p", qrd_seen, e.tone, qrd.ext, e.n.x));
+          check(
+              int'(qrd.e_t) == e.n.e_t, $sformatf(
+              "matrix %0d tone %0d: e_t %0d expected %0d", qrd_seen, e.tone, int'(qrd.e_t), e.n.e_t
+              ));
+          check((int'(qrd.tone) == e.tone) && (qrd.first == e.first) && (qrd.last == e.last),
+                $sformatf(
+                "matrix %0d: tone %0d first %0b last %0b, expected %0d %0b %0b",
+                qrd_seen,
+                qrd.tone,
+                qrd.first,
+                qrd.last,
+                e.tone,
+                e.first,
+                e.last
+                ));
+          check(qrd.bank == e.bank, $sformatf("matrix %0d: bank", qrd_seen));
+          check(qrd.ctx.cfg == e.cfg, $sformatf("matrix %0d: context settings", qrd_seen));
+          check(
+              (int'(qrd.ctx.sqrt_n0) == int'(e.d.sqrt_n0)) &&
+                (int'(qrd.ctx.inv_mant) == int'(e.d.inv_mant)) &&
+                (int'(qrd.ctx.inv_exp) == e.d.inv_exp) && (qrd.ctx.n0_zero == e.d.n0_zero),
+              $sformatf(
+              "matrix %0d: N0 0x%08h derived %0d %0d %0d %0b, expected %0d %0d %0d %0b",
+              qrd_seen,
+              e.cfg.n0,
+              qrd.ctx.sqrt_n0,
+              qrd.ctx.inv_mant,
+              int'(qrd.ctx.inv_exp),
+              qrd.ctx.n0_zero,
+              e.d.sqrt_n0,
+              e.d.inv_mant,
+              e.d.inv_exp,
+              e.d.n0_zero
+              ));
+        end
+      end
+      if (yv_valid && yv_ready) begin
+        y_seen++;
+        if (exp_y.size() == 0) begin
+          check(1'b0, "y vector with none expected");
+        end else begin
+          exp_y_t e;
+          bit     ok;
+          e  = exp_y.pop_front();
+          ok = 1'b1;
+          for (int r = 0; r < 4; r++) begin
+            ok &= (int'(yv.y[r].re) == e.re[r]) && (int'(yv.y[r].im) == e.im[r]);
+          end
+          check(ok, $sformatf("y %0d: samples", y_seen));
+          check(
+              (int'(yv.tone) == e.tone) && (int'(yv.symbol) == e.symbol) &&
+                (yv.first == e.first) && (yv.last == e.last) && (yv.perr == e.perr),
+              $sformatf(
+              "y %0d: tone %0d symbol %0d first %0b last %0b perr %0b, expected %0d %0d %0b %0b %0b",
+              y_seen,
+              yv.tone,
+              yv.symbol,
+              yv.first,
+              yv.last,
+              yv.perr,
+              e.tone,
+              e.symbol,
+              e.first,
+              e.last,
+              e.perr
+              ));
+        end
+      end
+    end
+  end
+
+  // Helpers
+  task automatic wait_drained(input int limit, input string what);
+    int n;
+    n = 0;
+    while (((exp_qrd.size() != 0) || (exp_y.size() != 0) || (h_beats.size() != 0) ||
+            (y_beats.size() != 0) || (ctx_list.size() != 0)) && (n < limit)) begin
+      @(posedge clk);
+      n++;
+    end
+    repeat (8) @(posedge clk);
+    check(
+        (exp_qrd.size() == 0) && (exp_y.size() == 0) && (h_beats.size() == 0) &&
+          (y_beats.size() == 0),
+        $sformatf(
+        "%s: drained (%0d matrices, %0d y left, %0d/%0d beats unsent)",
+        what,
+        exp_qrd.size(),
+        exp_y.size(),
+        h_beats.size(),
+        y_beats.size()
+        ));
+  endtask
+
+  task automatic check_errors(input string what);
+    check(seen_errors == expected_errors, $sformatf(
+          "%s: %0d protocol errors, expected %0d", what, seen_errors, expected_errors));
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Tests
+  initial begin
+    qrd_ready = 1'b1;
+    yv_ready  = 1'b1;
+    void'($urandom(1));
+    do_reset();
+    check(ctx_level == 2'd0, "queue empty after reset");
+    check(!busy, "idle after reset");
+
+    // Noise terms at zero, small, large and powers of two
+    begin
+      automatic
+      longint unsigned
+      n0s[] = '{
+          0,
+          1,
+          2,
+          3,
+          4,
+          15,
+          16,
+          17,
+          255,
+          256,
+          32767,
+          32768,
+          32769,
+          65535,
+          65536,
+          65537,
+          64'h7FFF_FFFF,
+          64'h8000_0000,
+          64'hFFFF_FFFF,
+          64'h1234_5678,
+          64'h0000_0400,
+          64'hFFFE_0001
+      };
+      foreach (n0s[i]) build_packet(rand_ctx(1, 1, n0s[i]), FR_CLEAN, FR_CLEAN, 0);
+      wait_drained(5000, "noise terms");
+    end
+
+    // Random packets on clean streams, then with gaps and back pressure
+    for (int p = 0; p < 12; p++) begin
+      build_packet(rand_ctx($urandom_range(1, 9), $urandom_range(1, 3), rand_n0()), FR_CLEAN,
+                   FR_CLEAN, -1);
+    end
+    wait_drained(5000, "clean packets");
+    h_gap_pct = 30;
+    y_gap_pct = 30;
+    qrd_stall_pct = 40;
+    y_stall_pct = 40;
+    for (int p = 0; p < 12; p++) begin
+      build_packet(rand_ctx($urandom_range(1, 9), $urandom_range(1, 3), rand_n0()), FR_CLEAN,
+                   FR_CLEAN, -1);
+    end
+    wait_drained(10000, "back pressure");
+    check_errors("clean traffic");
+
+    // Framing faults on each stream, each followed by a clean packet
+    for (int f = 1; f < 5; f++) begin
+      build_packet(rand_ctx($urandom_range(2, 6), $urandom_range(1, 3), rand_n0()), fault_e'(f),
+                   FR_CLEAN, -1);
+      build_packet(rand_ctx($urandom_range(1, 4), $urandom_range(1, 2), rand_n0()), FR_CLEAN,
+                   FR_CLEAN, -1);
+      build_packet(rand_ctx($urandom_range(2, 6), $urandom_range(1, 3), rand_n0()), FR_CLEAN,
+                   fault_e'(f), -1);
+      build_packet(rand_ctx($urandom_range(1, 4), $urandom_range(1, 2), rand_n0()), FR_CLEAN,
+                   FR_CLEAN, -1);
+      wait_drained(10000, $sformatf("framing fault %s", fault_e'(f)));
+      check_errors($sformatf("framing fault %s", fault_e'(f)));
+    end
+
+    // Missing tlast followed at once by the next packet's first beat
+    h_gap_pct = 0;
+    y_gap_pct = 0;
+    qrd_stall_pct = 0;
+    y_stall_pct = 0;
+    build_packet(rand_ctx(3, 2, rand_n0()), FR_MISSING, FR_MISSING, -1);
+    build_packet(rand_ctx(2, 2, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
+    build_packet(rand_ctx(1, 1, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
+    wait_drained(5000, "missing tlast then next packet");
+    check_errors("missing tlast then next packet");
+
+    // Errors on both streams in the same clocks are all counted
+    build_packet(rand_ctx(2, 2, rand_n0()), FR_INDEX_ALL, FR_INDEX_ALL, -1);
+    build_packet(rand_ctx(3, 1, rand_n0()), FR_INDEX_ALL, FR_INDEX_ALL, -1);
+    wait_drained(2000, "errors on both streams");
+    check_errors("errors on both streams");
+    check(seen_taken == packets_built, $sformatf(
+          "%0d contexts taken for %0d packets", seen_taken, packets_built));
+
+    // H waits at its first beat for a late commit (DR1)
+    begin
+      int   waited;
+      int   mark;
+      ctx_t c;
+      auto_push = 1'b0;
+      c = rand_ctx(2, 1, 64'h0003_1415);
+      build_packet(c, FR_CLEAN, FR_CLEAN, -1);
+      void'(ctx_list.pop_back());
+      mark = qrd_seen;
+      repeat (20) @(posedge clk);
+      check(h_tvalid && !h_tready, "H beat waits without a context");
+      check(qrd_seen == mark, "no matrix while waiting");
+      @(posedge clk);
+      manual_ctx  = c;
+      manual_push = 1'b1;
+      @(posedge clk);
+      manual_push = 1'b0;
+      waited = 0;
+      while (!(h_tvalid && h_tready)) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(waited <= DERIVE_LIMIT, $sformatf("late context derived in %0d clocks", waited));
+      check(waited > 1, "H did not take the context before its derivation");
+      wait_drained(2000, "late commit");
+    end
+
+    // Two commits on consecutive clocks, one-tone packets (DR1)
+    begin
+      ctx_t c0;
+      ctx_t c1;
+      c0 = rand_ctx(1, 1, 64'h0000_0001);
+      c1 = rand_ctx(1, 2, 64'hFFFF_FFFF);
+      build_packet(c0, FR_CLEAN, FR_CLEAN, 2);
+      build_packet(c1, FR_CLEAN, FR_CLEAN, 2);
+      void'(ctx_list.pop_back());
+      void'(ctx_list.pop_back());
+      @(posedge clk);
+      manual_ctx  = c0;
+      manual_push = 1'b1;
+      @(posedge clk);
+      manual_ctx = c1;
+      @(posedge clk);
+      manual_push = 1'b0;
+      @(negedge clk);
+      check(ctx_level == 2'd2, "both contexts queued");
+      wait_drained(2000, "back-to-back commits");
+      auto_push = 1'b1;
+    end
+    check_errors("directed context cases");
+
+    // Sustained rate of matrices and vectors
+    begin
+      int   first_clock;
+      int   last_clock;
+      int   count;
+      int   clock;
+      ctx_t c;
+      c = rand_ctx(RATE_TONES, 1, 64'h100);
+      build_packet(c, FR_CLEAN, FR_CLEAN, 0);
+      first_clock = -1;
+      last_clock = 0;
+      count = 0;
+      clock = 0;
+      while ((count < RATE_TONES) && (clock < 4000)) begin
+        @(posedge clk);
+        clock++;
+        if (qrd_valid && qrd_ready) begin
+          if (first_clock < 0) first_clock = clock;
+          last_clock = clock;
+          count++;
+        end
+      end
+      check(last_clock - first_clock == 2 * (RATE_TONES - 1), $sformatf(
+            "H rate: %0d matrices over %0d clocks", count, last_clock - first_clock + 1));
+      wait_drained(4000, "rate");
+    end
+    begin
+      int   first_clock;
+      int   last_clock;
+      int   count;
+      ctx_t c;
+      c = rand_ctx(RATE_Y / 4, 4, 64'h100);
+      y_stall_pct = 0;
+      auto_push = 1'b1;
+      build_packet(c, FR_CLEAN, FR_CLEAN, 0);
+      first_clock = -1;
+      last_clock = 0;
+      count = 0;
+      for (int clock = 0; (count < RATE_Y) && (clock < 4000); clock++) begin
+        @(posedge clk);
+        if (yv_valid && yv_ready) begin
+          if (first_clock < 0) first_clock = clock;
+          last_clock = clock;
+          count++;
+        end
+      end
+      check(last_clock - first_clock == RATE_Y - 1, $sformatf(
+            "y rate: %0d vectors over %0d clocks", count, last_clock - first_clock + 1));
+      wait_drained(4000, "y rate");
+    end
+    check_errors("rate");
+
+    // Reset in mid-traffic, then a clean start
+    begin
+      bit ready_low;
+      h_gap_pct = 10;
+      y_gap_pct = 10;
+      build_packet(rand_ctx(16, 4, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
+      repeat (30) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b0;
+      ready_low = 1'b1;
+      for (int i = 0; i < 4; i++) begin
+        #1;
+        ready_low &= !h_tready && !y_tready;
+        @(negedge clk);
+      end
+      check(ready_low, "readies low in every clock of reset");
+      check(!qrd_valid && !yv_valid, "outputs invalid in reset");
+      h_beats.delete();
+      y_beats.delete();
+      exp_qrd.delete();
+      exp_y.delete();
+      ctx_list.delete();
+      packets_built = 0;
+      rst_n = 1'b1;
+      check(ctx_level == 2'd0, "queue emptied by reset");
+      build_packet(rand_ctx(3, 2, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
+      build_packet(rand_ctx(2, 1, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
+      wait_drained(4000, "after reset");
+    end
+
+    repeat (10) @(posedge clk);
+    check(!busy, "idle at the end");
+    $display("RESULT: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

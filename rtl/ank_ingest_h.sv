@@ -1,0 +1,372 @@
+// H intake: framing, column scaling and per-tone block-floating-point normalization.
+//
+// Beats are framed by count and scaled as they arrive, two columns per beat,
+// by the stream's COL_SCALE. The second beat of a tone completes the matrix,
+// and we take the tone exponent from the OR of all magnitudes with the MMSE
+// extension entries, then shift and round every value into 16 bits. The whole
+// pipe advances together when the output register is free or taken.
+module ank_ingest_h
+  import ank_pkg::*;
+#(
+    parameter int unsigned N_ANT = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                 i_h_tvalid,
+    output logic                 o_h_tready,
+    input  logic [H_TDATA_W-1:0] i_h_tdata,
+    input  logic [H_TUSER_W-1:0] i_h_tuser,
+    input  logic                 i_h_tlast,
+
+    input  logic     i_ctx_valid,
+    input  ctx_der_t i_ctx,
+    output logic     o_ctx_take,
+
+    output logic    o_qrd_valid,
+    input  logic    i_qrd_ready,
+    output qrd_in_t o_qrd,
+
+    output logic o_proto_err,
+    output logic o_busy
+);
+
+  localparam int unsigned COLS_PER_BEAT = 2;
+  localparam int unsigned PROD_W = 32;
+  localparam int unsigned MAG_W = PROD_W + 2;
+  localparam int unsigned LEAD_W = $clog2(MAG_W);
+  localparam int unsigned SHIFT_W = PROD_W + 16;
+  localparam int signed E_T_BASE = 30;
+  localparam int unsigned A_SHIFT = 15;
+  localparam int unsigned X_SHIFT = 13;
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef prod_t [1:0] cprod_t;
+
+  // Column scale as constant products
+  function automatic prod_t scale_signed(input logic signed [IQ_W-1:0] value, input qam_e qam,
+                                         input logic active);
+    prod_t wide;
+    wide = PROD_W'(value);
+    if (!active) begin
+      return '0;
+    end
+    unique case (qam)
+      QAM4: return wide * prod_t'(COL_SCALE[0]);
+      QAM16: return wide * prod_t'(COL_SCALE[1]);
+      QAM64: return wide * prod_t'(COL_SCALE[2]);
+      default: return wide * prod_t'(COL_SCALE[3]);
+    endcase
+  endfunction
+
+  function automatic logic [PROD_W-1:0] scale_unsigned(input logic [SQRT_N0_W-1:0] value,
+                                                       input qam_e qam, input logic active);
+    logic [PROD_W-1:0] wide;
+    wide = PROD_W'(value);
+    if (!active) begin
+      return '0;
+    end
+    unique case (qam)
+      QAM4: return wide * PROD_W'(COL_SCALE[0]);
+      QAM16: return wide * PROD_W'(COL_SCALE[1]);
+      QAM64: return wide * PROD_W'(COL_SCALE[2]);
+      default: return wide * PROD_W'(COL_SCALE[3]);
+    endcase
+  endfunction
+
+  function automatic logic [PROD_W-1:0] magnitude(input prod_t value);
+    return value[PROD_W-1] ? PROD_W'(-value) : PROD_W'(value);
+  endfunction
+
+  function automatic logic [LEAD_W-1:0] leading_one(input logic [MAG_W-1:0] value);
+    leading_one = '0;
+    for (int i = 0; i < MAG_W; i++) begin
+      if (value[i]) begin
+        leading_one = LEAD_W'(i);
+      end
+    end
+  endfunction
+
+  // rnd(A_raw, b - 12) with A_raw = 4 p, done as a shift to one extra bit and a round.
+  // Bits above the low 17 of the shift are sign copies because b bounds the value.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [IQ_W-1:0] normalize_a(input prod_t value,
+                                                         input logic [LEAD_W-1:0] lead);
+    logic signed [SHIFT_W-1:0] shifted;
+    logic signed [     IQ_W:0] half_up;
+    shifted = (SHIFT_W'(value) <<< A_SHIFT) >>> lead;
+    half_up = (IQ_W + 1)'(shifted) + 17'sd1;
+    return IQ_W'(half_up >>> 1);
+  endfunction
+
+  function automatic logic [IQ_W-1:0] normalize_x(input logic [PROD_W-1:0] value,
+                                                  input logic [LEAD_W-1:0] lead);
+    logic [SHIFT_W-1:0] shifted;
+    logic [     IQ_W:0] half_up;
+    shifted = (SHIFT_W'(value) << X_SHIFT) >> lead;
+    half_up = (IQ_W + 1)'(shifted) + 17'd1;
+    return IQ_W'(half_up >> 1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pipe advance
+  logic out_valid_r;
+  logic advance;
+
+  assign advance = !out_valid_r || i_qrd_ready;
+
+  // Framing
+  logic                beat;
+  logic                pad;
+  logic                half;
+  logic [  TONE_W-1:0] tone;
+  logic                first;
+  logic                last;
+  logic                frame_busy;
+  logic                start;
+  logic [SYMBOL_W-1:0] unused_symbol;
+  logic                unused_index_err;
+
+  ank_frame #(
+      .SUB_BEATS(COLS_PER_BEAT),
+      .INDEX_W  (H_TUSER_W)
+  ) u_frame (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_h_tvalid),
+      .o_ready     (o_h_tready),
+      .i_index     (i_h_tuser),
+      .i_last      (i_h_tlast),
+      .i_ctx_valid (i_ctx_valid),
+      .i_tones_m1  (i_ctx.cfg.tones_m1),
+      .i_symbols_m1('0),
+      .o_start     (start),
+      .i_advance   (advance),
+      .o_beat      (beat),
+      .o_pad       (pad),
+      .o_sub       (half),
+      .o_tone      (tone),
+      .o_symbol    (unused_symbol),
+      .o_first     (first),
+      .o_last      (last),
+      .o_index_err (unused_index_err),
+      .o_proto_err (o_proto_err),
+      .o_busy      (frame_busy)
+  );
+
+  assign o_ctx_take = start;
+
+  // Packet context and bank
+  ctx_der_t pkt_ctx_r;
+  logic     pkt_bank_r;
+  logic     next_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pkt_ctx_r   <= '0;
+      pkt_bank_r  <= 1'b0;
+      next_bank_r <= 1'b0;
+    end else if (start) begin
+      pkt_ctx_r   <= i_ctx;
+      pkt_bank_r  <= next_bank_r;
+      next_bank_r <= !next_bank_r;
+    end
+  end
+
+  // Beat stage
+  typedef struct packed {
+    logic              half;
+    logic [TONE_W-1:0] tone;
+    logic              first;
+    logic              last;
+    logic              bank;
+    ctx_der_t          ctx;
+  } beat_meta_t;
+
+  logic                                        s1_valid_r;
+  beat_meta_t                                  s1_meta_r;
+  cplx16_t    [ANT_MAX-1:0][COLS_PER_BEAT-1:0] s1_data_r;
+  cplx16_t    [ANT_MAX-1:0][COLS_PER_BEAT-1:0] beat_data;
+
+  always_comb begin
+    for (int r = 0; r < ANT_MAX; r++) begin
+      for (int k = 0; k < COLS_PER_BEAT; k++) begin
+        beat_data[r][k] = i_h_tdata[32*(k*ANT_MAX+r)+:32];
+        if (pad || (r >= N_ANT)) begin
+          beat_data[r][k] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_meta_r  <= '0;
+      s1_data_r  <= '0;
+    end else if (advance) begin
+      s1_valid_r <= beat;
+      if (beat) begin
+        s1_meta_r.half <= half;
+        s1_meta_r.tone <= tone;
+        s1_meta_r.first <= first;
+        s1_meta_r.last <= last;
+        s1_meta_r.bank <= start ? next_bank_r : pkt_bank_r;
+        s1_meta_r.ctx <= start ? i_ctx : pkt_ctx_r;
+        s1_data_r <= beat_data;
+      end
+    end
+  end
+
+  // Column and extension products
+  logic                                        s2_valid_r;
+  beat_meta_t                                  s2_meta_r;
+  cprod_t     [ANT_MAX-1:0][COLS_PER_BEAT-1:0] s2_prod_r;
+  logic       [ANT_MAX-1:0][       PROD_W-1:0] s2_ext_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_meta_r  <= '0;
+      s2_prod_r  <= '0;
+      s2_ext_r   <= '0;
+    end else if (advance) begin
+      s2_valid_r <= s1_valid_r;
+      if (s1_valid_r) begin
+        s2_meta_r <= s1_meta_r;
+        for (int k = 0; k < COLS_PER_BEAT; k++) begin
+          for (int r = 0; r < ANT_MAX; r++) begin
+            s2_prod_r[r][k][0] <= scale_signed(
+                s1_data_r[r][k].re,
+                s1_meta_r.ctx.cfg.qam[COLS_PER_BEAT*s1_meta_r.half+k],
+                32'(COLS_PER_BEAT * s1_meta_r.half + k) < 32'(s1_meta_r.ctx.cfg.nstreams)
+            );
+            s2_prod_r[r][k][1] <= scale_signed(
+                s1_data_r[r][k].im,
+                s1_meta_r.ctx.cfg.qam[COLS_PER_BEAT*s1_meta_r.half+k],
+                32'(COLS_PER_BEAT * s1_meta_r.half + k) < 32'(s1_meta_r.ctx.cfg.nstreams)
+            );
+          end
+        end
+        for (int j = 0; j < ANT_MAX; j++) begin
+          s2_ext_r[j] <= scale_unsigned(s1_meta_r.ctx.sqrt_n0, s1_meta_r.ctx.cfg.qam[j],
+                                        j < 32'(s1_meta_r.ctx.cfg.nstreams));
+        end
+      end
+    end
+  end
+
+  // Tone assembly and exponent
+  logic [PROD_W-1:0] s2_or;
+  logic [PROD_W-1:0] ext_or;
+
+  always_comb begin
+    s2_or  = '0;
+    ext_or = '0;
+    for (int r = 0; r < ANT_MAX; r++) begin
+      for (int k = 0; k < COLS_PER_BEAT; k++) begin
+        s2_or |= magnitude(s2_prod_r[r][k][0]) | magnitude(s2_prod_r[r][k][1]);
+      end
+    end
+    for (int j = 0; j < ANT_MAX; j++) begin
+      ext_or |= s2_ext_r[j];
+    end
+  end
+
+  cprod_t     [ANT_MAX-1:0][COLS_PER_BEAT-1:0] hold_prod_r;
+  logic       [ PROD_W-1:0]                    hold_or_r;
+  logic                                        hold_first_r;
+  logic                                        s3_valid_r;
+  beat_meta_t                                  s3_meta_r;
+  cprod_t     [ANT_MAX-1:0][      ANT_MAX-1:0] s3_prod_r;
+  logic       [ANT_MAX-1:0][       PROD_W-1:0] s3_ext_r;
+  logic       [ LEAD_W-1:0]                    s3_lead_r;
+  logic       [  MAG_W-1:0]                    tone_or;
+
+  assign tone_or = {hold_or_r | s2_or, 2'b00} | MAG_W'(ext_or);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_prod_r <= '0;
+      hold_or_r <= '0;
+      hold_first_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+      s3_meta_r <= '0;
+      s3_prod_r <= '0;
+      s3_ext_r <= '0;
+      s3_lead_r <= '0;
+    end else if (advance) begin
+      s3_valid_r <= s2_valid_r && s2_meta_r.half;
+      if (s2_valid_r && !s2_meta_r.half) begin
+        hold_prod_r <= s2_prod_r;
+        hold_or_r <= s2_or;
+        hold_first_r <= s2_meta_r.first;
+      end
+      if (s2_valid_r && s2_meta_r.half) begin
+        s3_meta_r <= s2_meta_r;
+        s3_meta_r.first <= hold_first_r;
+        for (int r = 0; r < ANT_MAX; r++) begin
+          for (int k = 0; k < COLS_PER_BEAT; k++) begin
+            s3_prod_r[r][k] <= hold_prod_r[r][k];
+            s3_prod_r[r][COLS_PER_BEAT+k] <= s2_prod_r[r][k];
+          end
+        end
+        s3_ext_r  <= s2_ext_r;
+        s3_lead_r <= leading_one(tone_or);
+      end
+    end
+  end
+
+  // Normalized matrix into the QRD
+  qrd_in_t qrd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      qrd_r <= '0;
+    end else if (advance) begin
+      out_valid_r <= s3_valid_r;
+      if (s3_valid_r) begin
+        for (int r = 0; r < ANT_MAX; r++) begin
+          for (int c = 0; c < ANT_MAX; c++) begin
+            qrd_r.h[r][c].re <= normalize_a(s3_prod_r[r][c][0], s3_lead_r);
+            qrd_r.h[r][c].im <= normalize_a(s3_prod_r[r][c][1], s3_lead_r);
+          end
+        end
+        for (int j = 0; j < ANT_MAX; j++) begin
+          qrd_r.ext[j] <= normalize_x(s3_ext_r[j], s3_lead_r);
+        end
+        qrd_r.e_t   <= EXP_W'(E_T_BASE - 32'(s3_lead_r));
+        qrd_r.tone  <= s3_meta_r.tone;
+        qrd_r.first <= s3_meta_r.first;
+        qrd_r.last  <= s3_meta_r.last;
+        qrd_r.bank  <= s3_meta_r.bank;
+        qrd_r.ctx   <= s3_meta_r.ctx;
+      end
+    end
+  end
+
+  assign o_qrd_valid = out_valid_r;
+  assign o_qrd = qrd_r;
+  assign o_busy = frame_busy || s1_valid_r || s2_valid_r || s3_valid_r || out_valid_r;
+
+`ifndef SYNTHESIS
+  a_out_stable_while_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_qrd_valid && !i_qrd_ready |=> o_qrd_valid && $stable(
+      o_qrd
+  ));
+
+  a_first_is_tone_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_qrd_valid && o_qrd.first |-> o_qrd.tone == '0);
+
+  a_magnitude_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_valid_r |-> (int'(o_qrd.e_t) >= E_T_MIN) && (int'(o_qrd.e_t) <= E_T_MAX));
+
+  a_tone_stage_holds_second_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> s3_meta_r.half);
+`endif
+
+endmodule

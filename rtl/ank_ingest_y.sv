@@ -1,0 +1,154 @@
+// y intake: framing against the sizes of the contexts that H packets have taken.
+//
+// Each H packet start pushes its tone and symbol counts into a small queue,
+// and a y packet pops them at its first beat, so y frames against its packets
+// in order. Vectors pass unscaled into one output register with their counted
+// tone and symbol, the packet's first and last marks and the error flag.
+module ank_ingest_y
+  import ank_pkg::*;
+#(
+    parameter int unsigned N_ANT = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                 i_y_tvalid,
+    output logic                 o_y_tready,
+    input  logic [Y_TDATA_W-1:0] i_y_tdata,
+    input  logic [Y_TUSER_W-1:0] i_y_tuser,
+    input  logic                 i_y_tlast,
+
+    input  logic                i_size_push,
+    input  logic [  TONE_W-1:0] i_tones_m1,
+    input  logic [SYMBOL_W-1:0] i_symbols_m1,
+    output logic                o_size_room,
+
+    output logic   o_y_valid,
+    input  logic   i_y_ready,
+    output y_vec_t o_y,
+
+    output logic o_proto_err,
+    output logic o_busy
+);
+
+  // H may run one packet ahead and a further one may wait in the QRD, so four is ample
+  localparam int unsigned SIZE_DEPTH = 4;
+  localparam int unsigned SIZE_PTR_W = $clog2(SIZE_DEPTH);
+  localparam int unsigned SIZE_LEVEL_W = $clog2(SIZE_DEPTH + 1);
+
+  typedef struct packed {
+    logic [TONE_W-1:0]   tones_m1;
+    logic [SYMBOL_W-1:0] symbols_m1;
+  } size_t;
+
+  // Size queue
+  size_t [  SIZE_DEPTH-1:0] size_r;
+  logic  [  SIZE_PTR_W-1:0] size_head_r;
+  logic  [SIZE_LEVEL_W-1:0] size_level_r;
+  logic                     size_pop;
+  logic                     size_push;
+  size_t                    head_size;
+
+  assign o_size_room = (size_level_r < SIZE_LEVEL_W'(SIZE_DEPTH));
+  assign size_push   = i_size_push && o_size_room;
+  assign head_size   = size_r[size_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      size_r <= '0;
+      size_head_r <= '0;
+      size_level_r <= '0;
+    end else begin
+      if (size_push) begin
+        size_r[SIZE_PTR_W'(size_head_r+SIZE_PTR_W'(size_level_r))] <= '{
+            tones_m1: i_tones_m1,
+            symbols_m1: i_symbols_m1
+        };
+      end
+      if (size_pop) begin
+        size_head_r <= size_head_r + SIZE_PTR_W'(1);
+      end
+      size_level_r <= size_level_r + SIZE_LEVEL_W'(size_push) - SIZE_LEVEL_W'(size_pop);
+    end
+  end
+
+  // Framing
+  logic                out_valid_r;
+  logic                advance;
+  logic                beat;
+  logic                pad;
+  logic                unused_sub;
+  logic [  TONE_W-1:0] tone;
+  logic [SYMBOL_W-1:0] symbol;
+  logic                first;
+  logic                last;
+  logic                index_err;
+  logic                frame_busy;
+
+  assign advance = !out_valid_r || i_y_ready;
+
+  ank_frame #(
+      .SUB_BEATS(1),
+      .INDEX_W  (Y_TUSER_W)
+  ) u_frame (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_y_tvalid),
+      .o_ready     (o_y_tready),
+      .i_index     (i_y_tuser),
+      .i_last      (i_y_tlast),
+      .i_ctx_valid (size_level_r != '0),
+      .i_tones_m1  (head_size.tones_m1),
+      .i_symbols_m1(head_size.symbols_m1),
+      .o_start     (size_pop),
+      .i_advance   (advance),
+      .o_beat      (beat),
+      .o_pad       (pad),
+      .o_sub       (unused_sub),
+      .o_tone      (tone),
+      .o_symbol    (symbol),
+      .o_first     (first),
+      .o_last      (last),
+      .o_index_err (index_err),
+      .o_proto_err (o_proto_err),
+      .o_busy      (frame_busy)
+  );
+
+  // Output register
+  y_vec_t y_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      y_r <= '0;
+    end else if (advance) begin
+      out_valid_r <= beat;
+      if (beat) begin
+        for (int r = 0; r < ANT_MAX; r++) begin
+          y_r.y[r] <= (pad || (r >= N_ANT)) ? '0 : i_y_tdata[32*r+:32];
+        end
+        y_r.tone   <= tone;
+        y_r.symbol <= symbol;
+        y_r.first  <= first;
+        y_r.last   <= last;
+        y_r.perr   <= pad || index_err;
+      end
+    end
+  end
+
+  assign o_y_valid = out_valid_r;
+  assign o_y = y_r;
+  assign o_busy = frame_busy || out_valid_r;
+
+`ifndef SYNTHESIS
+  a_out_stable_while_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_y_valid && !i_y_ready |=> o_y_valid && $stable(
+      o_y
+  ));
+
+  a_size_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_size_push |-> o_size_room);
+`endif
+
+endmodule
