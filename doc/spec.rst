@@ -446,7 +446,10 @@ ACTIVE      FREE                                the packet's last vector enters 
 
 Packets take banks alternately from bank 0 after reset. The bank bit travels
 with every matrix and vector. The QRD writes only a FILLING bank and the
-rotator and layers read only an ACTIVE one. ank_llr and ank_out read the
+rotator and layers read only an ACTIVE one. The one exception is the
+rotator's read of Q^H and meta for a packet's first vector, which is issued in
+the clock that takes the bank from READY to ACTIVE. The store drops any write
+to a bank that is not FILLING, and an assertion flags it. ank_llr and ank_out read the
 bank's context until it returns to FREE.
 
 Framing

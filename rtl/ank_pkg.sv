@@ -64,6 +64,8 @@ package ank_pkg;
   localparam int unsigned SORTER_LAT = 12;
   localparam int unsigned PATHS_LAT = 1;
   localparam int unsigned LAYER_LAT = MCU_LAT + SORTER_LAT + PATHS_LAT;
+  localparam int unsigned ROT_LAT = 6;
+  localparam int unsigned LLR_LAT = 8;
   localparam int unsigned OUT_FIFO_DEPTH = 256;
   localparam int unsigned CREDIT_W = $clog2(OUT_FIFO_DEPTH + 1);
   localparam int unsigned SOFT_RESET_CYCLES = 4;
