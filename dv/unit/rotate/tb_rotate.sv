@@ -1,0 +1,804 @@
+// Rotator testbench, with the real store and models of the QRD, ingest and output FIFO
+module tb_rotate #(
+    parameter int N_ANT = 4
+);
+  import ank_pkg::*;
+
+  localparam int ROT_LAT = 6;
+  localparam int PKT_MAX = 12;
+  localparam int TONE_MAX = 256;
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Store ports
+  logic claim;
+  logic claim_bank;
+  ctx_der_t claim_ctx;
+  store_wr_t [ANT_MAX-1:0] qh_wr;
+  cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] qh_wdata;
+  store_wr_t [ANT_MAX-1:0] r_wr;
+  r_slice_t [ANT_MAX-1:0] r_wdata;
+  store_wr_t meta_wr;
+  meta_t meta_wdata;
+  logic done;
+  logic done_bank;
+  logic take;
+  logic take_bank;
+  logic release_valid;
+  logic release_bank;
+  store_rd_t qh_rd;
+  cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] qh_rdata;
+  meta_t meta_rdata;
+  store_rd_t [ANT_MAX-1:0] r_rd;
+  r_slice_t [ANT_MAX-1:0] r_rdata;
+  bank_state_e [1:0] bank_state;
+  ctx_der_t [1:0] bank_ctx;
+
+  // Rotator ports
+  logic y_valid;
+  logic y_ready;
+  y_vec_t y;
+  logic credit_return;
+  logic rot_valid;
+  logic rot_half;
+  vec_sb_t rot_sb;
+  logic ev_zsat;
+  logic drained;
+
+  assign r_wr    = '0;
+  assign r_wdata = '0;
+  assign r_rd    = '0;
+
+  ank_rstore #(
+      .N_ANT(N_ANT)
+  ) u_rstore (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_claim       (claim),
+      .i_claim_bank  (claim_bank),
+      .i_claim_ctx   (claim_ctx),
+      .i_done        (done),
+      .i_done_bank   (done_bank),
+      .i_take        (take),
+      .i_take_bank   (take_bank),
+      .i_release     (release_valid),
+      .i_release_bank(release_bank),
+      .i_qh_wr       (qh_wr),
+      .i_qh_wdata    (qh_wdata),
+      .i_r_wr        (r_wr),
+      .i_r_wdata     (r_wdata),
+      .i_meta_wr     (meta_wr),
+      .i_meta_wdata  (meta_wdata),
+      .i_qh_rd       (qh_rd),
+      .o_qh_rdata    (qh_rdata),
+      .o_meta_rdata  (meta_rdata),
+      .i_r_rd        (r_rd),
+      .o_r_rdata     (r_rdata),
+      .o_bank_state  (bank_state),
+      .o_bank_ctx    (bank_ctx)
+  );
+
+  ank_rotate #(
+      .N_ANT(N_ANT)
+  ) u_rotate (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_y_valid      (y_valid),
+      .o_y_ready      (y_ready),
+      .i_y            (y),
+      .i_bank_state   (bank_state),
+      .i_bank_ctx     (bank_ctx),
+      .o_take         (take),
+      .o_take_bank    (take_bank),
+      .o_qh_rd        (qh_rd),
+      .i_qh_rdata     (qh_rdata),
+      .i_meta_rdata   (meta_rdata),
+      .i_credit_return(credit_return),
+      .o_valid        (rot_valid),
+      .o_half         (rot_half),
+      .o_sb           (rot_sb),
+      .o_ev_zsat      (ev_zsat),
+      .o_drained      (drained)
+  );
+
+  // Checks
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Packets of the running phase
+  typedef struct {
+    int       tones;
+    int       symbols;
+    logic     bank;
+    ctx_der_t ctx;
+  } packet_t;
+
+  packet_t packets[PKT_MAX];
+  cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] packet_qh[PKT_MAX][TONE_MAX];
+  meta_t packet_meta[PKT_MAX][TONE_MAX];
+  longint packet_target[PKT_MAX][TONE_MAX][ANT_MAX];
+
+  // Vectors from the bit-true model, one tone each
+  int model_count = 0;
+  int model_checked = 0;
+  cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] model_qh[TONE_MAX];
+  cplx16_t [ANT_MAX-1:0] model_y[TONE_MAX];
+  cplx_z_t [ANT_MAX-1:0] model_z[TONE_MAX];
+  logic signed [EXP_W-1:0] model_e_t[TONE_MAX];
+  logic model_zsat[TONE_MAX];
+
+  function automatic bit load_model(input string path);
+    int fd;
+    int words[$];
+    int word;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      return 1'b0;
+    end
+    void'($fscanf(fd, "%d", model_count));
+    for (int t = 0; t < model_count && t < TONE_MAX; t++) begin
+      words.delete();
+      for (int w = 0; w < 1 + 32 + 8 + 8 + 1; w++) begin
+        void'($fscanf(fd, "%d", word));
+        words.push_back(word);
+      end
+      model_e_t[t] = EXP_W'(words[0]);
+      for (int i = 0; i < ANT_MAX; i++) begin
+        for (int r = 0; r < ANT_MAX; r++) begin
+          model_qh[t][i][r].re = IQ_W'(words[1+8*i+2*r]);
+          model_qh[t][i][r].im = IQ_W'(words[2+8*i+2*r]);
+        end
+        model_y[t][i].re = IQ_W'(words[33+2*i]);
+        model_y[t][i].im = IQ_W'(words[34+2*i]);
+        model_z[t][i].re = Z_W'(words[41+2*i]);
+        model_z[t][i].im = Z_W'(words[42+2*i]);
+      end
+      model_zsat[t] = 1'(words[49]);
+    end
+    $fclose(fd);
+    return (model_count > 0) && (model_count <= TONE_MAX);
+  endfunction
+  int   packet_count = 0;
+  logic bank_base = 1'b0;
+
+  // Phase settings
+  int   valid_pct = 100;
+  int   ready_pct = 100;
+  int   fifo_latency = 20;
+  int   stall_until = 0;
+  int   data_mode = 0;
+  int   phase_number = 0;
+  logic restart = 1'b0;
+
+  function automatic logic signed [IQ_W-1:0] random_value(input int mode);
+    int bits;
+    int value;
+    if (mode == 1) begin
+      case ($urandom_range(
+          3
+      ))
+        0: return 16'sh7FFF;
+        1: return -16'sh8000;
+        2: return -16'sh7FFF;
+        default: return IQ_W'($urandom);
+      endcase
+    end
+    bits  = $urandom_range(16, 1);
+    value = int'($urandom) >>> (32 - bits);
+    return IQ_W'(value);
+  endfunction
+
+  // Rows 0 and 1 of Q^H take 2^14 times antenna 2i plus antenna 2i + 1, so each
+  // component of z[0] and z[1] hits a chosen value next to a saturation bound
+  task automatic make_boundary(input int n, input int t);
+    int shift;
+    bit unsaturated_only;
+    longint bound[4];
+    shift = QONE_LOG2 - int'(packet_meta[n][t].e_t);
+    if (shift <= 0) begin
+      bound[0] = (longint'(1) <<< (Z_W - 1 + shift)) - 1;
+      bound[2] = -(longint'(1) <<< (Z_W - 1 + shift));
+    end else begin
+      bound[0] = (longint'(1) <<< (Z_W - 1 + shift)) - (longint'(1) <<< (shift - 1)) - 1;
+      bound[2] = -(longint'(1) <<< (Z_W - 1 + shift)) - (longint'(1) <<< (shift - 1));
+    end
+    bound[1] = bound[0] + 1;
+    bound[3] = bound[2] - 1;
+    unsaturated_only = 1'($urandom);
+    for (int i = 0; i < ANT_MAX; i++) begin
+      for (int r = 0; r < ANT_MAX; r++) begin
+        packet_qh[n][t][i][r] = '0;
+      end
+      packet_target[n][t][i] = unsaturated_only ? bound[2*$urandom_range(1)] :
+          bound[$urandom_range(3)];
+    end
+    packet_qh[n][t][0][0].re = IQ_W'(1 << QONE_LOG2);
+    packet_qh[n][t][0][1].re = IQ_W'(1);
+    packet_qh[n][t][1][2].re = IQ_W'(1 << QONE_LOG2);
+    packet_qh[n][t][1][3].re = IQ_W'(1);
+  endtask
+
+  // Fill packet n with random settings and store contents
+  task automatic make_packet(input int n, input int tones, input int symbols, input int kcode);
+    int perm[ANT_MAX];
+    packets[n].tones            = tones;
+    packets[n].symbols          = symbols;
+    packets[n].bank             = bank_base ^ 1'(n);
+    packets[n].ctx              = ctx_der_t'({$urandom, $urandom, $urandom, $urandom});
+    packets[n].ctx.cfg.nstreams = 3'($urandom_range(N_ANT, 1));
+    packets[n].ctx.cfg.kmode    = kmode_e'(kcode);
+    for (int t = 0; t < tones; t++) begin
+      for (int i = 0; i < ANT_MAX; i++) begin
+        perm[i] = i;
+      end
+      perm.shuffle();
+      for (int i = 0; i < ANT_MAX; i++) begin
+        packet_meta[n][t].perm[i] = 2'(perm[i]);
+        for (int r = 0; r < ANT_MAX; r++) begin
+          packet_qh[n][t][i][r].re = random_value(data_mode);
+          packet_qh[n][t][i][r].im = random_value(data_mode);
+        end
+      end
+      if (data_mode == 3) begin
+        packet_qh[n][t] = model_qh[t];
+        packet_meta[n][t].e_t = model_e_t[t];
+      end else if (data_mode == 1) begin
+        packet_meta[n][t].e_t = ($urandom_range(1)) ? EXP_W'(E_T_MAX) : EXP_W'(E_T_MIN);
+      end else if (data_mode == 2) begin
+        packet_meta[n][t].e_t = EXP_W'($urandom_range(E_T_MAX, QONE_LOG2 - 2));
+        make_boundary(n, t);
+      end else begin
+        packet_meta[n][t].e_t = EXP_W'($urandom_range(E_T_MAX - E_T_MIN) + E_T_MIN);
+      end
+      packet_meta[n][t].rank_def = 1'($urandom);
+    end
+  endtask
+
+  // QRD model: claims the packet's bank once it is FREE, writes every tone, then done
+  typedef enum int {
+    QRD_IDLE,
+    QRD_WRITE,
+    QRD_DONE
+  } qrd_state_e;
+
+  qrd_state_e qrd_state;
+  int qrd_packet;
+  int qrd_tone;
+
+  always @(posedge clk) begin
+    claim   <= 1'b0;
+    done    <= 1'b0;
+    qh_wr   <= '0;
+    meta_wr <= '0;
+    if (!rst_n || restart) begin
+      qrd_state  <= QRD_IDLE;
+      qrd_packet <= 0;
+    end else begin
+      case (qrd_state)
+        QRD_IDLE: begin
+          if ((qrd_packet < packet_count) &&
+              (bank_state[packets[qrd_packet].bank] == BANK_FREE)) begin
+            claim      <= 1'b1;
+            claim_bank <= packets[qrd_packet].bank;
+            claim_ctx  <= packets[qrd_packet].ctx;
+            qrd_tone   <= 0;
+            qrd_state  <= QRD_WRITE;
+          end
+        end
+        QRD_WRITE: begin
+          for (int i = 0; i < ANT_MAX; i++) begin
+            qh_wr[i].we   <= 1'b1;
+            qh_wr[i].bank <= packets[qrd_packet].bank;
+            qh_wr[i].tone <= TONE_W'(qrd_tone);
+          end
+          qh_wdata     <= packet_qh[qrd_packet][qrd_tone];
+          meta_wr.we   <= 1'b1;
+          meta_wr.bank <= packets[qrd_packet].bank;
+          meta_wr.tone <= TONE_W'(qrd_tone);
+          meta_wdata   <= packet_meta[qrd_packet][qrd_tone];
+          qrd_tone     <= qrd_tone + 1;
+          if (qrd_tone == packets[qrd_packet].tones - 1) begin
+            qrd_state <= QRD_DONE;
+          end
+        end
+        default: begin
+          done       <= 1'b1;
+          done_bank  <= packets[qrd_packet].bank;
+          qrd_packet <= qrd_packet + 1;
+          qrd_state  <= QRD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Reference rotation on 64-bit integers
+  typedef struct {
+    int      cycle;
+    int      packet;
+    vec_sb_t sb;
+  } expect_t;
+
+  expect_t expected[$];
+  int bound_unsaturated_seen = 0;
+  int e_t_seen[E_T_MAX-E_T_MIN+1];
+  int sat_high_seen = 0;
+  int sat_low_seen = 0;
+  int unsaturated_seen = 0;
+
+  function automatic vec_sb_t reference(input int n, input int tone, input int symbol,
+                                        input logic first, input logic last, input logic perr,
+                                        input cplx16_t [ANT_MAX-1:0] yv);
+    vec_sb_t sb;
+    meta_t meta;
+    longint acc[2];
+    longint v;
+    int shift;
+    bit at_bound;
+    at_bound    = 1'b0;
+    meta        = packet_meta[n][tone];
+    sb          = '0;
+    sb.bank     = packets[n].bank;
+    sb.tone     = TONE_W'(tone);
+    sb.symbol   = SYMBOL_W'(symbol);
+    sb.first    = first;
+    sb.last     = last;
+    sb.perr     = perr;
+    sb.nstreams = packets[n].ctx.cfg.nstreams;
+    sb.kmode    = packets[n].ctx.cfg.kmode;
+    sb.meta     = meta;
+    for (int m = 0; m < N_ANT; m++) begin
+      sb.row_qam[m] = packets[n].ctx.cfg.qam[meta.perm[m]];
+    end
+    shift = QONE_LOG2 - int'(meta.e_t);
+    for (int i = 0; i < N_ANT; i++) begin
+      acc[0] = 0;
+      acc[1] = 0;
+      for (int r = 0; r < N_ANT; r++) begin
+        acc[0] += longint'(packet_qh[n][tone][i][r].re) * longint'(yv[r].re) -
+                  longint'(packet_qh[n][tone][i][r].im) * longint'(yv[r].im);
+        acc[1] += longint'(packet_qh[n][tone][i][r].re) * longint'(yv[r].im) +
+                  longint'(packet_qh[n][tone][i][r].im) * longint'(yv[r].re);
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (shift > 0) begin
+          v = (acc[c] + (longint'(1) <<< (shift - 1))) >>> shift;
+        end else begin
+          v = acc[c] <<< (-shift);
+        end
+        if ((v == (longint'(1) <<< (Z_W - 1)) - 1) || (v == -(longint'(1) <<< (Z_W - 1)))) begin
+          at_bound = 1'b1;
+        end
+        if (v > (longint'(1) <<< (Z_W - 1)) - 1) begin
+          v = (longint'(1) <<< (Z_W - 1)) - 1;
+          sb.zsat = 1'b1;
+        end else if (v < -(longint'(1) <<< (Z_W - 1))) begin
+          v = -(longint'(1) <<< (Z_W - 1));
+          sb.zsat = 1'b1;
+        end
+        if (c == 0) begin
+          sb.z[i].re = Z_W'(v);
+        end else begin
+          sb.z[i].im = Z_W'(v);
+        end
+      end
+    end
+    if (at_bound && !sb.zsat) begin
+      bound_unsaturated_seen++;
+    end
+    return sb;
+  endfunction
+
+  // Ingest model and the expected admission
+  int   ingest_packet;
+  int   ingest_index;
+  logic model_hold;
+  logic model_bank;
+  logic model_pace;
+  int   outstanding;
+  int   outstanding_peak;
+  int   first_waits_on_active;
+  int   admitted_k8_run;
+  int   admitted_k8_run_peak;
+
+  function automatic y_vec_t make_beat(input int n, input int index);
+    y_vec_t beat;
+    longint target_re;
+    longint target_im;
+    beat        = '0;
+    beat.tone   = TONE_W'(index % packets[n].tones);
+    beat.symbol = SYMBOL_W'(index / packets[n].tones);
+    beat.first  = (index == 0);
+    beat.last   = (index == packets[n].tones * packets[n].symbols - 1);
+    beat.perr   = ($urandom_range(15) == 0);
+    for (int r = 0; r < ANT_MAX; r++) begin
+      if (data_mode == 3) begin
+        beat.y[r] = model_y[int'(beat.tone)][r];
+      end else if (data_mode == 2) begin
+        target_re = packet_target[n][int'(beat.tone)][2*(r/2)];
+        target_im = packet_target[n][int'(beat.tone)][2*(r/2)+1];
+        if (r % 2 == 0) begin
+          beat.y[r].re = IQ_W'(target_re >>> QONE_LOG2);
+          beat.y[r].im = IQ_W'(target_im >>> QONE_LOG2);
+        end else begin
+          beat.y[r].re = IQ_W'(target_re & ((1 << QONE_LOG2) - 1));
+          beat.y[r].im = IQ_W'(target_im & ((1 << QONE_LOG2) - 1));
+        end
+      end else begin
+        beat.y[r].re = random_value(data_mode);
+        beat.y[r].im = random_value(data_mode);
+      end
+    end
+    return beat;
+  endfunction
+
+  always @(posedge clk) begin
+    logic admit;
+    logic ready_expected;
+    int   n;
+    int   index;
+    if (!rst_n) begin
+      check(!y_ready, "ready to ingest while in reset");
+      y_valid         <= 1'b0;
+      ingest_packet   <= 0;
+      ingest_index    <= 0;
+      model_hold      <= 1'b0;
+      model_bank      <= 1'b0;
+      model_pace      <= 1'b0;
+      outstanding     <= 0;
+      admitted_k8_run <= 0;
+      expected.delete();
+    end else if (restart) begin
+      restart       <= 1'b0;
+      ingest_packet <= 0;
+      ingest_index  <= 0;
+    end else begin
+      // Expected admission
+      ready_expected = (outstanding < OUT_FIFO_DEPTH) && !model_pace &&
+                       (model_hold || (bank_state[model_bank] == BANK_READY));
+      check(y_ready == ready_expected, $sformatf(
+            "ready %0b, expected %0b (outstanding %0d, hold %0b, bank %0d state %0d)",
+            y_ready,
+            ready_expected,
+            outstanding,
+            model_hold,
+            model_bank,
+            bank_state[model_bank]
+            ));
+      if (y_valid && y.first && !model_hold && (bank_state[model_bank] == BANK_ACTIVE)) begin
+        first_waits_on_active <= first_waits_on_active + 1;
+      end
+
+      admit = y_valid && y_ready;
+      index = ingest_index;
+      n     = ingest_packet;
+      if (admit) begin
+        check(packets[n].bank == model_bank, "packet bank against the alternation");
+        check(qh_rd.re && (qh_rd.bank == model_bank) && (qh_rd.tone == y.tone),
+              "Q^H read request in the admission clock");
+        check(take == !model_hold, "take pulse on the packet's first vector only");
+        if (!model_hold) begin
+          check(bank_state[model_bank] == BANK_READY, "first vector takes a READY bank");
+        end
+        expected.push_back(
+            '{cycle: cycle, packet: n,
+            sb: reference(n, int'(y.tone), int'(y.symbol), y.first, y.last, y.perr, y.y)});
+        model_hold <= !y.last;
+        if (y.last) begin
+          model_bank <= !model_bank;
+        end
+        model_pace <= (packets[n].ctx.cfg.kmode == KMODE_16);
+        if (packets[n].ctx.cfg.kmode != KMODE_16) begin
+          admitted_k8_run <= admitted_k8_run + 1;
+          if (admitted_k8_run + 1 > admitted_k8_run_peak) begin
+            admitted_k8_run_peak <= admitted_k8_run + 1;
+          end
+        end else begin
+          admitted_k8_run <= 0;
+        end
+        index++;
+        if (index == packets[n].tones * packets[n].symbols) begin
+          index = 0;
+          n++;
+        end
+      end else begin
+        model_pace <= 1'b0;
+        admitted_k8_run <= 0;
+        check(!take && !qh_rd.re, "take or read without an admission");
+      end
+      outstanding <= outstanding + int'(admit) - int'(credit_return);
+      if (outstanding + int'(admit) - int'(credit_return) > outstanding_peak) begin
+        outstanding_peak <= outstanding + int'(admit) - int'(credit_return);
+      end
+      check(drained == (outstanding == 0), $sformatf(
+            "drained %0b with %0d outstanding", drained, outstanding));
+
+      ingest_packet <= n;
+      ingest_index  <= index;
+      if (!y_valid || admit) begin
+        if ((n < packet_count) && ($urandom_range(99) < valid_pct)) begin
+          y_valid <= 1'b1;
+          y       <= make_beat(n, index);
+        end else begin
+          y_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Output monitor and the output FIFO model
+  typedef struct {
+    int   cycle;
+    logic last;
+    logic bank;
+  } fifo_entry_t;
+
+  fifo_entry_t entering[$];
+  int fifo_count;
+  logic second_expected;
+  vec_sb_t second_sb;
+  int vectors_checked;
+  int k16_checked;
+
+  always @(posedge clk) begin
+    expect_t e;
+    int count;
+    credit_return <= 1'b0;
+    release_valid <= 1'b0;
+    if (!rst_n) begin
+      entering.delete();
+      fifo_count      <= 0;
+      second_expected <= 1'b0;
+    end else begin
+      // Output vectors
+      if (rot_valid && !rot_half) begin
+        check(!second_expected, "second half of a K=16 vector missing");
+        if (expected.size() == 0) begin
+          check(1'b0, "vector out with none admitted");
+        end else begin
+          e = expected.pop_front();
+          check(cycle == e.cycle + ROT_LAT, $sformatf(
+                "latency %0d, expected %0d", cycle - e.cycle, ROT_LAT));
+          check(rot_sb.z == e.sb.z, $sformatf(
+                "z of packet %0d tone %0d symbol %0d: %p, expected %p",
+                e.packet,
+                e.sb.tone,
+                e.sb.symbol,
+                rot_sb.z,
+                e.sb.z
+                ));
+          check(
+              rot_sb == e.sb, $sformatf(
+              "sideband of packet %0d tone %0d: %p, expected %p", e.packet, e.sb.tone, rot_sb, e.sb
+              ));
+          check(ev_zsat == e.sb.zsat, "z saturation event");
+          if (data_mode == 3) begin
+            check(
+                (rot_sb.z == model_z[int'(rot_sb.tone)]) &&
+                      (rot_sb.zsat == model_zsat[int'(rot_sb.tone)]),
+                $sformatf(
+                "z of model vector %0d: %p, model %p",
+                rot_sb.tone,
+                rot_sb.z,
+                model_z[int'(rot_sb.tone)]
+                ));
+            model_checked++;
+          end
+          e_t_seen[int'(e.sb.meta.e_t)-E_T_MIN]++;
+          for (int i = 0; i < N_ANT; i++) begin
+            if (e.sb.z[i].re == {1'b0, {(Z_W - 1) {1'b1}}} ||
+                e.sb.z[i].im == {1'b0, {(Z_W - 1) {1'b1}}}) begin
+              sat_high_seen++;
+            end
+            if (e.sb.z[i].re == {1'b1, {(Z_W - 1) {1'b0}}} ||
+                e.sb.z[i].im == {1'b1, {(Z_W - 1) {1'b0}}}) begin
+              sat_low_seen++;
+            end
+          end
+          if (!e.sb.zsat) begin
+            unsaturated_seen++;
+          end
+          vectors_checked++;
+          second_expected <= (e.sb.kmode == KMODE_16);
+          second_sb       <= e.sb;
+          entering.push_back('{cycle: cycle + fifo_latency, last: e.sb.last, bank: e.sb.bank});
+        end
+      end else if (rot_valid && rot_half) begin
+        check(second_expected && (rot_sb == second_sb), "second half of a K=16 vector");
+        check(!ev_zsat, "z saturation event on a second half");
+        second_expected <= 1'b0;
+        k16_checked++;
+      end else begin
+        check(!second_expected, "K=16 halves on consecutive clocks");
+        check(!ev_zsat, "z saturation event without a vector");
+        second_expected <= 1'b0;
+      end
+
+      // FIFO entry, with the bank released by its packet's last vector
+      count = fifo_count;
+      if ((entering.size() > 0) && (entering[0].cycle <= cycle)) begin
+        if (entering[0].last) begin
+          release_valid <= 1'b1;
+          release_bank  <= entering[0].bank;
+        end
+        void'(entering.pop_front());
+        count++;
+      end
+
+      // FIFO exit returns a credit
+      if ((count > 0) && (cycle >= stall_until) && ($urandom_range(99) < ready_pct)) begin
+        count--;
+        credit_return <= 1'b1;
+      end
+      fifo_count <= count;
+    end
+  end
+
+  // Phases
+  function automatic bit phase_over();
+    return (ingest_packet == packet_count) && (expected.size() == 0) && (entering.size() == 0) &&
+        (fifo_count == 0) && (outstanding == 0) && (bank_state[0] == BANK_FREE) &&
+        (bank_state[1] == BANK_FREE) && !credit_return;
+  endfunction
+
+  task automatic run_phase(input string name, input int reset_after);
+    int start;
+    phase_number++;
+    $display("phase %0d: %s, %0d packets", phase_number, name, packet_count);
+    restart = 1'b1;
+    @(posedge clk);
+    start = cycle;
+    stall_until = stall_until + cycle;
+    while (!phase_over()) begin
+      @(posedge clk);
+      if ((reset_after > 0) && (cycle - start == reset_after)) begin
+        rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        rst_n <= 1'b1;
+        bank_base = 1'b0;
+        return;
+      end
+    end
+    @(posedge clk);
+    bank_base = bank_base ^ 1'(packet_count);
+    packet_count = 0;
+  endtask
+
+  task automatic add_packet(input int tones, input int symbols, input int kcode);
+    make_packet(packet_count, tones, symbols, kcode);
+    packet_count++;
+  endtask
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $display(
+        "ingest %0d/%0d index %0d, qrd %0d state %0d, banks %0d %0d, outstanding %0d, fifo %0d, entering %0d, expected %0d",
+        ingest_packet, packet_count, ingest_index, qrd_packet, qrd_state, bank_state[0],
+        bank_state[1], outstanding, fifo_count, entering.size(), expected.size());
+    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  initial begin
+    string vecdir;
+    void'($urandom(1));
+    first_waits_on_active = 0;
+    outstanding_peak = 0;
+    admitted_k8_run_peak = 0;
+    vectors_checked = 0;
+    k16_checked = 0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Mixed settings with gaps on both sides
+    valid_pct = 70;
+    ready_pct = 80;
+    fifo_latency = 20;
+    stall_until = 0;
+    for (int p = 0; p < 8; p++) begin
+      add_packet($urandom_range(24, 1), $urandom_range(4, 1), $urandom_range(1));
+    end
+    run_phase("mixed K=4 and K=8 with valid and ready gaps", 0);
+
+    // K=16 pacing at full input rate
+    valid_pct = 100;
+    ready_pct = 100;
+    for (int p = 0; p < 8; p++) begin
+      add_packet($urandom_range(20, 1), $urandom_range(3, 1), $urandom_range(2));
+    end
+    add_packet(5, 2, 2);
+    add_packet(12, 3, 1);
+    run_phase("K=4, 8 and 16 back to back at full rate", 0);
+
+    // A short packet between two long ones: the third must wait for READY
+    fifo_latency = 80;
+    add_packet(16, 4, 1);
+    add_packet(2, 1, 1);
+    add_packet(16, 2, 2);
+    add_packet(1, 1, 0);
+    run_phase("short packet between long ones", 0);
+    check(first_waits_on_active > 0, "a first vector waited on an ACTIVE bank");
+
+    // Every credit taken, then returned
+    fifo_latency = 20;
+    stall_until = 600;
+    ready_pct = 50;
+    add_packet(64, 5, 1);
+    add_packet(30, 2, 2);
+    run_phase("credit exhaustion", 0);
+    stall_until = 0;
+    check(outstanding_peak == OUT_FIFO_DEPTH, $sformatf(
+          "outstanding peak %0d, expected %0d", outstanding_peak, OUT_FIFO_DEPTH));
+
+    // Full-scale values at the extreme exponents
+    ready_pct = 100;
+    data_mode = 1;
+    add_packet(32, 3, 1);
+    add_packet(32, 2, 0);
+    run_phase("saturation", 0);
+    data_mode = 2;
+    add_packet(48, 2, 1);
+    run_phase("values next to the saturation bounds", 0);
+    data_mode = 0;
+
+    // The bit-true model's own vectors
+    if ($value$plusargs("vecdir=%s", vecdir) && (N_ANT == ANT_MAX)) begin
+      check(load_model({vecdir, "/rotate_vectors.txt"}), $sformatf("model vectors in %s", vecdir));
+      if (model_count > 0) begin
+        data_mode = 3;
+        add_packet(model_count, 1, 1);
+        run_phase("vectors of the bit-true model", 0);
+        data_mode = 0;
+        check(model_checked == model_count, $sformatf(
+              "%0d of %0d model vectors checked", model_checked, model_count));
+      end
+    end
+
+    // Reset in mid-traffic, then a packet from the first clock after it
+    valid_pct = 90;
+    ready_pct = 70;
+    add_packet(40, 4, 1);
+    add_packet(20, 2, 2);
+    add_packet(30, 3, 1);
+    run_phase("reset in mid-traffic", 150);
+    packet_count = 0;
+    add_packet(10, 3, 2);
+    add_packet(12, 2, 1);
+    add_packet(8, 2, 0);
+    run_phase("traffic from the first clock after reset", 0);
+
+    // Coverage of the corners
+    for (int e = E_T_MIN; e <= E_T_MAX; e++) begin
+      check(e_t_seen[e-E_T_MIN] > 0, $sformatf("no vector with e_t = %0d", e));
+    end
+    check(sat_high_seen > 0, "no z saturated at the top");
+    check(sat_low_seen > 0, "no z saturated at the bottom");
+    check(unsaturated_seen > 0, "no unsaturated vector");
+    check(bound_unsaturated_seen > 0, "no z exactly at a bound without saturation");
+    check(k16_checked > 0, "no K=16 vector");
+    check(admitted_k8_run_peak >= 32, $sformatf(
+          "longest run of back-to-back admissions %0d", admitted_k8_run_peak));
+    $display("vectors checked %0d, K=16 vectors %0d, credit peak %0d, DR8 waits %0d",
+             vectors_checked, k16_checked, outstanding_peak, first_waits_on_active);
+    $display("antennas %0d", N_ANT);
+    $display("RESULT: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,376 @@
+// Admission of received vectors and the rotation z = Q^H y.
+//
+// A vector is admitted when its packet holds a bank and an output FIFO credit
+// is free. A packet's first vector waits for its bank to be READY and takes
+// it, and the later ones follow the bank we recorded then. Q^H and meta are
+// read in the admission clock, and a K=16 vector leaves on two consecutive
+// clocks, so nothing is admitted in the clock after it.
+module ank_rotate
+  import ank_pkg::*;
+#(
+    parameter int unsigned N_ANT = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic   i_y_valid,
+    output logic   o_y_ready,
+    input  y_vec_t i_y,
+
+    input  bank_state_e [1:0] i_bank_state,
+    input  ctx_der_t    [1:0] i_bank_ctx,
+    output logic              o_take,
+    output logic              o_take_bank,
+
+    output store_rd_t                            o_qh_rd,
+    input  cplx16_t   [ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
+    input  meta_t                                i_meta_rdata,
+
+    input logic i_credit_return,
+
+    output logic    o_valid,
+    output logic    o_half,
+    output vec_sb_t o_sb,
+    output logic    o_ev_zsat,
+    output logic    o_drained
+);
+
+  localparam int unsigned PROD_W = 2 * IQ_W;
+  localparam int unsigned DIFF_W = PROD_W + 1;
+  localparam int unsigned PAIR_W = DIFF_W + 1;
+  localparam int unsigned ACC_W = PAIR_W + 1;
+  localparam int unsigned SHIFT_LEFT_MAX = 16;
+  localparam int unsigned WIDE_W = ACC_W + SHIFT_LEFT_MAX + 1;
+  localparam int unsigned SHIFT_W = 5;
+  localparam logic signed [Z_W-1:0] Z_POS = {1'b0, {(Z_W - 1) {1'b1}}};
+  localparam logic signed [Z_W-1:0] Z_NEG = {1'b1, {(Z_W - 1) {1'b0}}};
+
+  // Products of one output row: Re*Re, Im*Im, Re*Im and Im*Re per antenna
+  typedef struct packed {
+    logic signed [PROD_W-1:0] rr;
+    logic signed [PROD_W-1:0] ii;
+    logic signed [PROD_W-1:0] ri;
+    logic signed [PROD_W-1:0] ir;
+  } prod_t;
+
+  typedef struct packed {
+    logic signed [PAIR_W-1:0] im;
+    logic signed [PAIR_W-1:0] re;
+  } pair_t;
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] im;
+    logic signed [ACC_W-1:0] re;
+  } acc_t;
+
+  // Admission
+  logic                    bank_r;
+  logic                    hold_r;
+  logic     [CREDIT_W-1:0] credits_r;
+  logic                    pace_r;
+  logic                    bank_ok;
+  logic                    admit;
+
+  // The rotator takes only the stream settings from the context
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_der_t                ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ctx       = i_bank_ctx[bank_r];
+  assign bank_ok   = hold_r || (i_bank_state[bank_r] == BANK_READY);
+  assign o_y_ready = i_rst_n && bank_ok && (credits_r != '0) && !pace_r;
+  assign admit     = i_y_valid && o_y_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r    <= 1'b0;
+      hold_r    <= 1'b0;
+      credits_r <= CREDIT_W'(OUT_FIFO_DEPTH);
+      pace_r    <= 1'b0;
+    end else begin
+      if (admit) begin
+        hold_r <= !i_y.last;
+        if (i_y.last) begin
+          bank_r <= !bank_r;
+        end
+      end
+      credits_r <= credits_r - CREDIT_W'(admit) + CREDIT_W'(i_credit_return);
+      pace_r    <= admit && (ctx.cfg.kmode == KMODE_16);
+    end
+  end
+
+  assign o_take       = admit && !hold_r;
+  assign o_take_bank  = bank_r;
+  assign o_qh_rd.re   = admit;
+  assign o_qh_rd.bank = bank_r;
+  assign o_qh_rd.tone = i_y.tone;
+
+  // Stage 1: store read in flight
+  logic                  valid1_r;
+  vec_sb_t               sb1_r;
+  qam_e    [ANT_MAX-1:0] qam1_r;
+  cplx16_t [ANT_MAX-1:0] y1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid1_r <= 1'b0;
+    end else begin
+      valid1_r <= admit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (admit) begin
+      sb1_r          <= '0;
+      sb1_r.bank     <= bank_r;
+      sb1_r.tone     <= i_y.tone;
+      sb1_r.symbol   <= i_y.symbol;
+      sb1_r.first    <= i_y.first;
+      sb1_r.last     <= i_y.last;
+      sb1_r.perr     <= i_y.perr;
+      sb1_r.nstreams <= ctx.cfg.nstreams;
+      sb1_r.kmode    <= ctx.cfg.kmode;
+      qam1_r         <= ctx.cfg.qam;
+      y1_r           <= i_y.y;
+    end
+  end
+
+  // Stage 2: Q^H and meta registered, layer constellations by row
+  logic                               valid2_r;
+  vec_sb_t                            sb2_r;
+  cplx16_t [ANT_MAX-1:0]              y2_r;
+  cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] qh2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid2_r <= 1'b0;
+    end else begin
+      valid2_r <= valid1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid1_r) begin
+      sb2_r      <= sb1_r;
+      sb2_r.meta <= i_meta_rdata;
+      for (int m = 0; m < N_ANT; m++) begin
+        sb2_r.row_qam[m] <= qam1_r[i_meta_rdata.perm[m]];
+      end
+      y2_r  <= y1_r;
+      qh2_r <= i_qh_rdata;
+    end
+  end
+
+  // Stage 3: the 16 complex products, and the shift from e_t
+  logic                                   valid3_r;
+  vec_sb_t                                sb3_r;
+  prod_t       [ANT_MAX-1:0][ANT_MAX-1:0] prod3_r;
+  logic                                   right3_r;
+  logic        [SHIFT_W-1:0]              shift3_r;
+  logic        [  ACC_W-1:0]              round3_r;
+  logic signed [    EXP_W:0]              shift_signed;
+
+  // rnd(acc, 14 - e_t) rounds and shifts right for e_t < 14 and shifts left otherwise
+  assign shift_signed = (EXP_W + 1)'(signed'(QONE_LOG2)) - (EXP_W + 1)'(sb2_r.meta.e_t);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid3_r <= 1'b0;
+    end else begin
+      valid3_r <= valid2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid2_r) begin
+      sb3_r   <= sb2_r;
+      prod3_r <= '0;
+      for (int i = 0; i < N_ANT; i++) begin
+        for (int r = 0; r < N_ANT; r++) begin
+          prod3_r[i][r].rr <= qh2_r[i][r].re * y2_r[r].re;
+          prod3_r[i][r].ii <= qh2_r[i][r].im * y2_r[r].im;
+          prod3_r[i][r].ri <= qh2_r[i][r].re * y2_r[r].im;
+          prod3_r[i][r].ir <= qh2_r[i][r].im * y2_r[r].re;
+        end
+      end
+      if (shift_signed > 0) begin
+        right3_r <= 1'b1;
+        shift3_r <= SHIFT_W'(shift_signed);
+        round3_r <= ACC_W'(1) << (shift_signed - 1);
+      end else begin
+        right3_r <= 1'b0;
+        shift3_r <= SHIFT_W'(-shift_signed);
+        round3_r <= '0;
+      end
+    end
+  end
+
+  // Stage 4: two levels of the adder tree
+  logic                       valid4_r;
+  vec_sb_t                    sb4_r;
+  pair_t   [ANT_MAX-1:0][1:0] pair4_r;
+  logic                       right4_r;
+  logic    [SHIFT_W-1:0]      shift4_r;
+  logic    [  ACC_W-1:0]      round4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid4_r <= 1'b0;
+    end else begin
+      valid4_r <= valid3_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid3_r) begin
+      sb4_r    <= sb3_r;
+      right4_r <= right3_r;
+      shift4_r <= shift3_r;
+      round4_r <= round3_r;
+      for (int i = 0; i < ANT_MAX; i++) begin
+        for (int h = 0; h < 2; h++) begin
+          pair4_r[i][h].re <=
+              (PAIR_W'(prod3_r[i][2*h].rr) - PAIR_W'(prod3_r[i][2*h].ii)) +
+              (PAIR_W'(prod3_r[i][2*h+1].rr) - PAIR_W'(prod3_r[i][2*h+1].ii));
+          pair4_r[i][h].im <=
+              (PAIR_W'(prod3_r[i][2*h].ri) + PAIR_W'(prod3_r[i][2*h].ir)) +
+              (PAIR_W'(prod3_r[i][2*h+1].ri) + PAIR_W'(prod3_r[i][2*h+1].ir));
+        end
+      end
+    end
+  end
+
+  // Stage 5: last sum with the rounding constant
+  logic                  valid5_r;
+  vec_sb_t               sb5_r;
+  acc_t    [ANT_MAX-1:0] acc5_r;
+  logic                  right5_r;
+  logic    [SHIFT_W-1:0] shift5_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid5_r <= 1'b0;
+    end else begin
+      valid5_r <= valid4_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid4_r) begin
+      sb5_r    <= sb4_r;
+      right5_r <= right4_r;
+      shift5_r <= shift4_r;
+      for (int i = 0; i < ANT_MAX; i++) begin
+        acc5_r[i].re <= ACC_W'(pair4_r[i][0].re) + ACC_W'(pair4_r[i][1].re) + round4_r;
+        acc5_r[i].im <= ACC_W'(pair4_r[i][0].im) + ACC_W'(pair4_r[i][1].im) + round4_r;
+      end
+    end
+  end
+
+  // Stage 6: shift and saturate
+  cplx_z_t [ANT_MAX-1:0] z_nxt;
+  logic                  zsat_nxt;
+
+  function automatic logic signed [Z_W-1:0] scale(
+      input logic signed [ACC_W-1:0] acc, input logic right, input logic [SHIFT_W-1:0] shift,
+      output logic saturated);
+    logic signed [WIDE_W-1:0] wide;
+    logic signed [Z_W-1:0] scaled;
+    wide = WIDE_W'(acc);
+    if (right) begin
+      wide = wide >>> shift;
+    end else begin
+      wide = wide <<< shift;
+    end
+    if (wide > WIDE_W'(Z_POS)) begin
+      scaled    = Z_POS;
+      saturated = 1'b1;
+    end else if (wide < WIDE_W'(Z_NEG)) begin
+      scaled    = Z_NEG;
+      saturated = 1'b1;
+    end else begin
+      scaled    = Z_W'(wide);
+      saturated = 1'b0;
+    end
+    return scaled;
+  endfunction
+
+  always_comb begin
+    z_nxt    = '0;
+    zsat_nxt = 1'b0;
+    for (int i = 0; i < N_ANT; i++) begin
+      logic sat_re;
+      logic sat_im;
+      z_nxt[i].re = scale(acc5_r[i].re, right5_r, shift5_r, sat_re);
+      z_nxt[i].im = scale(acc5_r[i].im, right5_r, shift5_r, sat_im);
+      zsat_nxt |= sat_re || sat_im;
+    end
+  end
+
+  // Output, with the second clock of a K=16 vector
+  logic second_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_valid   <= 1'b0;
+      o_half    <= 1'b0;
+      second_r  <= 1'b0;
+      o_ev_zsat <= 1'b0;
+    end else begin
+      o_valid   <= valid5_r || second_r;
+      o_half    <= second_r;
+      second_r  <= valid5_r && (sb5_r.kmode == KMODE_16);
+      o_ev_zsat <= valid5_r && zsat_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid5_r) begin
+      o_sb      <= sb5_r;
+      o_sb.z    <= z_nxt;
+      o_sb.zsat <= zsat_nxt;
+    end
+  end
+
+  // A vector holds its credit from admission, so this also covers our own stages
+  assign o_drained = (credits_r == CREDIT_W'(OUT_FIFO_DEPTH));
+
+`ifndef SYNTHESIS
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_y_ready)
+  else $error("ank_rotate: ready to ingest while in reset");
+
+  a_first_starts_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) admit |-> (i_y.first == !hold_r))
+  else $error("ank_rotate: first flag %0d with hold %0d", i_y.first, hold_r);
+
+  a_first_on_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_take |-> (i_bank_state[bank_r] == BANK_READY))
+  else $error("ank_rotate: packet takes bank %0d in state %0d", bank_r, i_bank_state[bank_r]);
+
+  a_later_on_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (admit && hold_r) |-> (i_bank_state[bank_r] == BANK_ACTIVE))
+  else $error("ank_rotate: vector admitted on bank %0d in state %0d", bank_r, i_bank_state[bank_r]);
+
+  a_credit_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_credit_return |-> (credits_r != CREDIT_W'(OUT_FIFO_DEPTH)) || admit)
+  else $error("ank_rotate: credit returned while every credit is free");
+
+  a_credit_needed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) admit |-> (credits_r != '0))
+  else $error("ank_rotate: admission without a credit");
+
+  a_k16_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) second_r |-> !valid5_r)
+  else $error("ank_rotate: vector behind a K=16 vector in the next clock");
+
+  a_k16_halves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_valid && !o_half && (o_sb.kmode == KMODE_16)) |=> (o_valid && o_half))
+  else $error("ank_rotate: K=16 vector without its second half");
+`endif
+
+endmodule
