@@ -395,7 +395,7 @@ With both present, ``D = M1 - M0`` and::
 LLRs have 2 fractional bits and are positive for bit 0. When ``N0_ZERO`` is
 set, ``LLR = CLIP`` for ``D > 0``, ``-CLIP`` for ``D < 0`` and 0 for ``D = 0``.
 A bit with no path at 1 gets ``+CLIP``, and a bit with no path at 0 gets
-``-CLIP``.
+``-CLIP``. A vector with no valid path at all gets ``+CLIP`` on every bit.
 
 The vector's flags are ``llr_clip`` (some LLR equals ``+-CLIP``), ``ped_sat``
 (some valid final path has PED ``2^20 - 1``), ``zsat``, ``rank_def`` and
@@ -425,7 +425,10 @@ admission to FIFO              175
 
 The pipeline never stalls. The rotator admits a vector only against a credit
 from the output FIFO, which has 256 entries, more than the vectors in flight
-between admission and the FIFO. A K=16 vector takes two consecutive admission
+between admission and the FIFO. The FIFO is a 256-entry 1R1W RAM with a
+two-entry head register in front of the port. A beat written into an empty
+FIFO is presented on tvalid 3 clocks later. Credit returns, bank releases and
+events come one clock after their handshake or write. A K=16 vector takes two consecutive admission
 slots. When ready returns after a stall the FIFO head is presented on the
 next clock, and a full-rate stream resumes without a gap. The release bound is
 therefore one clock.
@@ -446,7 +449,8 @@ ACTIVE      FREE                                the packet's last vector enters 
 
 Packets take banks alternately from bank 0 after reset. The bank bit travels
 with every matrix and vector. The QRD writes only a FILLING bank and the
-rotator and layers read only an ACTIVE one. The one exception is the
+rotator and layers read only an ACTIVE one. A bank's context is constant from
+its claim to its release. The one exception is the
 rotator's read of Q^H and meta for a packet's first vector, which is issued in
 the clock that takes the bank from READY to ACTIVE. The store drops any write
 to a bank that is not FILLING, and an assertion flags it. ank_llr and ank_out read the

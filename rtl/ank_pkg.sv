@@ -56,8 +56,8 @@ package ank_pkg;
   localparam int unsigned B_MAX = 6;
 
   // Column scale c_j = 1/sqrt(E_j) and 1/E_j, 16 fractional bits
-  localparam logic [15:0] COL_SCALE [4] = '{16'd46341, 16'd20724, 16'd10112, 16'd5026};
-  localparam logic [15:0] COL_SCALE_SQ [4] = '{16'd32768, 16'd6554, 16'd1560, 16'd386};
+  localparam logic [15:0] COL_SCALE[4] = '{16'd46341, 16'd20724, 16'd10112, 16'd5026};
+  localparam logic [15:0] COL_SCALE_SQ[4] = '{16'd32768, 16'd6554, 16'd1560, 16'd386};
 
   // Pipeline
   localparam int unsigned MCU_LAT = 7;
@@ -108,15 +108,15 @@ package ank_pkg;
 
   // Committed packet settings
   typedef struct packed {
-    logic [2:0]            nstreams;
-    qam_e [ANT_MAX-1:0]    qam;
-    kmode_e                kmode;
-    logic [N0_W-1:0]       n0;
-    logic [TONE_W-1:0]     tones_m1;
-    logic [SYMBOL_W-1:0]   symbols_m1;
-    llr_std_e              llr_std;
-    logic [CLIP_W-1:0]     clip;
-    logic [15:0]           rank_thresh;
+    logic [2:0]          nstreams;
+    qam_e [ANT_MAX-1:0]  qam;
+    kmode_e              kmode;
+    logic [N0_W-1:0]     n0;
+    logic [TONE_W-1:0]   tones_m1;
+    logic [SYMBOL_W-1:0] symbols_m1;
+    llr_std_e            llr_std;
+    logic [CLIP_W-1:0]   clip;
+    logic [15:0]         rank_thresh;
   } ctx_t;
 
   // Settings with the noise terms derived by ingest
@@ -140,6 +140,26 @@ package ank_pkg;
     ctx_der_t                           ctx;
   } qrd_in_t;
 
+  // QRD working value, 22 bits with 4 guard bits
+  typedef struct packed {
+    logic signed [QRD_W-1:0] im;
+    logic signed [QRD_W-1:0] re;
+  } cplx_w_t;
+
+  // Per-matrix sideband through the QRD stages
+  typedef struct packed {
+    logic [TONE_W-1:0]                  tone;
+    logic                               bank;
+    logic                               last;
+    logic signed [EXP_W-1:0]            e_t;
+    logic [2:0]                         nstreams;
+    logic [15:0]                        rank_thresh;
+    logic [ANT_MAX-1:0][IQ_W-1:0]       ext;
+    logic [ANT_MAX-1:0][NORM_W-1:0]     norm;
+    logic [ANT_MAX-1:0][1:0]            col;
+    cplx16_t [ANT_MAX-2:0][ANT_MAX-1:0] rrow;
+  } qrd_sb_t;
+
   // Received vector, ingest to rotator
   typedef struct packed {
     cplx16_t [ANT_MAX-1:0] y;
@@ -162,65 +182,65 @@ package ank_pkg;
 
   // R slice p: R_mm and the entries R_m,m+k for k = 1 to p-1
   typedef struct packed {
-    cplx16_t [ANT_MAX-2:0]  off;
-    logic [IQ_W-1:0]        rmm;
+    cplx16_t [ANT_MAX-2:0] off;
+    logic [IQ_W-1:0]       rmm;
   } r_slice_t;
 
   localparam int unsigned R_SLICE_W = $bits(r_slice_t);
 
   // One write into a store slice
   typedef struct packed {
-    logic                  we;
-    logic                  bank;
-    logic [TONE_W-1:0]     tone;
+    logic              we;
+    logic              bank;
+    logic [TONE_W-1:0] tone;
   } store_wr_t;
 
   // One read of a store slice; data follows one clock later
   typedef struct packed {
-    logic                  re;
-    logic                  bank;
-    logic [TONE_W-1:0]     tone;
+    logic              re;
+    logic              bank;
+    logic [TONE_W-1:0] tone;
   } store_rd_t;
 
   // Sideband of a vector through the detection chain
   typedef struct packed {
-    logic                        bank;
-    logic [TONE_W-1:0]           tone;
-    logic [SYMBOL_W-1:0]         symbol;
-    logic                        first;
-    logic                        last;
-    logic [2:0]                  nstreams;
-    kmode_e                      kmode;
-    qam_e [ANT_MAX-1:0]          row_qam;
-    meta_t                       meta;
-    logic                        zsat;
-    logic                        perr;
-    cplx_z_t [ANT_MAX-1:0]       z;
-    logic [IQ_W-1:0]             rmm;
+    logic                  bank;
+    logic [TONE_W-1:0]     tone;
+    logic [SYMBOL_W-1:0]   symbol;
+    logic                  first;
+    logic                  last;
+    logic [2:0]            nstreams;
+    kmode_e                kmode;
+    qam_e [ANT_MAX-1:0]    row_qam;
+    meta_t                 meta;
+    logic                  zsat;
+    logic                  perr;
+    cplx_z_t [ANT_MAX-1:0] z;
+    logic [IQ_W-1:0]       rmm;
   } vec_sb_t;
 
   // One surviving path in a list lane
   typedef struct packed {
-    logic                                  valid;
-    logic [PED_W-1:0]                      ped;
-    logic [LAYERS_MAX-1:0][PAM_IDX_W-1:0]  hist;
-    logic signed [U_W-1:0]                 u_pend;
+    logic                                 valid;
+    logic [PED_W-1:0]                     ped;
+    logic [LAYERS_MAX-1:0][PAM_IDX_W-1:0] hist;
+    logic signed [U_W-1:0]                u_pend;
   } path_t;
 
   typedef path_t [LANES-1:0] list_t;
 
   // One expanded branch; parent rank then branch rank order the PED ties
   typedef struct packed {
-    logic                    valid;
-    logic [PED_W-1:0]        ped;
-    logic [3:0]              parent;
-    logic [2:0]              branch;
+    logic             valid;
+    logic [PED_W-1:0] ped;
+    logic [3:0]       parent;
+    logic [2:0]       branch;
   } cand_t;
 
   // MCU output of one lane: branches in ascending order with their symbols
   typedef struct packed {
-    cand_t [B_MAX-1:0]                   cand;
-    logic [B_MAX-1:0][PAM_IDX_W-1:0]     sym;
+    cand_t [B_MAX-1:0]               cand;
+    logic [B_MAX-1:0][PAM_IDX_W-1:0] sym;
   } lane_exp_t;
 
   // Max-log LLRs of one vector per stream, label bit 0 is the MSB
@@ -239,14 +259,14 @@ package ank_pkg;
   } vec_flags_t;
 
   typedef struct packed {
-    logic                  bank;
-    logic [TONE_W-1:0]     tone;
-    logic [SYMBOL_W-1:0]   symbol;
-    logic                  last;
-    logic [2:0]            nstreams;
-    qam_e [ANT_MAX-1:0]    qam;
-    llr_std_e              llr_std;
-    vec_flags_t            flags;
+    logic                bank;
+    logic [TONE_W-1:0]   tone;
+    logic [SYMBOL_W-1:0] symbol;
+    logic                last;
+    logic [2:0]          nstreams;
+    qam_e [ANT_MAX-1:0]  qam;
+    llr_std_e            llr_std;
+    vec_flags_t          flags;
   } llr_sb_t;
 
   // Statistics and interrupt events, one pulse each
@@ -263,10 +283,10 @@ package ank_pkg;
   } events_t;
 
   // Branch counts per list rank: K=4, K=8, and the second K=16 half
-  localparam int unsigned BRANCHES_K4 [LANES] = '{3, 3, 2, 2, 0, 0, 0, 0};
-  localparam int unsigned BRANCHES_K8 [LANES] = '{6, 6, 4, 4, 3, 3, 2, 2};
-  localparam int unsigned BRANCHES_K16_HI [LANES] = '{3, 3, 2, 2, 2, 2, 1, 1};
-  localparam int unsigned BRANCHES_SLOT [LANES] = '{6, 6, 4, 4, 3, 3, 2, 2};
+  localparam int unsigned BRANCHES_K4[LANES] = '{3, 3, 2, 2, 0, 0, 0, 0};
+  localparam int unsigned BRANCHES_K8[LANES] = '{6, 6, 4, 4, 3, 3, 2, 2};
+  localparam int unsigned BRANCHES_K16_HI[LANES] = '{3, 3, 2, 2, 2, 2, 1, 1};
+  localparam int unsigned BRANCHES_SLOT[LANES] = '{6, 6, 4, 4, 3, 3, 2, 2};
 
   function automatic int unsigned bits_per_dim(qam_e q);
     return int'(q) + 1;
