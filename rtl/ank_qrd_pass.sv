@@ -1,0 +1,235 @@
+// One CORDIC pass of a QRD stage over the five active rows
+//
+// Each vectoring unit looks at its pivot pair and hands its direction bits to
+// the rotation units of its rows, which apply them one clock later to every
+// column and then compensate the gain. KIND 1 makes the pivot entry of every
+// row real, and KINDs 2 to 4 fold rows (0, 1) and (2, 3), then (0, 2), then
+// (0, 4). A matrix arrives as two words on consecutive clocks, so every unit
+// serves both halves, and only the first half carries the pivot column.
+module ank_qrd_pass
+  import ank_pkg::*;
+#(
+    parameter int unsigned KIND = 1,
+    parameter int unsigned COLS = 4,
+    parameter int unsigned PIV  = 0,
+    parameter bit          FULL = 1'b0,
+    parameter int unsigned NV   = 5
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_valid,
+    input  logic                                        i_half,
+    input  logic    [ANT_MAX:0][ COLS-1:0][2*QRD_W-1:0] i_word,
+    input  logic    [   NV-1:0][QRD_W-1:0]              i_vin_x,
+    input  logic    [   NV-1:0][QRD_W-1:0]              i_vin_y,
+    input  logic    [   NV-1:0]                         i_neg,
+    output logic                                        o_valid,
+    output logic                                        o_half,
+    output logic    [ANT_MAX:0][ COLS-1:0][2*QRD_W-1:0] o_word,
+    output cplx16_t [ COLS-1:0]                         o_q16
+);
+
+  localparam int unsigned ROWS = ANT_MAX + 1;
+  localparam int unsigned LAT = 2 + QRD_ITER / 2;
+  localparam int unsigned PROD_W = QRD_W + 18;
+
+
+  // Row roles of each vectoring unit
+  function automatic int unsigned row_a(int unsigned v);
+    if (KIND == 1) return v;
+    if (KIND == 2) return 2 * v;
+    return 0;
+  endfunction
+
+  function automatic int unsigned row_b(int unsigned v);
+    if (KIND == 1) return v;
+    if (KIND == 2) return 2 * v + 1;
+    if (KIND == 3) return 2;
+    return ROWS - 1;
+  endfunction
+
+  function automatic bit rotated(int unsigned r);
+    for (int unsigned v = 0; v < NV; v++) begin
+      if (r == row_a(v) || r == row_b(v)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Gain compensation and the store format, rnd(v * KINV, 16) and rnd(that, 4)
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low product bits are rounded away
+  function automatic logic signed [QRD_W-1:0] gain(input logic signed [QRD_W-1:0] v);
+    logic signed [PROD_W-1:0] p;
+    p = v * $signed(PROD_W'(CORDIC_KINV)) + $signed(PROD_W'(1 << 15));
+    return p[QRD_W+15:16];
+  endfunction
+
+  // The two roundings fold into one constant, so R and Q^H need no extra clock
+  function automatic logic signed [IQ_W-1:0] store_fmt(input logic signed [QRD_W-1:0] v);
+    logic signed [ PROD_W-1:0] p;
+    logic signed [PROD_W-21:0] q;
+    p = v * $signed(PROD_W'(CORDIC_KINV)) + $signed(PROD_W'((1 << 15) + (1 << 19)));
+    q = p[PROD_W-1:20];
+    if (q > $signed((PROD_W - 20)'(32767))) return 16'sh7fff;
+    if (q < -$signed((PROD_W - 20)'(32768))) return -16'sh8000;
+    return q[IQ_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cplx_w_t [ROWS-1:0][COLS-1:0] word_in;
+  logic signed [QRD_W-1:0] rot_re[ROWS][COLS];
+  logic signed [QRD_W-1:0] rot_im[ROWS][COLS];
+  cplx_w_t [ROWS-1:0][COLS-1:0] word_nxt;
+  cplx_w_t [ROWS-1:0][COLS-1:0] word_r;
+  cplx16_t [COLS-1:0] q16_nxt;
+  cplx16_t [COLS-1:0] q16_r;
+  logic [NV-1:0][QRD_ITER/2-1:0][1:0] dir;
+  logic vec_en;
+  logic [LAT-1:0] valid_r;
+  logic [LAT-1:0] half_r;
+
+  assign word_in = i_word;
+  assign vec_en  = i_valid && (FULL || !i_half);
+
+  // Valid and half
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      half_r  <= '0;
+    end else begin
+      valid_r <= {valid_r[LAT-2:0], i_valid};
+      half_r  <= {half_r[LAT-2:0], i_half};
+    end
+  end
+
+  // Vectoring units
+  for (genvar v = 0; v < NV; v++) begin : g_vec
+    ank_cordic_vec u_vec (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (vec_en),
+        .i_x    (i_vin_x[v]),
+        .i_y    (i_vin_y[v]),
+        .o_dir  (dir[v])
+    );
+  end
+
+  // Rotation units
+  if (KIND == 1) begin : g_row_pass
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        ank_cordic_rot u_rot (
+            .i_clk(i_clk),
+            .i_neg(i_neg[r]),
+            .i_a  (word_in[r][c].re),
+            .i_b  (word_in[r][c].im),
+            .i_dir(dir[r]),
+            .o_a  (rot_re[r][c]),
+            .o_b  (rot_im[r][c])
+        );
+      end
+    end
+  end else begin : g_fold_pass
+    for (genvar v = 0; v < NV; v++) begin : g_pair
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        ank_cordic_rot u_rot_re (
+            .i_clk(i_clk),
+            .i_neg(i_neg[v]),
+            .i_a  (word_in[row_a(v)][c].re),
+            .i_b  (word_in[row_b(v)][c].re),
+            .i_dir(dir[v]),
+            .o_a  (rot_re[row_a(v)][c]),
+            .o_b  (rot_re[row_b(v)][c])
+        );
+
+        ank_cordic_rot u_rot_im (
+            .i_clk(i_clk),
+            .i_neg(i_neg[v]),
+            .i_a  (word_in[row_a(v)][c].im),
+            .i_b  (word_in[row_b(v)][c].im),
+            .i_dir(dir[v]),
+            .o_a  (rot_im[row_a(v)][c]),
+            .o_b  (rot_im[row_b(v)][c])
+        );
+      end
+    end
+
+    // Rows left alone keep their values exactly
+    for (genvar r = 0; r < ROWS; r++) begin : g_idle
+      if (!rotated(r)) begin : g_hold
+        for (genvar c = 0; c < COLS; c++) begin : g_col
+          logic [2*QRD_W-1:0] held;
+
+          ank_qrd_delay #(
+              .WIDTH(2 * QRD_W),
+              .DEPTH(LAT - 1)
+          ) u_hold (
+              .i_clk (i_clk),
+              .i_en  (1'b1),
+              .i_data(i_word[r][c]),
+              .o_data(held)
+          );
+
+          assign rot_re[r][c] = held[QRD_W-1:0];
+          assign rot_im[r][c] = held[2*QRD_W-1:QRD_W];
+        end
+      end
+    end
+  end
+
+  // Gain compensation, then the vectored y is cleared
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      for (int c = 0; c < COLS; c++) begin
+        if (rotated(r)) begin
+          word_nxt[r][c].re = gain(rot_re[r][c]);
+          word_nxt[r][c].im = gain(rot_im[r][c]);
+        end else begin
+          word_nxt[r][c].re = rot_re[r][c];
+          word_nxt[r][c].im = rot_im[r][c];
+        end
+      end
+    end
+
+    if (FULL || !half_r[LAT-2]) begin
+      for (int v = 0; v < NV; v++) begin
+        if (KIND == 1) begin
+          word_nxt[row_b(v)][PIV].im = '0;
+        end else begin
+          word_nxt[row_b(v)][PIV].re = '0;
+        end
+      end
+    end
+
+    for (int c = 0; c < COLS; c++) begin
+      q16_nxt[c].re = store_fmt(rot_re[0][c]);
+      q16_nxt[c].im = store_fmt(rot_im[0][c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    word_r <= word_nxt;
+    q16_r  <= q16_nxt;
+  end
+
+  assign o_valid = valid_r[LAT-1];
+  assign o_half  = half_r[LAT-1];
+  assign o_word  = word_r;
+  assign o_q16   = q16_r;
+
+`ifndef SYNTHESIS
+  // Only the first pass of a stage can see a negative x
+  if (KIND != 1) begin : g_assert_fold
+    for (genvar v = 0; v < NV; v++) begin : g_vec
+      a_x_non_negative :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_en |-> !i_vin_x[v][QRD_W-1])
+      else $error("fold pass %0d: vectored x is negative", KIND);
+
+      a_no_negate :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_neg[v])
+      else $error("fold pass %0d: negate requested", KIND);
+    end
+  end
+`endif
+
+endmodule
