@@ -1,0 +1,450 @@
+#!/usr/bin/env python3
+"""Vectors and expected LLRs for the LLR unit testbench."""
+
+import argparse
+import os
+import random
+
+PED_MAX = (1 << 20) - 1
+REG_X_MAX = (1 << 28) - 1
+PEDC_BITS = 24
+COL_SCALE_SQ = [32768, 6554, 1560, 386]
+K_OF_MODE = {0: 4, 1: 8, 2: 16}
+
+# IEEE 802.11 OFDM PHY modulation mapping, bits b0.. of one dimension per level
+LABELS_80211 = {
+    0: {-1: "0", 1: "1"},
+    1: {-3: "00", -1: "01", 1: "11", 3: "10"},
+    2: {-7: "000", -5: "001", -3: "011", -1: "010",
+        1: "110", 3: "111", 5: "101", 7: "100"},
+    3: {-15: "0000", -13: "0001", -11: "0011", -9: "0010",
+        -7: "0110", -5: "0111", -3: "0101", -1: "0100",
+        1: "1100", 3: "1101", 5: "1111", 7: "1110",
+        9: "1010", 11: "1011", 13: "1001", 15: "1000"},
+}
+
+
+# 3GPP TS 38.211 section 5.1, real part of d(i) from the bits of one dimension
+def level_38211(qam, c):
+    def s(x):
+        return 1 - 2 * x
+    if qam == 0:
+        return s(c[0])
+    if qam == 1:
+        return s(c[0]) * (2 - s(c[1]))
+    if qam == 2:
+        return s(c[0]) * (4 - s(c[1]) * (2 - s(c[2])))
+    return s(c[0]) * (8 - s(c[1]) * (4 - s(c[2]) * (2 - s(c[3]))))
+
+
+def table_38211(qam):
+    q = qam + 1
+    table = {}
+    for code in range(1 << q):
+        bits = [(code >> (q - 1 - i)) & 1 for i in range(q)]
+        table[level_38211(qam, bits)] = "".join(str(b) for b in bits)
+    return table
+
+
+LABELS_38211 = {qam: table_38211(qam) for qam in range(4)}
+
+
+def rnd(v, n):
+    if n > 0:
+        return (v + (1 << (n - 1))) >> n
+    return v << (-n)
+
+
+def sat(v, w):
+    lo = -(1 << (w - 1))
+    hi = (1 << (w - 1)) - 1
+    return max(lo, min(hi, v))
+
+
+def derive(n0reg):
+    if n0reg == 0:
+        return 65535, -16, 1, 0
+    lz = n0reg.bit_length() - 1
+    inv_exp = lz - 15
+    nm = n0reg >> inv_exp if inv_exp >= 0 else n0reg << (-inv_exp)
+    root = 0
+    for bit in range(15, -1, -1):
+        trial = root | (1 << bit)
+        if trial * trial <= n0reg:
+            root = trial
+    return (2**31 - 1) // nm, inv_exp, 0, root
+
+
+def levels(qam):
+    return 2 << qam
+
+
+def expected(ctx, vec):
+    """Expected LLRs and flags of one vector."""
+    n = vec["nstreams"]
+    perm = vec["perm"]
+    e_t = vec["e_t"]
+    inv_mant, inv_exp, n0_zero, _ = derive(ctx["n0"])
+    x2 = {}
+    for j in range(n):
+        p = ctx["n0"] * COL_SCALE_SQ[ctx["qam"][j]]
+        x2[j] = min(rnd(p, 26 - 2 * e_t), REG_X_MAX)
+
+    # stream j: row m with perm[m] = j, pair p = n - m, I at stage 2p-1, Q at 2p
+    row_of = {perm[m]: m for m in range(n)}
+    paths = []
+    for path in vec["paths"]:
+        if not path["valid"]:
+            continue
+        sym = {}
+        for j in range(n):
+            p = n - row_of[j]
+            big_l = levels(ctx["qam"][j])
+            sym[j] = tuple(2 * path["hist"][2 * p - 2 + d] - (big_l - 1) for d in range(2))
+        t = sum((sym[j][0] ** 2 + sym[j][1] ** 2) * x2[j] for j in range(n))
+        paths.append((sat(path["ped"] - rnd(t, 8), PEDC_BITS), sym))
+
+    table = LABELS_38211 if ctx["std"] else LABELS_80211
+    clip = ctx["clip"]
+    llr = [[[0] * 4 for _ in range(2)] for _ in range(4)]
+    any_clip = False
+    for j in range(n):
+        qam = ctx["qam"][j]
+        for d in range(2):
+            for b in range(qam + 1):
+                m = {0: None, 1: None}
+                for pedc, sym in paths:
+                    bit = int(table[qam][sym[j][d]][b])
+                    if m[bit] is None or pedc < m[bit]:
+                        m[bit] = pedc
+                if m[1] is None:
+                    value = clip
+                elif m[0] is None:
+                    value = -clip
+                else:
+                    diff = m[1] - m[0]
+                    if n0_zero:
+                        value = clip if diff > 0 else (-clip if diff < 0 else 0)
+                    else:
+                        value = rnd(diff * inv_mant, 11 + inv_exp + 2 * e_t)
+                        value = max(-clip, min(clip, value))
+                llr[j][d][b] = value
+                any_clip = any_clip or abs(value) == clip
+    ped_sat = any(p["valid"] and p["ped"] == PED_MAX for p in vec["paths"])
+    flags = [vec["perr"], int(any_clip), int(ped_sat), vec["zsat"], vec["rank"]]
+    return llr, flags
+
+
+class Writer:
+    def __init__(self, rng):
+        self.rng = rng
+        self.lines = []
+        self.ctx = {0: None, 1: None}
+        self.bank = 1
+        self.count = 0
+        self.stats = {"llr": 0, "clipped": 0, "zero": 0}
+
+    def packet(self, nstreams, qam, n0, std, clip, kmode=1):
+        self.bank ^= 1
+        ctx = {"nstreams": nstreams, "qam": list(qam), "n0": n0, "std": std,
+               "clip": clip, "kmode": kmode}
+        self.ctx[self.bank] = ctx
+        inv_mant, inv_exp, n0_zero, root = derive(n0)
+        self.lines.append("C %d %d %s %d %d %d %d %d %d %d %d" % (
+            self.bank, nstreams, " ".join(str(x) for x in qam), kmode, n0, std, clip,
+            inv_mant, inv_exp, n0_zero, root))
+        return ctx
+
+    def vector(self, paths, perm, e_t, kmode, last=0, tone=None, flags=(0, 0, 0)):
+        ctx = self.ctx[self.bank]
+        k = K_OF_MODE[kmode]
+        assert len(paths) <= k and all(0 <= p["ped"] <= PED_MAX for p in paths)
+        lanes = 16 if k == 16 else 8
+        full = list(paths) + [{"valid": 0, "ped": self.rng.randrange(1 << 20),
+                               "hist": [self.rng.randrange(16) for _ in range(8)]}
+                              for _ in range(lanes - len(paths))]
+        vec = {"nstreams": ctx["nstreams"], "perm": perm, "e_t": e_t, "paths": full,
+               "perr": flags[0], "zsat": flags[1], "rank": flags[2]}
+        llr, out_flags = expected(ctx, vec)
+        tone = self.count % 1024 if tone is None else tone
+        self.lines.append("V %d %d %d %d %d %s %d %d %d %d %d" % (
+            tone, self.count % 4096, last, ctx["nstreams"], kmode,
+            " ".join(str(x) for x in perm), e_t, flags[2], flags[1], flags[0], lanes))
+        for p in full:
+            hist = sum(h << (4 * s) for s, h in enumerate(p["hist"]))
+            self.lines.append("P %d %d %08x %d" % (p["valid"], p["ped"], hist,
+                                                   self.rng.randrange(1 << 24)))
+        flat = [llr[j][d][b] for j in range(4) for d in range(2) for b in range(4)]
+        self.lines.append("E %s %s" % (" ".join(str(v) for v in flat),
+                                       " ".join(str(f) for f in out_flags)))
+        for j in range(ctx["nstreams"]):
+            for d in range(2):
+                for b in range(ctx["qam"][j] + 1):
+                    self.stats["llr"] += 1
+                    v = llr[j][d][b]
+                    self.stats["clipped"] += abs(v) == ctx["clip"]
+                    self.stats["zero"] += v == 0
+        self.count += 1
+
+    def gap(self, cycles):
+        self.lines.append("G %d" % cycles)
+
+    def reset(self, cycles):
+        self.lines.append("R %d" % cycles)
+
+
+def random_perm(rng, n):
+    active = list(range(n))
+    rng.shuffle(active)
+    return active + list(range(n, 4))
+
+
+def random_path(rng, ctx, perm, ped):
+    n = ctx["nstreams"]
+    hist = [0] * 8
+    for m in range(n):
+        p = n - m
+        big_l = levels(ctx["qam"][perm[m]])
+        hist[2 * p - 2] = rng.randrange(big_l)
+        hist[2 * p - 1] = rng.randrange(big_l)
+    return {"valid": 1, "ped": ped, "hist": hist}
+
+
+def pick_scale(rng):
+    """e_t and N0 with one LLR step of a few to a few thousand PED units."""
+    e_t = rng.randrange(6, 17)
+    unit = 1 << rng.randrange(0, 12)
+    n0 = max(1, (unit << 20) >> (2 * e_t))
+    n0 = max(1, n0 + rng.randrange(-n0 // 4, n0 // 4 + 1))
+    return e_t, n0, unit
+
+
+def random_list(rng, ctx, perm, k, unit, valid=None):
+    valid = k if valid is None else valid
+    peds = sorted(min(PED_MAX, rng.randrange(0, 160 * unit + 1)) for _ in range(valid))
+    return [random_path(rng, ctx, perm, ped) for ped in peds]
+
+
+def case_labels(w, rng):
+    for std in (0, 1):
+        for qam in range(4):
+            e_t, n0, unit = pick_scale(rng)
+            ctx = w.packet(4, [qam] * 4, n0, std, rng.randrange(60, 128))
+            for i in range(24):
+                perm = random_perm(rng, 4)
+                w.vector(random_list(rng, ctx, perm, 8, unit), perm, e_t, 1, last=int(i == 23))
+
+
+def case_mixed(w, rng, count):
+    for _ in range(count):
+        n = rng.randrange(1, 5)
+        qam = [rng.randrange(4) for _ in range(4)]
+        e_t, n0, unit = pick_scale(rng)
+        ctx = w.packet(n, qam, n0, rng.randrange(2), rng.randrange(1, 128))
+        for i in range(12):
+            kmode = rng.randrange(3)
+            k = K_OF_MODE[kmode]
+            perm = random_perm(rng, n)
+            valid = k if rng.random() < 0.8 else rng.randrange(1, k + 1)
+            flags = (rng.randrange(2), rng.randrange(2), rng.randrange(2))
+            w.vector(random_list(rng, ctx, perm, k, unit, valid), perm, e_t, kmode,
+                     last=int(i == 11), flags=flags)
+        if rng.random() < 0.3:
+            w.gap(rng.randrange(1, 12))
+
+
+def case_missing(w, rng):
+    for qam in range(4):
+        e_t, n0, unit = pick_scale(rng)
+        ctx = w.packet(4, [qam, 3 - qam, qam, 1], n0, qam % 2, 100)
+        for i in range(10):
+            perm = random_perm(rng, 4)
+            if i < 3:
+                paths = random_list(rng, ctx, perm, 8, unit, valid=i)
+            else:
+                # every path shares its levels on all but one stage
+                base = random_path(rng, ctx, perm, 0)
+                paths = []
+                for ped in sorted(rng.randrange(0, 160 * unit) for _ in range(8)):
+                    path = {"valid": 1, "ped": ped, "hist": list(base["hist"])}
+                    stage = i % 8
+                    row = 4 - (stage // 2 + 1)
+                    path["hist"][stage] = rng.randrange(levels(ctx["qam"][perm[row]]))
+                    paths.append(path)
+            w.vector(paths, perm, e_t, 1, last=int(i == 9))
+
+
+def case_saturation(w, rng):
+    # LLR clip at both ends: tiny N0 and wide metric gaps
+    ctx = w.packet(4, [0, 1, 2, 3], 1, 0, 127)
+    for i in range(8):
+        perm = random_perm(rng, 4)
+        w.vector(random_list(rng, ctx, perm, 8, 1 << 12), perm, 6, 1, last=int(i == 7))
+    ctx = w.packet(4, [3, 3, 3, 3], 3, 1, 1)
+    for i in range(8):
+        perm = random_perm(rng, 4)
+        w.vector(random_list(rng, ctx, perm, 8, 64), perm, 10, 1, last=int(i == 7))
+    # huge N0 and tone exponent: X2 and PEDC saturate, PEDs at their maximum
+    ctx = w.packet(4, [3, 2, 3, 2], 0xFFFFFFFF, 0, 90)
+    for i in range(8):
+        perm = random_perm(rng, 4)
+        paths = random_list(rng, ctx, perm, 8, 1 << 13)
+        for p in paths[4 + i % 4:]:
+            p["ped"] = PED_MAX
+        w.vector(paths, perm, 30 - i % 3, 1, last=int(i == 7))
+    # X2 on both sides of its limit, with paths whose metric survives it
+    for n0 in (2, 3, 5):
+        ctx = w.packet(1, [1, 0, 0, 0], n0, 0, 127)
+        for i in range(6):
+            paths = []
+            for ped in sorted(rng.randrange(0, PED_MAX) for _ in range(8)):
+                level_i = rng.choice([0, 3]) if rng.random() < 0.5 else rng.choice([1, 2])
+                level_q = rng.choice([1, 2]) if level_i in (1, 2) else rng.randrange(4)
+                paths.append({"valid": 1, "ped": ped, "hist": [level_i, level_q] + [0] * 6})
+            w.vector(paths, [0, 1, 2, 3], 20, 1, last=int(i == 5))
+    # exponent extremes at both ends
+    for n0, e_t in ((1, -4), (0xFFFFFFFF, -4), (1, 30), (0x8000, 30), (0x12345, 0)):
+        ctx = w.packet(3, [1, 2, 3, 0], n0, rng.randrange(2), 77)
+        for i in range(6):
+            perm = random_perm(rng, 3)
+            w.vector(random_list(rng, ctx, perm, 8, 1 << rng.randrange(20)), perm, e_t, 1,
+                     last=int(i == 5))
+
+
+def case_n0_zero(w, rng):
+    for std in (0, 1):
+        ctx = w.packet(4, [2, 1, 3, 0], 0, std, 50)
+        for i in range(12):
+            perm = random_perm(rng, 4)
+            kmode = rng.randrange(3) if i > 5 else 1
+            paths = random_list(rng, ctx, perm, K_OF_MODE[kmode], 4)
+            if i % 3 == 0:
+                for p in paths[1:3]:
+                    p["ped"] = paths[0]["ped"]
+            w.vector(paths, perm, rng.randrange(-4, 31), kmode, last=int(i == 11))
+
+
+def case_permuted(w, rng):
+    # distinct constellations per stream expose any mapping error
+    e_t, n0, unit = pick_scale(rng)
+    for std in (0, 1):
+        ctx = w.packet(4, [0, 1, 2, 3], n0, std, 127)
+        for i in range(8):
+            perm = [2, 3, 0, 1] if i < 4 else random_perm(rng, 4)
+            w.vector(random_list(rng, ctx, perm, 8, unit), perm, e_t, 1, last=int(i == 7))
+    ctx = w.packet(3, [3, 0, 1, 2], n0, 0, 127)
+    for i in range(4):
+        w.vector(random_list(rng, ctx, [1, 2, 0, 3], 8, unit), [1, 2, 0, 3], e_t, 1,
+                 last=int(i == 3))
+
+
+def case_review(w, rng):
+    """Four 16-QAM streams whose columns nearly cancel; the two leading
+    hypotheses differ only by I levels all +3 (A) or all +1 (B). The metric
+    favours A by a small margin, while the regularization term makes A's PED
+    the larger one. The LLR must follow the metric."""
+    e_t = 10
+    n0 = 8000
+    unit = (n0 << (2 * e_t)) >> 20
+    ctx = w.packet(4, [1, 1, 1, 1], n0, 0, 127)
+    x2 = min(rnd(n0 * COL_SCALE_SQ[1], 26 - 2 * e_t), REG_X_MAX)
+    perm = [0, 1, 2, 3]
+
+    def mmse(hist):
+        return sum(((2 * hist[2 * p - 2] - 3) ** 2 + (2 * hist[2 * p - 1] - 3) ** 2) * x2
+                   for p in range(1, 5))
+
+    for i in range(6):
+        q_idx = [rng.randrange(4) for _ in range(4)]
+        hist_a = [0] * 8
+        hist_b = [0] * 8
+        for p in range(1, 5):
+            hist_a[2 * p - 2] = 3
+            hist_b[2 * p - 2] = 2
+            hist_a[2 * p - 1] = q_idx[p - 1]
+            hist_b[2 * p - 1] = q_idx[p - 1]
+        base = 5000 + 100 * i
+        margin = (i + 1) * 2 * unit
+        ped_a = base + rnd(mmse(hist_a), 8)
+        ped_b = base + margin + rnd(mmse(hist_b), 8)
+        assert ped_a > ped_b, "regularization must dominate the raw PEDs"
+        paths = [{"valid": 1, "ped": ped_b, "hist": hist_b},
+                 {"valid": 1, "ped": ped_a, "hist": hist_a}]
+        # every other hypothesis has a metric above both
+        for _ in range(6):
+            other = random_path(rng, ctx, perm, 0)
+            other["ped"] = base + margin + rng.randrange(1, 4 * unit) + rnd(mmse(other["hist"]), 8)
+            paths.append(other)
+        paths.sort(key=lambda path: path["ped"])
+        w.vector(paths, perm, e_t, 1, last=int(i == 5))
+        # the I LSB of every stream separates A (label 10) from B (label 11)
+        llr_line = w.lines[-1].split()[1:33]
+        for j in range(4):
+            assert int(llr_line[j * 8 + 1]) > 0, "review case: LLR must follow the metric"
+
+
+def case_k16(w, rng):
+    for std in (0, 1):
+        e_t, n0, unit = pick_scale(rng)
+        ctx = w.packet(4, [2, 3, 1, 2], n0, std, 120, kmode=2)
+        for i in range(16):
+            perm = random_perm(rng, 4)
+            paths = random_list(rng, ctx, perm, 16, unit)
+            if i % 2:
+                # the best hypotheses of some bits only in the second half
+                paths = paths[8:] + paths[:8]
+            w.vector(paths, perm, e_t, 2, last=int(i == 15))
+    # modes back to back at full rate
+    e_t, n0, unit = pick_scale(rng)
+    ctx = w.packet(4, [1, 3, 0, 2], n0, 1, 110)
+    for i, kmode in enumerate([1, 2, 0, 2, 2, 1, 0, 0, 2, 1, 2, 0]):
+        perm = random_perm(rng, 4)
+        k = K_OF_MODE[kmode]
+        w.vector(random_list(rng, ctx, perm, k, unit), perm, e_t, kmode, last=int(i == 11))
+
+
+def case_reset(w, rng):
+    e_t, n0, unit = pick_scale(rng)
+    ctx = w.packet(4, [3, 2, 1, 0], n0, 0, 100)
+    for i in range(12):
+        perm = random_perm(rng, 4)
+        if i == 6:
+            w.reset(3)
+        kmode = rng.randrange(3)
+        w.vector(random_list(rng, ctx, perm, K_OF_MODE[kmode], unit), perm, e_t, kmode,
+                 last=int(i == 11))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    for qam in range(4):
+        for level, bits in LABELS_80211[qam].items():
+            flipped = "".join("1" if c == "0" else "0" for c in bits)
+            assert LABELS_38211[qam][level] == flipped, "typed label tables disagree"
+
+    rng = random.Random(args.seed)
+    w = Writer(rng)
+    case_labels(w, rng)
+    case_permuted(w, rng)
+    case_missing(w, rng)
+    case_saturation(w, rng)
+    case_n0_zero(w, rng)
+    case_review(w, rng)
+    case_k16(w, rng)
+    case_reset(w, rng)
+    case_mixed(w, rng, 30)
+    w.lines.append("X")
+
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "llr_vectors.txt"), "w") as f:
+        f.write("\n".join(w.lines) + "\n")
+    s = w.stats
+    print("%d vectors, %d LLRs, %d clipped, %d zero" % (w.count, s["llr"], s["clipped"], s["zero"]))
+
+
+if __name__ == "__main__":
+    main()
