@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import re
 import shutil
 import subprocess
 import sys
@@ -18,18 +19,17 @@ def prove(job, build, timeout):
         shutil.rmtree(work)
     work.mkdir(parents=True)
     log = work / "sby.log"
-    cmd = ["sby", "-f", "-d", str(work / job.stem), str(job)]
+    cmd = ["sby", "-f", "--prefix", str(work / job.stem), str(job)]
     try:
         with open(log, "w") as handle:
             code = subprocess.run(cmd, cwd=job.parent, stdout=handle, stderr=subprocess.STDOUT,
                                   timeout=timeout).returncode
     except subprocess.TimeoutExpired:
         return job, "FAIL", f"undecided after {timeout} s"
-    status = (work / job.stem / "status")
-    verdict = status.read_text().split()[0] if status.exists() else "ERROR"
-    if code == 0 and verdict == "PASS":
-        return job, "PASS", "proved"
-    return job, "FAIL", f"{verdict}, exit code {code}, log in {log}"
+    verdicts = re.findall(r"DONE \((\w+), rc=", log.read_text(errors="replace"))
+    if code == 0 and verdicts and all(v == "PASS" for v in verdicts):
+        return job, "PASS", f"{len(verdicts)} tasks proved or covered"
+    return job, "FAIL", f"{', '.join(verdicts) or 'no verdict'}, exit code {code}, log in {log}"
 
 
 def main():

@@ -1,0 +1,170 @@
+// LLR stream formatting, output FIFO and AXI4-Stream port
+//
+// Each vector from the LLR unit is placed into its bytes by the packet's
+// standard, given tkeep, tuser and tlast, and written into the output FIFO in
+// the clock it arrives. The pipeline behind us never stalls, so the FIFO must
+// take every vector, which the rotator's credits guarantee. A credit goes back
+// for every beat that leaves, and the bank is released when the packet's last
+// vector has been written.
+module ank_out
+  import ank_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_valid,
+    input  llr_vec_t                 i_llr,
+    input  llr_sb_t                  i_sb,
+    output logic                     o_llr_tvalid,
+    input  logic                     i_llr_tready,
+    output logic     [O_TDATA_W-1:0] o_llr_tdata,
+    output logic     [O_TKEEP_W-1:0] o_llr_tkeep,
+    output logic     [O_TUSER_W-1:0] o_llr_tuser,
+    output logic                     o_llr_tlast,
+    output logic                     o_credit_return,
+    output logic                     o_release,
+    output logic                     o_release_bank,
+    output logic                     o_ev_vector_out,
+    output logic                     o_ev_packet_done,
+    output logic                     o_ev_ped_sat,
+    output logic                     o_ev_llr_clip,
+    output logic                     o_ev_stall,
+    output logic                     o_empty
+);
+
+  localparam int unsigned STREAM_BYTES = O_TDATA_W / 8 / ANT_MAX;
+  localparam int unsigned FLAGS_W = $bits(vec_flags_t);
+  localparam int unsigned TUSER_USED_W = SYMBOL_W + TONE_W + FLAGS_W;
+  localparam int unsigned LEVEL_W = $clog2(OUT_FIFO_DEPTH + 3);
+
+  typedef struct packed {
+    logic [O_TDATA_W-1:0]    tdata;
+    logic [O_TKEEP_W-1:0]    tkeep;
+    logic [TUSER_USED_W-1:0] tuser;
+    logic                    tlast;
+  } beat_t;
+
+  localparam int unsigned BEAT_W = $bits(beat_t);
+
+  // Byte order
+  beat_t beat_in;
+
+  always_comb begin
+    beat_in = '0;
+    for (int stream = 0; stream < ANT_MAX; stream++) begin
+      int unsigned q;
+      logic        active;
+      q      = bits_per_dim(i_sb.qam[stream]);
+      active = stream < int'(i_sb.nstreams);
+      for (int n = 0; n < STREAM_BYTES; n++) begin
+        logic [LLR_W-1:0] value;
+        if (i_sb.llr_std == LLR_STD_80211) begin
+          value = (n < q) ? i_llr.llr_i[stream][n%BITS_PER_DIM_MAX] :
+                            i_llr.llr_q[stream][(n-q)%BITS_PER_DIM_MAX];
+        end else begin
+          value = (n % 2 == 0) ? i_llr.llr_i[stream][n/2] : i_llr.llr_q[stream][n/2];
+        end
+        if (active && (n < 2 * q)) begin
+          beat_in.tdata[(stream*STREAM_BYTES+n)*8+:8] = value;
+          beat_in.tkeep[stream*STREAM_BYTES+n]        = 1'b1;
+        end
+      end
+    end
+    beat_in.tuser = {
+      i_sb.flags.perr,
+      i_sb.flags.llr_clip,
+      i_sb.flags.ped_sat,
+      i_sb.flags.zsat,
+      i_sb.flags.rank_def,
+      i_sb.symbol,
+      i_sb.tone
+    };
+    beat_in.tlast = i_sb.last;
+  end
+
+  // FIFO
+  beat_t               beat_out;
+  logic  [ BEAT_W-1:0] fifo_data;
+  logic  [LEVEL_W-1:0] level;
+  logic                pop;
+
+  ank_out_fifo #(
+      .DEPTH(OUT_FIFO_DEPTH),
+      .WIDTH(BEAT_W)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_valid),
+      .i_data (beat_in),
+      .o_valid(o_llr_tvalid),
+      .i_ready(i_llr_tready),
+      .o_data (fifo_data),
+      .o_level(level)
+  );
+
+  assign beat_out    = fifo_data;
+  assign o_llr_tdata = beat_out.tdata;
+  assign o_llr_tkeep = beat_out.tkeep;
+  assign o_llr_tuser = O_TUSER_W'(beat_out.tuser);
+  assign o_llr_tlast = beat_out.tlast;
+  assign pop         = o_llr_tvalid && i_llr_tready;
+  assign o_empty     = (level == '0);
+
+  // Credits, release and events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_credit_return  <= 1'b0;
+      o_release        <= 1'b0;
+      o_release_bank   <= 1'b0;
+      o_ev_vector_out  <= 1'b0;
+      o_ev_packet_done <= 1'b0;
+      o_ev_ped_sat     <= 1'b0;
+      o_ev_llr_clip    <= 1'b0;
+      o_ev_stall       <= 1'b0;
+    end else begin
+      o_credit_return  <= pop;
+      o_release        <= i_valid && i_sb.last;
+      o_release_bank   <= i_sb.bank;
+      o_ev_vector_out  <= pop;
+      o_ev_packet_done <= pop && beat_out.tlast;
+      o_ev_ped_sat     <= i_valid && i_sb.flags.ped_sat;
+      o_ev_llr_clip    <= i_valid && i_sb.flags.llr_clip;
+      o_ev_stall       <= o_llr_tvalid && !i_llr_tready;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_tvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr_tvalid && !i_llr_tready |=> o_llr_tvalid)
+  else $error("ank_out: tvalid dropped before the beat was accepted");
+
+  a_tdata_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr_tvalid && !i_llr_tready |=>
+        $stable(
+      o_llr_tdata
+  ) && $stable(
+      o_llr_tkeep
+  ) && $stable(
+      o_llr_tuser
+  ) && $stable(
+      o_llr_tlast
+  ))
+  else $error("ank_out: beat changed before it was accepted");
+
+  // Never more vectors inside than the rotator holds credits for
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level <= LEVEL_W'(OUT_FIFO_DEPTH))
+  else $error("ank_out: more vectors held than credits exist");
+
+  a_write_has_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> level < LEVEL_W'(OUT_FIFO_DEPTH))
+  else $error("ank_out: vector arrived with the FIFO full");
+
+  a_credit_per_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_return == $past(pop))
+  else $error("ank_out: credit return does not match the beats that left");
+`endif
+
+endmodule
