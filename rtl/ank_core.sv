@@ -115,7 +115,10 @@ module ank_core
   logic [LAYERS_MAX:0]          chain_half;
   vec_sb_t [LAYERS_MAX:0]       chain_sb;
   list_t [LAYERS_MAX:0]         chain_list;
+  // Second stages of a pair issue no R read, so half of these stay unread
+  /* verilator lint_off UNUSEDSIGNAL */
   store_rd_t [LAYERS_MAX-1:0]   layer_r_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Back end
   logic                         llr_valid;
@@ -337,7 +340,7 @@ module ank_core
 
   // Status and events
   assign idle = (bank_state[0] == BANK_FREE) && (bank_state[1] == BANK_FREE) &&
-                (ctx_level == 2'd0) && !ingest_busy && !qrd_busy && drained;
+                (ctx_level == 2'd0) && !ingest_busy && !qrd_busy && drained && out_empty;
 
   assign events.vector_out    = ev_vector_out;
   assign events.packet_done   = ev_packet_done;
