@@ -1,0 +1,128 @@
+"""Floating-point model of the same detector, and exact max-log references."""
+
+import itertools
+
+import numpy as np
+
+from .consts import BRANCHES, COL_SCALE, bits_per_dim, pam_levels
+from .kbest import branch_order
+from .llr import label_bits
+
+CLIP_FLOAT = 127 / 4
+
+
+def column_scale(qam):
+    return np.array([COL_SCALE[q] / 65536.0 for q in qam])
+
+
+def sqrd(h, qam, nstreams, n0):
+    """MMSE sorted QR of H diag(c). Returns Q^H (top rows), R in detection order and perm."""
+    c = column_scale(qam)[:nstreams]
+    hn = h[:, :nstreams] * c
+    q = np.vstack([hn, np.sqrt(n0) * np.diag(c)]).astype(complex)
+    r = np.zeros((nstreams, nstreams), dtype=complex)
+    perm = list(range(nstreams))
+    for i in range(nstreams):
+        norms = [np.vdot(q[:, c], q[:, c]).real for c in range(i, nstreams)]
+        pick = i + int(np.argmin(norms))
+        q[:, [i, pick]] = q[:, [pick, i]]
+        r[:, [i, pick]] = r[:, [pick, i]]
+        perm[i], perm[pick] = perm[pick], perm[i]
+        r[i, i] = np.sqrt(np.vdot(q[:, i], q[:, i]).real)
+        q[:, i] = q[:, i] / r[i, i] if r[i, i] > 0 else 0
+        for c in range(i + 1, nstreams):
+            r[i, c] = np.vdot(q[:, i], q[:, c])
+            q[:, c] -= r[i, c] * q[:, i]
+    return q[:4].conj().T, r, perm
+
+
+def kbest(z, r, row_qam, nstreams, k, full=False):
+    """Real-valued K-best with the bit-true model's order tables, branch counts and tie rule.
+
+    Returns paths as (ped, symbols by detection row). full=True expands every level.
+    """
+    paths = [(0.0, [0j] * nstreams, 0.0)]
+    for m in range(nstreams - 1, -1, -1):
+        L = pam_levels(row_qam[m])
+        rmm = r[m, m].real
+        for half in (0, 1):
+            cands = []
+            for a, (ped, symbols, pend) in enumerate(paths):
+                if half == 0:
+                    uc = z[m] - sum(r[m, c] * symbols[c] for c in range(m + 1, nstreams))
+                    u, pend_next = uc.real, uc.imag
+                else:
+                    u, pend_next = pend, 0.0
+                if full:
+                    count = L
+                elif m == nstreams - 1 and half == 0:
+                    count = min(k, L)
+                else:
+                    count = min(BRANCHES[k][a], L) if k in BRANCHES else L
+                for n, s in enumerate(branch_order(u, rmm, L)[:count]):
+                    new = list(symbols)
+                    new[m] = complex(s, 0) if half == 0 else complex(symbols[m].real, s)
+                    cands.append((ped + (u - rmm * s) ** 2, a, n, new, pend_next))
+            cands.sort(key=lambda c: (c[0], c[1], c[2]))
+            paths = [(c[0], c[3], c[4]) for c in cands[:k]]
+    return paths
+
+
+def maxlog(candidates, metrics, qam, nstreams, n0, std, clip=CLIP_FLOAT):
+    """LLRs [stream][dim][bit] from candidate symbol vectors (stream order) and their metrics."""
+    out = []
+    for j in range(nstreams):
+        L = pam_levels(qam[j])
+        q = bits_per_dim(qam[j])
+        per_dim = []
+        for dim in (0, 1):
+            best = np.full((2, q), np.inf)
+            for s, metric in zip(candidates, metrics):
+                level = s[j].real if dim == 0 else s[j].imag
+                idx = int(round((level + L - 1) / 2))
+                for b, bit in enumerate(label_bits(idx, qam[j], std)):
+                    best[bit][b] = min(best[bit][b], metric)
+            values = []
+            for b in range(q):
+                if np.isinf(best[1][b]):
+                    values.append(clip)
+                elif np.isinf(best[0][b]):
+                    values.append(-clip)
+                else:
+                    values.append(float(np.clip((best[1][b] - best[0][b]) / n0, -clip, clip)))
+            per_dim.append(values)
+        out.append(per_dim)
+    return out
+
+
+def metric(y, h, qam, nstreams, symbols):
+    hn = h[:, :nstreams] * column_scale(qam)[:nstreams]
+    return float(np.sum(np.abs(y - hn @ np.asarray(symbols)) ** 2))
+
+
+def detect(y, h, qam, nstreams, n0, k, std, full=False):
+    """Float K-best LLRs from ||y - H s||^2 over the final list."""
+    qh, r, perm = sqrd(h, qam, nstreams, n0)
+    z = qh[:nstreams] @ y
+    row_qam = [qam[p] for p in perm]
+    paths = kbest(z, r, row_qam, nstreams, k, full)
+    candidates = []
+    for _, symbols, _ in paths:
+        s = [0j] * nstreams
+        for m in range(nstreams):
+            s[perm[m]] = symbols[m]
+        candidates.append(s)
+    metrics = [metric(y, h, qam, nstreams, s) for s in candidates]
+    return maxlog(candidates, metrics, qam, nstreams, n0, std), candidates[0]
+
+
+def exact(y, h, qam, nstreams, n0, std):
+    """Max-log LLRs over every candidate vector. Only for small M^N."""
+    alphabets = []
+    for j in range(nstreams):
+        levels = np.arange(-(pam_levels(qam[j]) - 1), pam_levels(qam[j]), 2)
+        alphabets.append([complex(a, b) for a in levels for b in levels])
+    candidates = [list(s) for s in itertools.product(*alphabets)]
+    hn = h[:, :nstreams] * column_scale(qam)[:nstreams]
+    metrics = np.sum(np.abs(y[:, None] - hn @ np.array(candidates).T) ** 2, axis=0)
+    return maxlog(candidates, metrics, qam, nstreams, n0, std)

@@ -1,0 +1,55 @@
+"""Noise terms of a context and the per-tone scaling done by ingest."""
+
+import math
+
+import numpy as np
+
+from .consts import COL_SCALE, E_T_BASE, NORM_TOP
+from .fixed import rnd
+
+
+def derive(n0reg):
+    n0reg = int(n0reg)
+    if n0reg == 0:
+        return 0, 65535, -16, True
+
+    sqrt_n0 = math.isqrt(n0reg)
+    inv_exp = n0reg.bit_length() - 1 - 15
+    if inv_exp >= 0:
+        nm = n0reg >> inv_exp
+    else:
+        nm = n0reg << -inv_exp
+    inv_mant = ((1 << 31) - 1) // nm
+    return sqrt_n0, inv_mant, inv_exp, False
+
+
+def ingest_tone(H_re, H_im, qam, nstreams, sqrt_n0):
+    a_re_raw = np.zeros((4, 4), dtype=object)
+    a_im_raw = np.zeros((4, 4), dtype=object)
+    x_raw = [0, 0, 0, 0]
+
+    # Column scaling to 2^18
+    for j in range(nstreams):
+        scale = COL_SCALE[qam[j]]
+        x_raw[j] = int(sqrt_n0) * scale
+        for r in range(4):
+            a_re_raw[r][j] = int(H_re[r][j]) * scale * 4
+            a_im_raw[r][j] = int(H_im[r][j]) * scale * 4
+
+    # Tone exponent
+    mx = max(x_raw)
+    for r in range(4):
+        for j in range(4):
+            mx = max(mx, abs(a_re_raw[r][j]), abs(a_im_raw[r][j]))
+    b = mx.bit_length() - 1 if mx > 0 else 0
+    sh = NORM_TOP - b
+    e_t = E_T_BASE - b
+
+    A_re = np.zeros((4, 4), dtype=np.int64)
+    A_im = np.zeros((4, 4), dtype=np.int64)
+    for r in range(4):
+        for j in range(4):
+            A_re[r][j] = rnd(a_re_raw[r][j], -sh)
+            A_im[r][j] = rnd(a_im_raw[r][j], -sh)
+    X = np.array([rnd(v, -sh) for v in x_raw], dtype=np.int64)
+    return A_re, A_im, X, e_t

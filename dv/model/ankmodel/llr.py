@@ -1,0 +1,90 @@
+"""Max-log LLRs over the final list, per stream in stream order."""
+
+from dataclasses import dataclass, field
+
+from .consts import COL_SCALE_SQ, PED_MAX, PEDC_W, REG_X_FRAC, REG_X_W, STD_38211, bits_per_dim, level_of
+from .fixed import clamp, rnd, sat
+
+
+def label(idx, qam, std):
+    q = bits_per_dim(qam)
+    gray = idx ^ (idx >> 1)
+    if std == STD_38211:
+        gray ^= (1 << q) - 1
+    return gray
+
+
+def label_bits(idx, qam, std):
+    """Label of a level index as a list of q bits, bit 0 first (the MSB)."""
+    q = bits_per_dim(qam)
+    code = label(idx, qam, std)
+    return [(code >> (q - 1 - b)) & 1 for b in range(q)]
+
+
+def mmse_weights(n0reg, qam, nstreams, e_t):
+    weights = []
+    for j in range(nstreams):
+        p = int(n0reg) * COL_SCALE_SQ[qam[j]]
+        weights.append(min(rnd(p, 26 - 2 * e_t), (1 << REG_X_W) - 1))
+    return weights
+
+
+def stream_levels(path, perm, qam, nstreams):
+    """(sI, sQ) level indices of every active stream, in stream order."""
+    levels = [None] * nstreams
+    for m in range(nstreams):
+        pair = nstreams - m
+        levels[perm[m]] = (path.hist[2 * pair - 2], path.hist[2 * pair - 1])
+    return levels
+
+
+def corrected_ped(path, weights, perm, qam, nstreams):
+    total = 0
+    for j, (idx_i, idx_q) in enumerate(stream_levels(path, perm, qam, nstreams)):
+        s_i = level_of(idx_i, qam[j])
+        s_q = level_of(idx_q, qam[j])
+        total += (s_i * s_i + s_q * s_q) * weights[j]
+    return sat(path.ped - rnd(total, REG_X_FRAC), PEDC_W)
+
+
+@dataclass
+class LlrResult:
+    llr_i: list = field(default_factory=lambda: [[0] * 4 for _ in range(4)])
+    llr_q: list = field(default_factory=lambda: [[0] * 4 for _ in range(4)])
+    llr_clip: bool = False
+    ped_sat: bool = False
+    pedc: list = field(default_factory=list)
+
+
+def llr_vector(paths, perm, qam, nstreams, e_t, n0reg, inv_mant, inv_exp, n0_zero, clip, std):
+    res = LlrResult()
+    weights = mmse_weights(n0reg, qam, nstreams, e_t)
+    res.pedc = [corrected_ped(p, weights, perm, qam, nstreams) for p in paths]
+    res.ped_sat = any(p.ped == PED_MAX for p in paths)
+    levels = [stream_levels(p, perm, qam, nstreams) for p in paths]
+    sh = 11 + inv_exp + 2 * e_t
+
+    for j in range(nstreams):
+        q = bits_per_dim(qam[j])
+        for dim, out in ((0, res.llr_i), (1, res.llr_q)):
+            best = [[None] * q, [None] * q]
+            for pedc, lev in zip(res.pedc, levels):
+                for b, bit in enumerate(label_bits(lev[j][dim], qam[j], std)):
+                    if best[bit][b] is None or pedc < best[bit][b]:
+                        best[bit][b] = pedc
+
+            for b in range(q):
+                m0, m1 = best[0][b], best[1][b]
+                if m1 is None:
+                    value = clip
+                elif m0 is None:
+                    value = -clip
+                elif n0_zero:
+                    d = m1 - m0
+                    value = clip if d > 0 else -clip if d < 0 else 0
+                else:
+                    value = clamp(rnd((m1 - m0) * inv_mant, sh), -clip, clip)
+                out[j][b] = value
+                if abs(value) == clip:
+                    res.llr_clip = True
+    return res

@@ -1,0 +1,151 @@
+"""MMSE-extended sorted QR decomposition on the CORDIC arithmetic of the QRD."""
+
+import numpy as np
+
+from .consts import CORDIC_KINV, QONE_LOG2, QRD_GUARD, QRD_ITER, QRD_W
+from .fixed import rnd, sat
+
+
+class QrdResult:
+    def __init__(self):
+        self.R_re = np.zeros((4, 4), dtype=np.int64)
+        self.R_im = np.zeros((4, 4), dtype=np.int64)
+        self.QH_re = np.zeros((4, 4), dtype=np.int64)
+        self.QH_im = np.zeros((4, 4), dtype=np.int64)
+        self.perm = []
+        self.rank_def = False
+        self.slices = []
+        self.norms = []
+        self.peak = 0
+        self.overflow = False
+
+
+def _pass(x, y, fa, fb):
+    if x < 0:
+        x, y = -x, -y
+        fa = [-a for a in fa]
+        fb = [-b for b in fb]
+
+    for k in range(QRD_ITER):
+        if y >= 0:
+            x, y = x + (y >> k), y - (x >> k)
+            fa, fb = [a + (b >> k) for a, b in zip(fa, fb)], [b - (a >> k) for a, b in zip(fa, fb)]
+        else:
+            x, y = x - (y >> k), y + (x >> k)
+            fa, fb = [a - (b >> k) for a, b in zip(fa, fb)], [b + (a >> k) for a, b in zip(fa, fb)]
+
+    x = rnd(x * CORDIC_KINV, 16)
+    fa = [rnd(a * CORDIC_KINV, 16) for a in fa]
+    fb = [rnd(b * CORDIC_KINV, 16) for b in fb]
+    return x, fa, fb
+
+
+def _vector_row(re, im, row, pivot):
+    cols = [c for c in range(8) if c != pivot]
+    x, fa, fb = _pass(re[row][pivot], im[row][pivot],
+                      [re[row][c] for c in cols], [im[row][c] for c in cols])
+    re[row][pivot] = x
+    im[row][pivot] = 0
+    for c, a, b in zip(cols, fa, fb):
+        re[row][c] = a
+        im[row][c] = b
+
+
+def _fold_rows(re, im, top, bottom, pivot):
+    cols = [c for c in range(8) if c != pivot]
+    fa = [re[top][c] for c in cols] + [im[top][c] for c in cols]
+    fb = [re[bottom][c] for c in cols] + [im[bottom][c] for c in cols]
+    x, fa, fb = _pass(re[top][pivot], re[bottom][pivot], fa, fb)
+    re[top][pivot] = x
+    re[bottom][pivot] = 0
+    for n, c in enumerate(cols):
+        re[top][c] = fa[n]
+        re[bottom][c] = fb[n]
+        im[top][c] = fa[n + 7]
+        im[bottom][c] = fb[n + 7]
+
+
+def _peak(re, im):
+    return max(max(abs(v) for row in re for v in row), max(abs(v) for row in im for v in row))
+
+
+def qrd_tone(A_re, A_im, X, nstreams, rank_thresh):
+    res = QrdResult()
+    one = (1 << QONE_LOG2) << QRD_GUARD
+
+    # Working slots
+    re = [[0] * 8 for _ in range(8)]
+    im = [[0] * 8 for _ in range(8)]
+    for r in range(4):
+        for c in range(4):
+            re[r][c] = int(A_re[r][c]) << QRD_GUARD
+            im[r][c] = int(A_im[r][c]) << QRD_GUARD
+        re[r][4 + r] = one
+    for j in range(4):
+        re[4 + j][j] = int(X[j]) << QRD_GUARD
+
+    # Initial norms
+    norm = []
+    for j in range(4):
+        n = int(X[j]) ** 2
+        for r in range(4):
+            n += int(A_re[r][j]) ** 2 + int(A_im[r][j]) ** 2
+        norm.append(n)
+
+    picked = []
+    for i in range(4):
+        # Pivot pick
+        free = [c for c in range(4) if c not in picked]
+        active = [c for c in free if c < nstreams]
+        if active:
+            pivot = min(active, key=lambda c: (norm[c], c))
+        else:
+            pivot = free[0]
+        res.norms.append(list(norm))
+        rows = list(range(i, 4)) + [4 + p for p in picked] + [4 + pivot]
+        picked.append(pivot)
+
+        # Four passes
+        for row in rows:
+            _vector_row(re, im, row, pivot)
+        res.peak = max(res.peak, _peak(re, im))
+        _fold_rows(re, im, rows[0], rows[1], pivot)
+        _fold_rows(re, im, rows[2], rows[3], pivot)
+        res.peak = max(res.peak, _peak(re, im))
+        _fold_rows(re, im, rows[0], rows[2], pivot)
+        res.peak = max(res.peak, _peak(re, im))
+        _fold_rows(re, im, rows[0], rows[4], pivot)
+        res.peak = max(res.peak, _peak(re, im))
+
+        # Row i of R and Q^H
+        for c in range(4):
+            res.R_re[i][c] = sat(rnd(re[i][c], QRD_GUARD), 16)
+            res.R_im[i][c] = sat(rnd(im[i][c], QRD_GUARD), 16)
+            res.QH_re[i][c] = sat(rnd(re[i][4 + c], QRD_GUARD), 16)
+            res.QH_im[i][c] = sat(rnd(im[i][4 + c], QRD_GUARD), 16)
+
+        # Norm downdate
+        for c in range(4):
+            if c not in picked:
+                norm[c] = max(0, norm[c] - int(res.R_re[i][c]) ** 2 - int(res.R_im[i][c]) ** 2)
+
+    res.perm = picked
+    res.overflow = res.peak >= (1 << (QRD_W - 1))
+
+    # Rank flag
+    diag = [int(res.R_re[m][picked[m]]) for m in range(4)]
+    res.rank_def = any(diag[m] < rank_thresh for m in range(nstreams))
+
+    # R slices in detection order
+    for p in range(1, 5):
+        off_re = [0, 0, 0]
+        off_im = [0, 0, 0]
+        rmm = 0
+        if p <= nstreams:
+            m = nstreams - p
+            rmm = diag[m]
+            for k in range(1, p):
+                off_re[k - 1] = int(res.R_re[m][picked[m + k]])
+                off_im[k - 1] = int(res.R_im[m][picked[m + k]])
+        res.slices.append((rmm, off_re, off_im))
+    return res

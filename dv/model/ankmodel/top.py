@@ -1,0 +1,148 @@
+"""Whole build S data path, from register settings and input beats to LLR beats."""
+
+from dataclasses import dataclass, field
+
+from . import framing, ingest, kbest, llr, out, qrd, rotate
+from .consts import K_CODES
+
+
+@dataclass
+class Settings:
+    nstreams: int = 4
+    qam: list = field(default_factory=lambda: [2, 2, 2, 2])
+    k: int = 8
+    std: int = 0
+    clip: int = 127
+    n0reg: int = 0
+    tones: int = 1024
+    symbols: int = 8
+    rank_thresh: int = 0
+
+    def registers(self):
+        k_code = {4: 0, 8: 1, 16: 2}[self.k]
+        mode = self.nstreams | (k_code << 4) | (self.std << 8) | (self.clip << 16)
+        qam = sum(code << (4 * j) for j, code in enumerate(self.qam))
+        size = (self.tones - 1) | ((self.symbols - 1) << 16)
+        return mode, qam, self.n0reg, size, self.rank_thresh
+
+    @classmethod
+    def from_registers(cls, mode, qam, n0, size, rank_thresh):
+        return cls(
+            nstreams=mode & 7,
+            qam=[(qam >> (4 * j)) & 3 for j in range(4)],
+            k=K_CODES[(mode >> 4) & 3],
+            std=(mode >> 8) & 1,
+            clip=(mode >> 16) & 0x7F,
+            n0reg=n0,
+            tones=(size & 0x3FF) + 1,
+            symbols=((size >> 16) & 0xFFF) + 1,
+            rank_thresh=rank_thresh & 0xFFFF,
+        )
+
+    def check(self, antennas=4, qam_max=3, k_max=16):
+        if not 1 <= self.nstreams <= antennas:
+            raise ValueError(f"stream count {self.nstreams} is illegal")
+        if self.k > k_max or self.k not in (4, 8, 16):
+            raise ValueError(f"K={self.k} is illegal")
+        if any(code > qam_max for code in self.qam[:self.nstreams]):
+            raise ValueError(f"QAM codes {self.qam} exceed the build")
+        if not 1 <= self.clip <= 127:
+            raise ValueError(f"clip level {self.clip} is illegal")
+
+
+@dataclass
+class Vector:
+    tone: int
+    symbol: int
+    tdata: int
+    tkeep: int
+    tuser: int
+    tlast: int
+    flags: dict
+    z: tuple = None
+    paths: list = None
+    llr: object = None
+
+
+@dataclass
+class PacketResult:
+    settings: Settings
+    derived: tuple
+    tones: list
+    vectors: list
+    h_errors: int
+    y_errors: int
+
+    def counts(self):
+        return {
+            "tones": self.settings.tones,
+            "symbols": self.settings.symbols,
+            "vectors": len(self.vectors),
+            "h_proto_err": self.h_errors,
+            "y_proto_err": self.y_errors,
+            "rank_def_tones": sum(1 for t in self.tones if t.rank_def),
+            "zsat": sum(1 for v in self.vectors if v.flags["zsat"]),
+            "ped_sat": sum(1 for v in self.vectors if v.flags["ped_sat"]),
+            "llr_clip": sum(1 for v in self.vectors if v.flags["llr_clip"]),
+            "perr": sum(1 for v in self.vectors if v.flags["perr"]),
+        }
+
+
+@dataclass
+class Tone:
+    e_t: int
+    qrd: object
+
+    @property
+    def rank_def(self):
+        return self.qrd.rank_def
+
+
+def run_packet(settings, h_framed, y_framed, keep_debug=False):
+    cfg = settings
+    derived = ingest.derive(cfg.n0reg)
+    sqrt_n0, inv_mant, inv_exp, n0_zero = derived
+
+    # QRD of every tone
+    tones = []
+    for t in range(cfg.tones):
+        h_re, h_im = framing.h_matrix(h_framed.data[2 * t], h_framed.data[2 * t + 1])
+        a_re, a_im, x, e_t = ingest.ingest_tone(h_re, h_im, cfg.qam, cfg.nstreams, sqrt_n0)
+        tones.append(Tone(e_t, qrd.qrd_tone(a_re, a_im, x, cfg.nstreams, cfg.rank_thresh)))
+
+    # Detection of every y in order
+    vectors = []
+    count = cfg.tones * cfg.symbols
+    for n in range(count):
+        tone, symbol = n % cfg.tones, n // cfg.tones
+        t = tones[tone]
+        y_re, y_im = framing.y_vector(y_framed.data[n])
+        z_re, z_im, zsat = rotate.rotate(t.qrd.QH_re, t.qrd.QH_im, y_re, y_im, t.e_t)
+        row_qam = [cfg.qam[p] for p in t.qrd.perm]
+        paths, _ = kbest.detect(z_re, z_im, t.qrd.slices, t.qrd.perm, row_qam, cfg.nstreams, cfg.k)
+        result = llr.llr_vector(paths, t.qrd.perm, cfg.qam, cfg.nstreams, t.e_t, cfg.n0reg,
+                                inv_mant, inv_exp, n0_zero, cfg.clip, cfg.std)
+        flags = {
+            "rank_def": t.qrd.rank_def,
+            "zsat": zsat,
+            "ped_sat": result.ped_sat,
+            "llr_clip": result.llr_clip,
+            "perr": y_framed.perr[n],
+        }
+        beat = out.beat(result, cfg.qam, cfg.nstreams, cfg.std, tone, symbol, flags, n == count - 1)
+        vector = Vector(tone, symbol, *beat, flags)
+        if keep_debug:
+            vector.z = (z_re, z_im)
+            vector.paths = paths
+            vector.llr = result
+        vectors.append(vector)
+
+    return PacketResult(cfg, derived, tones, vectors, h_framed.errors, y_framed.errors)
+
+
+def run(packets, h_beats, y_beats, keep_debug=False):
+    """packets: Settings in commit order; h_beats, y_beats: framing.Beat lists as sent."""
+    h = framing.frame(h_beats, [2 * p.tones for p in packets], [p.tones for p in packets], framing.h_index)
+    y = framing.frame(y_beats, [p.tones * p.symbols for p in packets], [p.tones for p in packets],
+                      framing.y_index)
+    return [run_packet(p, hf, yf, keep_debug) for p, hf, yf in zip(packets, h, y)]
