@@ -116,8 +116,8 @@ the MMSE extension entry of the stream. Both are taken to the common scale
 Columns and extension entries of absent streams are zero. ``mx`` is the
 largest of ``|Re A_raw|``, ``|Im A_raw|`` and ``X_raw`` over the tone. With
 ``b = floor(log2(mx))`` (and ``b = 0`` when ``mx = 0``) the shift is
-``sh = 12 - b`` and the tone exponent is ``e_t = 30 - b``, from -4 to 30 in a
-6-bit signed field. Every value is then taken to 16 bits::
+``sh = 12 - b`` and the tone exponent is ``e_t = 30 - b``, held in a 6-bit
+signed field. Port values bound ``b`` to 32, so ``e_t`` lies from -2 to 30. Every value is then taken to 16 bits::
 
    A[r][j] = rnd(A_raw[r][j], -sh)      (a left shift when sh >= 0)
    X[j]    = rnd(X_raw[j], -sh)
@@ -141,7 +141,8 @@ The working matrix has eight row slots of eight complex entries (columns 0 to
 3 are the matrix, columns 4 to 7 the appended identity). Values are 22-bit
 signed with 4 guard bits, so a 16-bit value ``v`` enters as ``v << 4``.
 
-* Slot ``r < 4``: ``A[r][0..3]`` and ``2^14`` in appended column ``4 + r``.
+* Slot ``r < 4``: ``A[r][0..3]`` and the 16-bit value ``2^14`` in appended
+  column ``4 + r``, which enters as ``2^18``.
 * Slot ``4 + j``: ``X[j]`` in column ``j``, every other entry zero.
 
 Initial column norms are 32-bit, from the 16-bit values::
@@ -470,9 +471,12 @@ bit and the indices are checked against the count.
   either a beat with first-beat indices arrives, which starts the next
   packet, or a beat with tlast has been discarded.
 
-Each of these raises a protocol error. So every packet yields exactly ``T S``
-output vectors, and one surplus beat cannot shift later packets against their
-H.
+A first-beat index is a tuser of zero on either stream. Each faulty beat
+raises one protocol error, and discarded beats raise none. The ``perr`` flag
+of an output vector is set when its y beat was padded or had a wrong index,
+and a vector always reports the tone and symbol of its counted place. So every
+packet yields exactly ``T S`` output vectors, and one surplus beat cannot
+shift later packets against their H.
 
 Counting for the paper's example
 --------------------------------
