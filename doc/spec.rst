@@ -290,7 +290,8 @@ Order tables
 The region of a path is ``min(floor(|u| / |R|), L - 2)``, computed as the
 number of thresholds ``k |R|`` (``k = 1 .. L-2``) with ``|u| >= k |R|``. So
 ``|u| = k |R|`` belongs to the region above, and ``R = 0`` gives region
-``L - 2``. Row ``r`` of the order table lists the levels in ascending order of
+``L - 2``, whose row, signed by ``sign(u)``, is then the order although every
+level has the same distance. Row ``r`` of the order table lists the levels in ascending order of
 ``|r + 0.5 - s|``. The branches are the table row multiplied by
 ``sign(u) * sign(R)`` with ``sign(0) = +1``. This is the paper's rule of
 section 3.2: for 16-QAM with ``sign(u) = sign(R)`` and ``|u| >= 2|R|`` the

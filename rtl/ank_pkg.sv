@@ -182,8 +182,8 @@ package ank_pkg;
 
   // R slice p: R_mm and the entries R_m,m+k for k = 1 to p-1
   typedef struct packed {
-    cplx16_t [ANT_MAX-2:0] off;
-    logic [IQ_W-1:0]       rmm;
+    cplx16_t [ANT_MAX-2:0]  off;
+    logic signed [IQ_W-1:0] rmm;
   } r_slice_t;
 
   localparam int unsigned R_SLICE_W = $bits(r_slice_t);
@@ -204,19 +204,19 @@ package ank_pkg;
 
   // Sideband of a vector through the detection chain
   typedef struct packed {
-    logic                  bank;
-    logic [TONE_W-1:0]     tone;
-    logic [SYMBOL_W-1:0]   symbol;
-    logic                  first;
-    logic                  last;
-    logic [2:0]            nstreams;
-    kmode_e                kmode;
-    qam_e [ANT_MAX-1:0]    row_qam;
-    meta_t                 meta;
-    logic                  zsat;
-    logic                  perr;
-    cplx_z_t [ANT_MAX-1:0] z;
-    logic [IQ_W-1:0]       rmm;
+    logic                   bank;
+    logic [TONE_W-1:0]      tone;
+    logic [SYMBOL_W-1:0]    symbol;
+    logic                   first;
+    logic                   last;
+    logic [2:0]             nstreams;
+    kmode_e                 kmode;
+    qam_e [ANT_MAX-1:0]     row_qam;
+    meta_t                  meta;
+    logic                   zsat;
+    logic                   perr;
+    cplx_z_t [ANT_MAX-1:0]  z;
+    logic signed [IQ_W-1:0] rmm;
   } vec_sb_t;
 
   // One surviving path in a list lane
