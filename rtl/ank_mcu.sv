@@ -1,0 +1,401 @@
+// Metric computation unit of one layer stage
+//
+// Every path of the incoming list is expanded to the first few branches of
+// its order table row, and each branch gets its PED. We take the region of a
+// path from |u| against the per-vector thresholds k|R|, read the row of that
+// region and fold in sign(u) * sign(R), so the distance of a branch depends
+// only on |u|, |R| and the table entry. The root stage expands one parent into
+// one branch per lane, and stages past the stream count pass the list through.
+module ank_mcu
+  import ank_pkg::*;
+#(
+    parameter int unsigned STAGE = 1,
+    parameter int unsigned N_ANT = 4,
+    parameter int unsigned KMAX  = 16
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_valid,
+    input  logic                  i_half,
+    input  vec_sb_t               i_sb,
+    input  list_t                 i_list,
+    input  r_slice_t              i_r_rdata,
+    output logic                  o_valid,
+    output logic                  o_half,
+    output vec_sb_t               o_sb,
+    output list_t                 o_list,
+    output lane_exp_t [LANES-1:0] o_exp
+);
+
+  localparam int unsigned PAIR = (STAGE + 1) / 2;
+  localparam bit FIRST = (STAGE % 2) == 1;
+  localparam bit ROOT = STAGE == 1;
+  localparam bit ALWAYS_PASS = PAIR > N_ANT;
+  localparam int unsigned LAT = MCU_LAT;
+  localparam int unsigned MULT_W = IQ_W + 4;
+
+  // Branch slots per lane, one for the root and pass-through stages
+  function automatic int unsigned lane_slots(int unsigned lane);
+    if (lane >= KMAX) return 0;
+    if (ROOT || ALWAYS_PASS) return 1;
+    if (KMAX <= 4) return BRANCHES_K4[lane];
+    return BRANCHES_SLOT[lane];
+  endfunction
+
+  function automatic int unsigned branch_count(logic [2:0] lane, kmode_e kmode, logic half);
+    case (kmode)
+      KMODE_4:  return BRANCHES_K4[lane];
+      KMODE_8:  return BRANCHES_K8[lane];
+      KMODE_16: return half ? BRANCHES_K16_HI[lane] : BRANCHES_K8[lane];
+      default:  return 0;
+    endcase
+  endfunction
+
+  // Vector pipeline
+  logic                                 valid_r      [1:LAT];
+  logic                                 half_r       [1:LAT];
+  vec_sb_t                              sb_r         [1:LAT];
+  list_t                                list_r       [1:LAT];
+  logic                                 pass_r       [  1:4];
+  qam_e                                 qam_r        [  1:3];
+  logic        [  LANES-1:0][B_MAX-1:0] want_r       [  1:4];
+
+  // R of the row
+  r_slice_t                             slice_hold_r;
+  // Second stages and the root read no off-diagonal entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  r_slice_t                             slice;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [   IQ_W-1:0]            r_value;
+  logic        [   IQ_W-1:0]            rmm_out;
+  logic        [   IQ_W-1:0]            r_mag_r;
+  logic                                 r_neg_r2;
+  logic                                 r_neg_r3;
+  logic        [ MULT_W-1:0]            mult_r       [   15];
+  logic        [ MULT_W-1:0]            mult_odd_r   [    8];
+  logic        [ MULT_W-1:0]            mult_all     [   15];
+
+  // u, region and sign per lane
+  logic        [  LANES-1:0][  U_W-1:0] mag_u;
+  logic        [  LANES-1:0]            neg_u;
+  logic signed [  LANES-1:0][  U_W-1:0] im_u;
+  // Lanes past KMAX hold no branch slots in the small build
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  LANES-1:0][  U_W-1:0] mag_u_r;
+  logic        [  LANES-1:0]            flip_r;
+  logic        [  LANES-1:0][      3:0] region_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [  LANES-1:0][  U_W-1:0] pend_r       [4:LAT];
+  qam_e                                 qam_r4;
+
+  // Row decode
+  logic                                 pass;
+  logic        [        1:0]            row;
+  // Only first stages past the root multiply by decided symbols
+  /* verilator lint_off UNUSEDSIGNAL */
+  qam_e        [ANT_MAX-1:0]            qam_below;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [  LANES-1:0][B_MAX-1:0] want;
+
+  always_comb begin
+    pass = ALWAYS_PASS || (i_sb.nstreams < 3'(PAIR));
+    row = 2'(i_sb.nstreams - 3'(PAIR));
+    qam_below = '0;
+    for (int k = 1; k < ANT_MAX; k++) begin
+      if (PAIR > k) begin
+        qam_below[k-1] = i_sb.row_qam[2'(row+2'(k))];
+      end
+    end
+  end
+
+  // Branch enables: parent valid, the rank's count for the K mode, capped at L
+  always_comb begin
+    want = '0;
+    for (int l = 0; l < LANES; l++) begin
+      for (int b = 0; b < B_MAX; b++) begin
+        if (b < lane_slots(l)) begin
+          if (ROOT && !pass) begin
+            want[l][b] = (b == 0) && ((8 * int'(i_half) + l) < k_value(i_sb.kmode)) &&
+                ((8 * int'(i_half) + l) < pam_levels(i_sb.row_qam[row]));
+          end else if (pass) begin
+            want[l][b] = (b == 0) && i_list[l].valid;
+          end else begin
+            want[l][b] = i_list[l].valid && (b < branch_count(3'(l), i_sb.kmode, i_half)) &&
+                (b < pam_levels(i_sb.row_qam[row]));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 1; s <= LAT; s++) begin
+        valid_r[s] <= 1'b0;
+        half_r[s]  <= 1'b0;
+      end
+    end else begin
+      valid_r[1] <= i_valid;
+      half_r[1]  <= i_half;
+      for (int s = 2; s <= LAT; s++) begin
+        valid_r[s] <= valid_r[s-1];
+        half_r[s]  <= half_r[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sb_r[1]   <= i_sb;
+    list_r[1] <= i_list;
+    pass_r[1] <= pass;
+    qam_r[1]  <= i_sb.row_qam[row];
+    want_r[1] <= want;
+    for (int s = 2; s <= LAT; s++) begin
+      sb_r[s]   <= sb_r[s-1];
+      list_r[s] <= list_r[s-1];
+    end
+    sb_r[2].rmm <= rmm_out;
+    for (int s = 2; s <= 4; s++) begin
+      pass_r[s] <= pass_r[s-1];
+      want_r[s] <= want_r[s-1];
+    end
+    for (int s = 2; s <= 3; s++) begin
+      qam_r[s] <= qam_r[s-1];
+    end
+  end
+
+  // The slice of half 0 is held for half 1
+  always_ff @(posedge i_clk) begin
+    if (valid_r[1] && !half_r[1]) begin
+      slice_hold_r <= i_r_rdata;
+    end
+  end
+
+  always_comb begin
+    slice = half_r[1] ? slice_hold_r : i_r_rdata;
+    if (ALWAYS_PASS || !FIRST) begin
+      slice = '0;
+    end
+    rmm_out = (FIRST && !pass_r[1]) ? slice.rmm : sb_r[1].rmm;
+    r_value = pass_r[1] ? '0 : $signed(rmm_out);
+  end
+
+  always_ff @(posedge i_clk) begin
+    r_mag_r  <= r_value[IQ_W-1] ? IQ_W'(-r_value) : IQ_W'(r_value);
+    r_neg_r2 <= r_value[IQ_W-1];
+    r_neg_r3 <= r_neg_r2;
+  end
+
+  ank_mcu_scale #(
+      .MAG_W (IQ_W),
+      .MULT_W(MULT_W)
+  ) u_scale (
+      .i_mag (r_mag_r),
+      .o_mult(mult_all)
+  );
+
+  always_ff @(posedge i_clk) begin
+    mult_r <= mult_all;
+    for (int j = 0; j < 8; j++) begin
+      mult_odd_r[j] <= mult_r[2*j];
+    end
+  end
+
+  // u of every lane, three clocks after the inputs
+  for (genvar l = 0; l < LANES; l++) begin : g_u
+    if (FIRST && !ALWAYS_PASS) begin : g_first
+      cplx_z_t z_row;
+      logic [U_W-1:0] mag;
+      logic neg;
+      logic signed [U_W-1:0] im;
+
+      assign z_row = pass ? '0 : i_sb.z[row];
+
+      ank_mcu_u #(
+          .PAIR(PAIR)
+      ) u_u (
+          .i_clk      (i_clk),
+          .i_hist     (i_list[l].hist),
+          .i_qam_below(qam_below),
+          .i_z        (z_row),
+          .i_off      (slice.off),
+          .o_mag      (mag),
+          .o_neg      (neg),
+          .o_im       (im)
+      );
+
+      assign mag_u[l] = mag;
+      assign neg_u[l] = neg;
+      assign im_u[l]  = im;
+    end else if (!ALWAYS_PASS) begin : g_second
+      logic signed [U_W-1:0] u_r2;
+      logic [U_W-1:0] mag_r3;
+      logic neg_r3;
+
+      always_ff @(posedge i_clk) begin
+        u_r2   <= pass_r[1] ? '0 : list_r[1][l].u_pend;
+        mag_r3 <= u_r2[U_W-1] ? U_W'(-u_r2) : U_W'(u_r2);
+        neg_r3 <= u_r2[U_W-1];
+      end
+
+      assign mag_u[l] = mag_r3;
+      assign neg_u[l] = neg_r3;
+      assign im_u[l]  = '0;
+    end else begin : g_pass
+      assign mag_u[l] = '0;
+      assign neg_u[l] = 1'b0;
+      assign im_u[l]  = '0;
+    end
+  end
+
+  // Region and sign of every lane
+  for (genvar l = 0; l < LANES; l++) begin : g_region
+    logic [3:0] region;
+
+    ank_mcu_region #(
+        .MAG_W (U_W),
+        .MULT_W(MULT_W)
+    ) u_region (
+        .i_mag_u (mag_u[l]),
+        .i_mult  (mult_r),
+        .i_qam   (qam_r[3]),
+        .o_region(region)
+    );
+
+    always_ff @(posedge i_clk) begin
+      region_r[l] <= region;
+      flip_r[l]   <= neg_u[l] ^ r_neg_r3;
+      mag_u_r[l]  <= pass_r[3] ? '0 : mag_u[l];
+    end
+  end
+
+  // Pending u for the second stage of the pair
+  always_ff @(posedge i_clk) begin
+    pend_r[4] <= (FIRST && !pass_r[3]) ? im_u : '0;
+    for (int s = 5; s <= LAT; s++) begin
+      pend_r[s] <= pend_r[s-1];
+    end
+  end
+
+  // Branch order, distances and PEDs
+  always_ff @(posedge i_clk) begin
+    qam_r4 <= qam_r[3];
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    localparam int unsigned SLOTS = lane_slots(l);
+
+    if (SLOTS > 0) begin : g_slots
+      logic [SLOTS-1:0][PAM_IDX_W-1:0] idx;
+      logic [SLOTS-1:0][2:0] mag;
+      logic [SLOTS-1:0] far;
+      logic [3:0] rank_base;
+
+      assign rank_base = ROOT ? {half_r[4], 3'(l)} : 4'd0;
+
+      ank_mcu_order #(
+          .SLOTS(SLOTS)
+      ) u_order (
+          .i_qam      (qam_r4),
+          .i_region   (region_r[l]),
+          .i_flip     (flip_r[l]),
+          .i_rank_base(rank_base),
+          .o_idx      (idx),
+          .o_mag      (mag),
+          .o_far      (far)
+      );
+
+      for (genvar b = 0; b < SLOTS; b++) begin : g_branch
+        logic branch_valid;
+        logic [PED_W-1:0] ped;
+        logic [PAM_IDX_W-1:0] sym;
+
+        ank_mcu_branch #(
+            .MULT_W(MULT_W)
+        ) u_branch (
+            .i_clk       (i_clk),
+            .i_rst_n     (i_rst_n),
+            .i_valid     (want_r[4][l][b]),
+            .i_mag_u     (mag_u_r[l]),
+            .i_mult_odd  (mult_odd_r),
+            .i_mag       (mag[b]),
+            .i_far       (far[b]),
+            .i_idx       (pass_r[4] ? '0 : idx[b]),
+            .i_parent_ped(ROOT ? '0 : list_r[6][l].ped),
+            .o_valid     (branch_valid),
+            .o_ped       (ped),
+            .o_idx       (sym)
+        );
+
+        always_comb begin
+          o_exp[l].cand[b].valid  = branch_valid;
+          o_exp[l].cand[b].ped    = ped;
+          o_exp[l].cand[b].parent = {o_half, 3'(l)};
+          o_exp[l].cand[b].branch = 3'(b);
+          o_exp[l].sym[b]         = sym;
+        end
+      end
+    end
+
+    for (genvar b = SLOTS; b < B_MAX; b++) begin : g_empty
+      assign o_exp[l].cand[b] = '0;
+      assign o_exp[l].sym[b]  = '0;
+    end
+  end
+
+  // Outputs
+  assign o_valid = valid_r[LAT];
+  assign o_half  = half_r[LAT];
+  assign o_sb    = sb_r[LAT];
+
+  always_comb begin
+    o_list = list_r[LAT];
+    for (int l = 0; l < LANES; l++) begin
+      o_list[l].u_pend = pend_r[LAT][l];
+      if (ROOT) begin
+        o_list[l].valid = o_exp[l].cand[0].valid;
+        o_list[l].ped   = '0;
+        o_list[l].hist  = '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Input protocol
+  logic half0_seen_r;
+  logic kmode_legal;
+  logic kmode_ok;
+  logic nstreams_ok;
+
+  always_ff @(posedge i_clk) begin
+    half0_seen_r <= i_valid && !i_half;
+  end
+
+  assign kmode_legal = i_sb.kmode inside {KMODE_4, KMODE_8, KMODE_16};
+  assign kmode_ok = kmode_legal && (k_value(i_sb.kmode) <= KMAX);
+  assign nstreams_ok = (i_sb.nstreams >= 3'd1) && (i_sb.nstreams <= 3'(N_ANT));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_half |-> i_sb.kmode == KMODE_16)
+  else $error("half 1 outside K=16");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_half |-> half0_seen_r)
+  else $error("half 1 without half 0 in the clock before");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> kmode_ok)
+  else $error("K mode not supported by this build");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> nstreams_ok)
+  else $error("stream count out of range");
+
+  // Valid branches first and in ascending PED
+  for (genvar l = 0; l < LANES; l++) begin : g_check
+    for (genvar b = 1; b < B_MAX; b++) begin : g_slot
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       o_valid && o_exp[l].cand[b].valid |-> o_exp[l].cand[b-1].valid)
+      else $error("lane %0d branch %0d valid after an invalid one", l, b);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       o_valid && o_exp[l].cand[b].valid |->
+                       o_exp[l].cand[b-1].ped <= o_exp[l].cand[b].ped)
+      else $error("lane %0d branch %0d out of PED order", l, b);
+    end
+  end
+`endif
+
+endmodule

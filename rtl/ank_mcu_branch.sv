@@ -1,0 +1,88 @@
+// Distance and PED of one branch, three clocks from |u| and the level to the PED
+module ank_mcu_branch
+  import ank_pkg::*;
+#(
+    parameter int unsigned MULT_W = IQ_W + 4
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_valid,
+    input  logic [      U_W-1:0] i_mag_u,
+    input  logic [   MULT_W-1:0] i_mult_odd  [8],
+    input  logic [          2:0] i_mag,
+    input  logic                 i_far,
+    input  logic [PAM_IDX_W-1:0] i_idx,
+    input  logic [    PED_W-1:0] i_parent_ped,
+    output logic                 o_valid,
+    output logic [    PED_W-1:0] o_ped,
+    output logic [PAM_IDX_W-1:0] o_idx
+);
+
+  // Any |e| of 2^17 or more saturates the PED whatever the parent
+  localparam int unsigned E_CLAMP_W = (PED_W + PED_SHIFT) / 2 + 1;
+  localparam int signed E_LIMIT = 2 ** (E_CLAMP_W - 1) - 1;
+
+  logic signed [        E_W-1:0] e;
+  logic signed [  E_CLAMP_W-1:0] e_r;
+  logic                          e_sat_r;
+  logic                          valid_r1;
+  logic        [  PAM_IDX_W-1:0] idx_r1;
+  // The PED shift drops the low bits, and a clamped e leaves the top ones zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [2*E_CLAMP_W-1:0] square;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [      PED_W-1:0] incr_r;
+  logic                          incr_sat_r;
+  logic                          valid_r2;
+  logic        [  PAM_IDX_W-1:0] idx_r2;
+  logic        [        PED_W:0] ped_sum;
+
+  // |e| = ||u| - |R| t|, the sign of u and R taken out by the table
+  assign e = i_far ? E_W'(i_mag_u) + E_W'(i_mult_odd[i_mag]) : E_W'(i_mag_u) - E_W'(i_mult_odd[i_mag]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r1 <= 1'b0;
+    end else begin
+      valid_r1 <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e_r     <= e[E_CLAMP_W-1:0];
+    e_sat_r <= (e > E_W'(E_LIMIT)) || (e < -E_W'(E_LIMIT));
+    idx_r1  <= i_idx;
+  end
+
+  assign square = e_r * e_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r2 <= 1'b0;
+    end else begin
+      valid_r2 <= valid_r1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    incr_r     <= square[PED_SHIFT+:PED_W];
+    incr_sat_r <= e_sat_r;
+    idx_r2     <= idx_r1;
+  end
+
+  assign ped_sum = (PED_W + 1)'(i_parent_ped) + (PED_W + 1)'(incr_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_valid <= 1'b0;
+    end else begin
+      o_valid <= valid_r2;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_ped <= (incr_sat_r || ped_sum[PED_W]) ? PED_MAX : ped_sum[PED_W-1:0];
+    o_idx <= idx_r2;
+  end
+
+endmodule
