@@ -1,0 +1,35 @@
+# Synthesis targets, included by the top-level Makefile after tools.mk
+
+SYNTH_DIR     ?= $(BUILD)/synth
+SYNTH_THREADS ?= $(JOBS)
+
+# Units of the full build alone, then the whole build S top. Parameters follow
+# the module name after @, so ank_mcu@STAGE=7 is the MCU of stage 7.
+SYNTH_UNITS ?= ank_regs ank_ingest ank_qrd ank_rstore ank_rotate \
+               ank_mcu@STAGE=1 ank_mcu@STAGE=2 ank_mcu@STAGE=7 \
+               ank_sorter ank_paths@STAGE=7 ank_layer@STAGE=7 \
+               ank_llr ank_out ank_mimo_s
+
+synth_name    = $(subst =,,$(subst @,_,$(1)))
+synth_module  = $(firstword $(subst @, ,$(1)))
+synth_params  = $(wordlist 2,99,$(subst @, ,$(1)))
+SYNTH_RESULTS = $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(call synth_name,$(unit))/synth.log)
+SYNTH_INPUTS  = $(shell cat $(RTL_F) rtl/macros.f | grep -v '^-f') syn/ank.sdc tools/synth.tcl
+
+.PHONY: synth
+
+# Slow corner synthesis and timing, outside CI
+synth: $(SYNTH_RESULTS)
+	python3 tools/synth_summary.py --out $(SYNTH_DIR)/summary.txt $(dir $(SYNTH_RESULTS))
+	cat $(SYNTH_DIR)/summary.txt
+
+define synth_unit
+$(SYNTH_DIR)/$(call synth_name,$(1))/synth.log: $(SYNTH_INPUTS)
+	@test -n "$$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	mkdir -p $$(@D)
+	SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl $(call synth_module,$(1)) $$(@D) \
+		$(call synth_params,$(1)) > $$@.part 2>&1 || { tail -20 $$@.part; exit 1; }
+	mv $$@.part $$@
+endef
+
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit))))
