@@ -8,6 +8,7 @@ ONLY   ?=
 JOBS   ?= $(shell nproc)
 
 include tools/tools.mk
+include tools/targets.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab formal mutants clean print-tools
 
