@@ -25,7 +25,7 @@ lint-slang:
 
 # Model tests, unit benches and top-level tests
 test:
-	SIM="$(SIM)" python3 dv/run_tests.py --build $(BUILD)/test --seed $(SEED) \
+	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" python3 dv/run_tests.py --build $(BUILD)/test --seed $(SEED) \
 		--jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
 
 # Synthesis reads the whole design: no latch, loop, undriven or multiply driven net

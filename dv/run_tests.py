@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Runs the model tests, the unit benches and the top-level tests, and sums up."""
+"""Runs the model tests, the unit benches and the top-level tests, and sums up.
+
+A top-level test named CASE@random runs CASE from a random register state.
+"""
 
 import argparse
 import concurrent.futures
@@ -54,12 +57,16 @@ def top_tests():
             continue
         words = shlex.split(line)
         name = words[0]
+        case, _, variant = name.partition("@")
+        start = shlex.split(os.environ.get("SIM_RANDOM", "")) if variant == "random" else []
+        if variant == "random" and not start:
+            start = ["--missing-random-start-option"]
         tests.append({
             "name": name,
-            "case": ROOT / "dv" / "tests" / "cases" / f"{name}.json",
+            "case": ROOT / "dv" / "tests" / "cases" / f"{case}.json",
             "files": Path("dv/tb/files.f"),
             "top": "tb_top",
-            "args": [f"+test={name}"] + words[1:],
+            "args": start + [f"+test={case}"] + words[1:],
         })
     return tests
 

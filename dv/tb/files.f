@@ -1,0 +1,11 @@
+-f rtl/ank_mimo_s.f
++incdir+dv/tb
+dv/tb/tb_pkg.sv
+dv/tb/tb_axis_rules.sv
+dv/formal/ownership/ownership_sva.sv
+dv/formal/ownership/ownership_bind.sv
+dv/formal/out_order/out_order_sva.sv
+dv/formal/out_order/out_order_bind.sv
+dv/formal/rotate_credit/rotate_credit_sva.sv
+dv/formal/rotate_credit/rotate_credit_bind.sv
+dv/tb/tb_top.sv

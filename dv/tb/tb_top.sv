@@ -1,0 +1,1024 @@
+// Top-level testbench of build S
+module tb_top;
+
+  import ank_pkg::*;
+  import tb_pkg::*;
+
+  // Knobs
+  string           vecdir = ".";
+  string           test_name = "top_basic";
+  int unsigned     seed = 1;
+  int unsigned     h_gap = 10;
+  int unsigned     y_gap = 10;
+  int unsigned     ready_pct = 80;
+  int              stall_at = -1;
+  int              stall_every = 0;
+  int unsigned     stall_len = 0;
+  int unsigned     release_len = 0;
+  bit              release_check = 0;
+  bit              check_counters = 0;
+  bit              poll_counters = 0;
+  int unsigned     max_cycles = 400000;
+  int unsigned     hang_limit = 20000;
+  int unsigned     rate_min = 0;
+
+  // Clock and reset
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // DUT ports
+  logic                  psel = 1'b0;
+  logic                  penable = 1'b0;
+  logic                  pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] paddr = '0;
+  logic [APB_DATA_W-1:0] pwdata = '0;
+  logic [APB_DATA_W-1:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
+
+  logic                  h_valid = 1'b0;
+  logic                  h_ready;
+  logic [ H_TDATA_W-1:0] h_data = '0;
+  logic [ H_TUSER_W-1:0] h_user = '0;
+  logic                  h_last = 1'b0;
+
+  logic                  y_valid = 1'b0;
+  logic                  y_ready;
+  logic [ Y_TDATA_W-1:0] y_data = '0;
+  logic [ Y_TUSER_W-1:0] y_user = '0;
+  logic                  y_last = 1'b0;
+
+  logic                  llr_valid;
+  logic                  llr_ready = 1'b0;
+  logic [ O_TDATA_W-1:0] llr_data;
+  logic [ O_TKEEP_W-1:0] llr_keep;
+  logic [ O_TUSER_W-1:0] llr_user;
+  logic                  llr_last;
+
+  logic                  irq;
+
+  ank_mimo_s u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_psel      (psel),
+      .i_penable   (penable),
+      .i_pwrite    (pwrite),
+      .i_paddr     (paddr),
+      .i_pwdata    (pwdata),
+      .o_prdata    (prdata),
+      .o_pready    (pready),
+      .o_pslverr   (pslverr),
+      .i_h_tvalid  (h_valid),
+      .o_h_tready  (h_ready),
+      .i_h_tdata   (h_data),
+      .i_h_tuser   (h_user),
+      .i_h_tlast   (h_last),
+      .i_y_tvalid  (y_valid),
+      .o_y_tready  (y_ready),
+      .i_y_tdata   (y_data),
+      .i_y_tuser   (y_user),
+      .i_y_tlast   (y_last),
+      .o_llr_tvalid(llr_valid),
+      .i_llr_tready(llr_ready),
+      .o_llr_tdata (llr_data),
+      .o_llr_tkeep (llr_keep),
+      .o_llr_tuser (llr_user),
+      .o_llr_tlast (llr_last),
+      .o_irq       (irq)
+  );
+
+  // Port rules
+  logic in_rules_off = 1'b0;
+  logic out_rules_off = 1'b0;
+  logic expect_quiet = 1'b0;
+
+  tb_axis_rules #(
+      .WIDTH(H_TDATA_W + H_TUSER_W + 1),
+      .NAME ("H")
+  ) u_h_rules (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_off    (in_rules_off),
+      .i_valid  (h_valid),
+      .i_ready  (h_ready),
+      .i_payload({h_data, h_user, h_last})
+  );
+
+  tb_axis_rules #(
+      .WIDTH(Y_TDATA_W + Y_TUSER_W + 1),
+      .NAME ("y")
+  ) u_y_rules (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_off    (in_rules_off),
+      .i_valid  (y_valid),
+      .i_ready  (y_ready),
+      .i_payload({y_data, y_user, y_last})
+  );
+
+  tb_axis_rules #(
+      .WIDTH(O_TDATA_W + O_TKEEP_W + O_TUSER_W + 1),
+      .NAME ("LLR")
+  ) u_llr_rules (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_off    (out_rules_off),
+      .i_valid  (llr_valid),
+      .i_ready  (llr_ready),
+      .i_payload({llr_data, llr_keep, llr_user, llr_last})
+  );
+
+  int unsigned quiet_failures = 0;
+
+  // Ready and LLR valid are low on every clock with i_rst_n low
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+    h_ready === 1'b0 && y_ready === 1'b0 && llr_valid === 1'b0)
+  else begin
+    quiet_failures++;
+    $error("i_rst_n low: H ready %b, y ready %b, LLR valid %b", $sampled(h_ready),
+           $sampled(y_ready), $sampled(llr_valid));
+  end
+
+  a_quiet_in_soft_reset :
+  assert property (@(posedge clk) expect_quiet |->
+    h_ready === 1'b0 && y_ready === 1'b0 && llr_valid === 1'b0)
+  else begin
+    quiet_failures++;
+    $error("soft reset in progress: H ready %b, y ready %b, LLR valid %b", $sampled(h_ready),
+           $sampled(y_ready), $sampled(llr_valid));
+  end
+
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+  else begin
+    quiet_failures++;
+    $error("o_irq is X");
+  end
+
+  // Checks and results
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("check failed: %s", what);
+    end
+  endfunction
+
+  function automatic void check_value(logic [31:0] seen, logic [31:0] expected, string what);
+    check(seen === expected, $sformatf("%s: expected 0x%08h, seen 0x%08h", what, expected, seen));
+  endfunction
+
+  // Interrupt events expected in INT_STATUS
+  bit        seen_done = 1'b0;
+  bit        seen_ctx = 1'b0;
+  bit        seen_refused = 1'b0;
+
+  // Vectors
+  packet_t   packets             [$];
+  h_beat_t   h_beats             [$];
+  y_beat_t   y_beats             [$];
+  llr_beat_t llr_expected        [$];
+  int        h_beat_packet       [$];
+  int        y_beat_packet       [$];
+  int        out_beat_packet     [$];
+
+  function automatic int open_vector_file(string name);
+    int fd;
+    fd = $fopen({vecdir, "/", name}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/%s", vecdir, name);
+    return fd;
+  endfunction
+
+  task automatic load_vectors();
+    int fd;
+    int items;
+    logic [31:0] regs[5];
+    h_beat_t h;
+    y_beat_t y;
+    llr_beat_t o;
+    packet_t p;
+
+    fd = open_vector_file("packets.txt");
+    forever begin
+      items = $fscanf(fd, "%h %h %h %h %h\n", regs[0], regs[1], regs[2], regs[3], regs[4]);
+      if (items != 5) break;
+      p = '{default: 0};
+      p.mode = regs[0];
+      p.qam = regs[1];
+      p.n0 = regs[2];
+      p.size = regs[3];
+      p.rank_thresh = regs[4];
+      p.tones = int'(regs[3][9:0]) + 1;
+      p.symbols = int'(regs[3][27:16]) + 1;
+      packets.push_back(p);
+    end
+    $fclose(fd);
+
+    fd = open_vector_file("h.hex");
+    forever begin
+      items = $fscanf(fd, "%h %h %h\n", h.data, h.user, h.last);
+      if (items != 3) break;
+      h_beats.push_back(h);
+    end
+    $fclose(fd);
+
+    fd = open_vector_file("y.hex");
+    forever begin
+      items = $fscanf(fd, "%h %h %h\n", y.data, y.user, y.last);
+      if (items != 3) break;
+      y_beats.push_back(y);
+    end
+    $fclose(fd);
+
+    fd = open_vector_file("llr.hex");
+    forever begin
+      items = $fscanf(fd, "%h %h %h %h\n", o.data, o.keep, o.user, o.last);
+      if (items != 4) break;
+      llr_expected.push_back(o);
+    end
+    $fclose(fd);
+
+    if (packets.size() == 0) $fatal(1, "no packets in %s/packets.txt", vecdir);
+    load_summary();
+    split_packets();
+    $display("vectors: %0d packets, %0d H beats, %0d y beats, %0d LLR beats from %s",
+             packets.size(), h_beats.size(), y_beats.size(), llr_expected.size(), vecdir);
+  endtask
+
+  // Per-packet counts from the model: beats as sent, errors and flags
+  int summary[$][string];
+
+  function automatic void split_words(string line, ref string words[$]);
+    string word = "";
+    words.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == 8'd13) begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(line[i])};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+  endfunction
+
+  task automatic load_summary();
+    int fd;
+    string line;
+    string names[$];
+    string words[$];
+    int row[string];
+
+    fd = $fopen({vecdir, "/summary.txt"}, "r");
+    if (fd == 0) return;
+    if ($fgets(line, fd) == 0) begin
+      $fclose(fd);
+      return;
+    end
+    split_words(line, names);
+    forever begin
+      if ($fgets(line, fd) == 0) break;
+      split_words(line, words);
+      if (words.size() != names.size()) continue;
+      row.delete();
+      foreach (words[i]) row[names[i]] = words[i].atoi();
+      summary.push_back(row);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic int summary_total(string name);
+    int total = 0;
+    foreach (summary[n]) if (summary[n].exists(name)) total += summary[n][name];
+    return total;
+  endfunction
+
+  // Packet boundaries come from the summary's beat counts. Without them we
+  // follow the framing rules, so that a missing tlast or a surplus beat still
+  // paces correctly. Boundaries only steer the sources, never an expected value.
+  task automatic split_packets();
+    int h_next = 0;
+    int y_next = 0;
+    int out_next = 0;
+    int count;
+
+    foreach (packets[n]) begin
+      packets[n].h_first = h_next;
+      count = 0;
+      while (h_next < h_beats.size()) begin
+        h_next++;
+        count++;
+        if (h_beats[h_next-1].last) break;
+        if (count == 2 * packets[n].tones) begin
+          while (h_next < h_beats.size() && h_beats[h_next].user != 0) begin
+            h_next++;
+            if (h_beats[h_next-1].last) break;
+          end
+          break;
+        end
+      end
+      if (n < summary.size() && summary[n].exists("h_beats"))
+        h_next = packets[n].h_first + summary[n]["h_beats"];
+      if (n == packets.size() - 1) h_next = h_beats.size();
+      packets[n].h_count = h_next - packets[n].h_first;
+
+      packets[n].y_first = y_next;
+      count = 0;
+      while (y_next < y_beats.size()) begin
+        y_next++;
+        count++;
+        if (y_beats[y_next-1].last) break;
+        if (count == packets[n].tones * packets[n].symbols) begin
+          while (y_next < y_beats.size() && y_beats[y_next].user != 0) begin
+            y_next++;
+            if (y_beats[y_next-1].last) break;
+          end
+          break;
+        end
+      end
+      if (n < summary.size() && summary[n].exists("y_beats"))
+        y_next = packets[n].y_first + summary[n]["y_beats"];
+      if (n == packets.size() - 1) y_next = y_beats.size();
+      packets[n].y_count   = y_next - packets[n].y_first;
+
+      packets[n].out_first = out_next;
+      packets[n].out_count = packets[n].tones * packets[n].symbols;
+      out_next += packets[n].out_count;
+
+      for (int i = 0; i < packets[n].h_count; i++) h_beat_packet.push_back(n);
+      for (int i = 0; i < packets[n].y_count; i++) y_beat_packet.push_back(n);
+      for (int i = 0; i < packets[n].out_count; i++) out_beat_packet.push_back(n);
+    end
+
+    check(out_next == llr_expected.size(), $sformatf(
+          "LLR file holds %0d beats, packets give %0d", llr_expected.size(), out_next));
+  endtask
+
+  // Stream sources
+  tb_random h_random;
+  tb_random y_random;
+  tb_random ready_random;
+
+  int h_index = 0;
+  int h_stop_packet = 1 << 30;
+  bit h_flush = 1'b0;
+  bit h_hold = 1'b0;
+  bit h_now = 1'b0;
+  int h_accepted = 0;
+  longint h_first_accept_cycle = -1;
+
+  int y_index = 0;
+  int y_stop_packet = 1 << 30;
+  bit y_flush = 1'b0;
+  bit y_hold = 1'b0;
+  bit y_now = 1'b0;
+  int y_accepted = 0;
+  int y_packet_presented = -1;
+  int y_packet_accepted = -1;
+  longint first_input_cycle = -1;
+
+  int overlaps = 0;
+  longint h_present_cycle[int];
+  longint h_take_cycle[int];
+  longint h_done_cycle[int];
+  longint out_start_cycle[int];
+  longint out_done_cycle[int];
+
+  always @(posedge clk) begin : h_source
+    bit take;
+    bit allowed;
+    int packet;
+
+    take = h_valid && h_ready && rst_n;
+    if (take) begin
+      if (first_input_cycle < 0) first_input_cycle = cycle;
+      if (h_accepted == 0) h_first_accept_cycle = cycle;
+      if (h_index == packets[h_beat_packet[h_index]].h_first) begin
+        seen_ctx = 1'b1;
+        h_take_cycle[h_beat_packet[h_index]] = cycle;
+      end
+      if (h_index == packets[h_beat_packet[h_index]].h_first &&
+          y_packet_accepted == h_beat_packet[h_index] - 1 &&
+          y_index < y_beats.size() && y_beat_packet[y_index] == h_beat_packet[h_index] - 1)
+        overlaps++;
+      h_done_cycle[h_beat_packet[h_index]] = cycle;
+      h_index++;
+      h_accepted++;
+    end
+
+    if (h_flush) begin
+      h_valid <= 1'b0;
+    end else if (!h_valid || take) begin
+      allowed = 1'b0;
+      if (!h_hold && h_index < h_beats.size()) begin
+        packet  = h_beat_packet[h_index];
+        allowed = packet <= h_stop_packet && packet <= y_packet_presented + 1;
+      end
+      if (allowed && (h_now || !h_random.chance(h_gap))) begin
+        if (h_index == packets[packet].h_first && !h_present_cycle.exists(packet))
+          h_present_cycle[packet] = cycle + 1;
+        h_valid <= 1'b1;
+        h_data  <= h_beats[h_index].data;
+        h_user  <= h_beats[h_index].user;
+        h_last  <= h_beats[h_index].last;
+        h_now   <= 1'b0;
+      end else begin
+        h_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : y_source
+    bit take;
+    bit allowed;
+
+    take = y_valid && y_ready && rst_n;
+    if (take) begin
+      if (first_input_cycle < 0) first_input_cycle = cycle;
+      y_packet_accepted <= y_beat_packet[y_index];
+      y_index++;
+      y_accepted++;
+    end
+
+    if (y_flush) begin
+      y_valid <= 1'b0;
+    end else if (!y_valid || take) begin
+      allowed = !y_hold && y_index < y_beats.size() && y_beat_packet[y_index] <= y_stop_packet;
+      if (allowed && (y_now || !y_random.chance(y_gap))) begin
+        y_valid <= 1'b1;
+        y_data  <= y_beats[y_index].data;
+        y_user  <= y_beats[y_index].user;
+        y_last  <= y_beats[y_index].last;
+        y_now   <= 1'b0;
+        if (y_beat_packet[y_index] > y_packet_presented)
+          y_packet_presented <= y_beat_packet[y_index];
+      end else begin
+        y_valid <= 1'b0;
+      end
+    end
+  end
+
+  // LLR sink and scoreboard
+  int     expect_index = 0;
+  int     expect_end = 0;
+  int     out_beats = 0;
+  int     mismatches = 0;
+  int     unexpected = 0;
+  longint first_out_cycle = -1;
+  longint last_out_cycle = -1;
+  longint first_done_cycle = -1;
+
+  bit     sink_low = 1'b0;
+  int     stall_next = -1;
+  int     stall_left = 0;
+  int     release_left = 0;
+  int     release_expect = 0;
+  int     stall_available = 0;
+  int     release_gaps = 0;
+  int     release_checked = 0;
+  int     release_clock = 0;
+
+  // Running totals since the counters were last cleared
+  longint total_vectors = 0;
+  longint total_packets = 0;
+  longint total_stalls = 0;
+  longint total_ped_sat = 0;
+  longint total_clip = 0;
+  longint total_zsat = 0;
+  bit     rank_tones            [int];
+
+  function automatic string beat_text(llr_beat_t beat);
+    return $sformatf("tdata=%064h tkeep=%08h tuser=%08h tlast=%0d", beat.data, beat.keep, beat.user,
+                     beat.last);
+  endfunction
+
+  task automatic score_beat(llr_beat_t seen);
+    llr_beat_t expected;
+    int packet;
+
+    if (expect_index >= expect_end) begin
+      unexpected++;
+      failed++;
+      $error("beat %0d not expected: %s", out_beats, beat_text(seen));
+      return;
+    end
+
+    expected = llr_expected[expect_index];
+    packet   = out_beat_packet[expect_index];
+    if (!out_start_cycle.exists(packet)) out_start_cycle[packet] = cycle;
+    out_done_cycle[packet] = cycle;
+    if (seen.data === expected.data && seen.keep === expected.keep &&
+        seen.user === expected.user && seen.last === expected.last) begin
+      passed++;
+    end else begin
+      failed++;
+      mismatches++;
+      if (mismatches <= 20) begin
+        $error("beat %0d mismatch: packet %0d tone %0d symbol %0d\n  expected %s\n  seen     %s",
+               expect_index, packet, expected.user[9:0], expected.user[21:10], beat_text(expected),
+               beat_text(seen));
+      end
+    end
+
+    if (expected.user[TUSER_RANK]) rank_tones[packet*TONES_MAX+int'(expected.user[9:0])] = 1'b1;
+    if (expected.user[TUSER_PEDSAT]) total_ped_sat++;
+    if (expected.user[TUSER_CLIP]) total_clip++;
+    if (expected.user[TUSER_ZSAT]) total_zsat++;
+    expect_index++;
+  endtask
+
+  always @(posedge clk) begin : llr_sink
+    bit take;
+    llr_beat_t seen;
+
+    take = llr_valid && llr_ready && rst_n;
+    if (take) begin
+      seen.data = llr_data;
+      seen.keep = llr_keep;
+      seen.user = llr_user;
+      seen.last = llr_last;
+      score_beat(seen);
+      out_beats++;
+      total_vectors++;
+      if (llr_last) begin
+        total_packets++;
+        seen_done = 1'b1;
+        if (first_done_cycle < 0) first_done_cycle = cycle;
+      end
+      if (first_out_cycle < 0) first_out_cycle = cycle;
+      last_out_cycle = cycle;
+    end
+    if (rst_n && llr_valid === 1'b1 && !llr_ready) total_stalls++;
+
+    // Back-to-back beats after a long stall
+    if (release_expect > 0) begin
+      release_checked++;
+      release_clock++;
+      if (!take) begin
+        release_gaps++;
+        failed++;
+        $error("no beat on clock %0d after the stall released, %0d beats were waiting",
+               release_clock, stall_available);
+        release_expect = 0;
+      end else begin
+        passed++;
+        release_expect--;
+      end
+    end
+
+    if (sink_low) begin
+      llr_ready <= 1'b0;
+    end else if (stall_left > 0) begin
+      stall_left--;
+      llr_ready <= stall_left == 0;
+      if (stall_left == 0) begin
+        release_left = release_len;
+        if (release_check && stall_len >= 600) begin
+          release_clock  = 0;
+          release_expect = stall_available;
+          if (release_expect > OUT_FIFO_DEPTH) release_expect = OUT_FIFO_DEPTH;
+          if (release_expect > int'(release_len)) release_expect = release_len;
+        end
+      end
+    end else if (stall_next >= 0 && out_beats >= stall_next && stall_len > 0) begin
+      stall_left = stall_len;
+      stall_available = y_accepted - out_beats;
+      $display("output stalled for %0d clocks at beat %0d, %0d vectors in flight", stall_len,
+               out_beats, stall_available);
+      stall_next = stall_every > 0 ? stall_next + stall_every : -1;
+      llr_ready <= 1'b0;
+    end else if (release_left > 0) begin
+      release_left--;
+      llr_ready <= 1'b1;
+    end else begin
+      llr_ready <= ready_random.chance(ready_pct);
+    end
+  end
+
+  // Interrupt on packet done
+  bit irq_watch = 1'b0;
+
+  always @(posedge clk) begin : irq_monitor
+    if (irq_watch && rst_n) begin
+      if (first_done_cycle < 0 || cycle <= first_done_cycle) begin
+        if (irq !== 1'b0) begin
+          failed++;
+          $error("o_irq high at clock %0d before a packet was done", cycle);
+        end
+      end else if (cycle > first_done_cycle + 2) begin
+        if (irq !== 1'b1) begin
+          failed++;
+          $error("o_irq low at clock %0d, packet done at clock %0d", cycle, first_done_cycle);
+        end
+      end
+    end
+  end
+
+  // Watchdog
+  longint last_progress = 0;
+
+  always @(posedge clk) begin : watchdog
+    if ((h_valid && h_ready) || (y_valid && y_ready) || (llr_valid && llr_ready) ||
+        (psel && penable && pready))
+      last_progress = cycle;
+    if (cycle > max_cycles || cycle > last_progress + hang_limit) begin
+      failed++;
+      $display("watchdog: clock %0d, last progress at %0d, %0d of %0d beats out", cycle,
+               last_progress, expect_index, expect_end);
+      $display(
+          "watchdog: APB sel %b enable %b ready %b address 0x%03h, H valid %b ready %b, y valid %b ready %b, LLR valid %b ready %b",
+          psel, penable, pready, paddr, h_valid, h_ready, y_valid, y_ready, llr_valid, llr_ready);
+      $display("RESULT: %0d passed, %0d failed", passed, failed);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // APB master
+  logic   [31:0] cfg_shadow            [5];
+  longint        last_commit_cycle = 0;
+  int            refused = 0;
+  bit            check_pslverr = 1'b1;
+
+  // One process drives APB on falling edges and another samples on rising
+  // edges, so no APB signal has two writers. Two assignments to psel in one
+  // time step, at the end of one access and the start of the next, were
+  // applied in the wrong order by the Verilator build.
+  typedef enum int {
+    APB_IDLE,
+    APB_SETUP,
+    APB_ACCESS,
+    APB_DONE
+  } apb_state_e;
+
+  apb_state_e                  apb_state = APB_IDLE;
+  bit                          apb_request = 1'b0;
+  bit                          apb_done = 1'b0;
+  longint                      apb_done_cycle = 0;
+  bit                          apb_request_write;
+  logic       [APB_ADDR_W-1:0] apb_request_addr;
+  logic       [          31:0] apb_request_data;
+  logic       [          31:0] apb_response_data;
+  logic                        apb_response_error;
+
+  always @(negedge clk) begin : apb_driver
+    case (apb_state)
+      APB_SETUP: begin
+        penable   = 1'b1;
+        apb_state = APB_ACCESS;
+      end
+      APB_ACCESS: ;
+      default: begin
+        if (apb_request) begin
+          psel        = 1'b1;
+          penable     = 1'b0;
+          pwrite      = apb_request_write;
+          paddr       = apb_request_addr;
+          pwdata      = apb_request_data;
+          apb_request = 1'b0;
+          apb_state   = APB_SETUP;
+        end else begin
+          psel      = 1'b0;
+          penable   = 1'b0;
+          apb_state = APB_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin : apb_monitor
+    if (apb_state == APB_ACCESS && pready === 1'b1) begin
+      apb_response_data  = prdata;
+      apb_response_error = pslverr;
+      apb_done           = 1'b1;
+      apb_done_cycle     = cycle;
+      apb_state          = APB_DONE;
+    end
+  end
+
+  task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
+    apb_request_write = write;
+    apb_request_addr = addr;
+    apb_request_data = wdata;
+    apb_done = 1'b0;
+    apb_request = 1'b1;
+    wait (apb_done);
+    apb_done = 1'b0;
+    rdata = apb_response_data;
+    err = apb_response_error;
+    if (check_pslverr && err !== 1'b0) begin
+      failed++;
+      $error("PSLVERR on %s of 0x%03h", write ? "write" : "read", addr);
+    end
+  endtask
+
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] value);
+    logic [31:0] rdata;
+    logic err;
+    apb_access(1'b1, addr, value, rdata, err);
+  endtask
+
+  task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] value);
+    logic err;
+    apb_access(1'b0, addr, 32'h0, value, err);
+  endtask
+
+  task automatic read_check(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] expected,
+                            input string what);
+    logic [31:0] value;
+    apb_read(addr, value);
+    check_value(value, expected, what);
+  endtask
+
+  function automatic logic [APB_ADDR_W-1:0] cfg_address(int i);
+    case (i)
+      0: return REG_CFG_MODE;
+      1: return REG_CFG_QAM;
+      2: return REG_CFG_N0;
+      3: return REG_CFG_SIZE;
+      default: return REG_CFG_RANK_THRESH;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] cfg_value(int n, int i);
+    case (i)
+      0: return packets[n].mode;
+      1: return packets[n].qam;
+      2: return packets[n].n0;
+      3: return packets[n].size;
+      default: return packets[n].rank_thresh;
+    endcase
+  endfunction
+
+  task automatic reset_shadow();
+    cfg_shadow[0] = CFG_MODE_RESET;
+    cfg_shadow[1] = CFG_QAM_RESET;
+    cfg_shadow[2] = 32'h0;
+    cfg_shadow[3] = CFG_SIZE_RESET;
+    cfg_shadow[4] = 32'h0;
+  endtask
+
+  // Only changed settings are written, so equal packets commit back to back
+  task automatic write_settings(int n);
+    for (int i = 0; i < 5; i++) begin
+      if (cfg_value(n, i) !== cfg_shadow[i]) begin
+        apb_write(cfg_address(i), cfg_value(n, i));
+        cfg_shadow[i] = cfg_value(n, i);
+      end
+    end
+  endtask
+
+  task automatic wait_queue_below(int limit);
+    logic [31:0] status;
+    forever begin
+      apb_read(REG_STATUS, status);
+      if (int'(status[STATUS_QUEUE_LSB+:2]) < limit) break;
+      repeat (8) @(posedge clk);
+    end
+  endtask
+
+  task automatic commit(int n);
+    logic [31:0] status;
+    write_settings(n);
+    wait_queue_below(2);
+    apb_write(REG_COMMIT, 32'h1);
+    last_commit_cycle = apb_done_cycle;
+    apb_read(REG_STATUS, status);
+    check(int'(status[STATUS_RESULT_LSB+:2]) == RESULT_TAKEN, $sformatf(
+          "commit of packet %0d taken, COMMIT_RESULT %0d", n, status[STATUS_RESULT_LSB+:2]));
+  endtask
+
+  task automatic commit_expect(int result, string what);
+    logic [31:0] status;
+    apb_write(REG_COMMIT, 32'h1);
+    apb_read(REG_STATUS, status);
+    check(int'(status[STATUS_RESULT_LSB+:2]) == result, $sformatf(
+          "%s: COMMIT_RESULT expected %0d, seen %0d", what, result, status[STATUS_RESULT_LSB+:2]));
+    if (result != RESULT_TAKEN) begin
+      refused++;
+      seen_refused = 1'b1;
+    end
+  endtask
+
+  // Sequencing helpers
+  task automatic wait_clocks(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_outputs(int target);
+    while (expect_index < target) begin
+      if (poll_counters) poll_counter_reads();
+      else @(posedge clk);
+    end
+  endtask
+
+  task automatic aim_sources(int first, int last);
+    h_index = packets[first].h_first;
+    y_index = packets[first].y_first;
+    h_stop_packet = last;
+    y_stop_packet = last;
+    y_packet_presented = first - 1;
+    y_packet_accepted = first - 1;
+    expect_index = packets[first].out_first;
+    expect_end = packets[last].out_first + packets[last].out_count;
+  endtask
+
+  task automatic run_packets(int first, int last);
+    for (int n = first; n <= last; n++) commit(n);
+    wait_outputs(expect_end);
+  endtask
+
+  task automatic power_on_reset();
+    rst_n   = 1'b0;
+    h_flush = 1'b1;
+    y_flush = 1'b1;
+    reset_shadow();
+    wait_clocks(8);
+    @(negedge clk);
+    rst_n   = 1'b1;
+    h_flush = 1'b0;
+    y_flush = 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Counters are read during traffic too, so that a read meeting an event
+  // is covered. The reads of one counter must add up to the events seen.
+  longint counter_sum[int];
+
+  task automatic read_counter(logic [APB_ADDR_W-1:0] addr);
+    logic [31:0] value;
+    apb_read(addr, value);
+    if (!counter_sum.exists(int'(addr))) counter_sum[int'(addr)] = 0;
+    counter_sum[int'(addr)] += value;
+  endtask
+
+  task automatic poll_counter_reads();
+    read_counter(REG_CNT_VECTORS);
+    read_counter(REG_CNT_STALL);
+    wait_clocks(3);
+  endtask
+
+  task automatic clear_counter_totals();
+    counter_sum.delete();
+    total_vectors = 0;
+    total_packets = 0;
+    total_stalls = 0;
+    total_ped_sat = 0;
+    total_clip = 0;
+    total_zsat = 0;
+    rank_tones.delete();
+    refused = 0;
+  endtask
+
+  task automatic check_counter(logic [APB_ADDR_W-1:0] addr, longint expected, string name);
+    read_counter(addr);
+    check(counter_sum[int'(addr)] == expected, $sformatf(
+          "%s: reads add up to %0d, expected %0d", name, counter_sum[int'(addr)], expected));
+  endtask
+
+  task automatic check_all_counters();
+    check_counter(REG_CNT_VECTORS, total_vectors, "CNT_VECTORS");
+    check_counter(REG_CNT_PACKETS, total_packets, "CNT_PACKETS");
+    if (summary.size() > 0) begin
+      check_counter(REG_CNT_RANK_DEF, summary_total("rank_def_tones"), "CNT_RANK_DEF");
+      check_counter(REG_CNT_PROTO_ERR, summary_total("h_proto_err") + summary_total("y_proto_err"),
+                    "CNT_PROTO_ERR");
+    end else begin
+      check_counter(REG_CNT_RANK_DEF, rank_tones.num(), "CNT_RANK_DEF");
+    end
+    check_counter(REG_CNT_PED_SAT, total_ped_sat, "CNT_PED_SAT");
+    check_counter(REG_CNT_LLR_CLIP, total_clip, "CNT_LLR_CLIP");
+    check_counter(REG_CNT_ZSAT, total_zsat, "CNT_ZSAT");
+    check_counter(REG_CNT_REFUSED, refused, "CNT_REFUSED");
+    check_counter(REG_CNT_STALL, total_stalls, "CNT_STALL");
+  endtask
+
+  // Quiet end: no further beat, the block idle, interrupts as expected
+  task automatic finish_checks();
+    logic [31:0] value;
+    bit proto_expected;
+
+    proto_expected = summary_total("h_proto_err") + summary_total("y_proto_err") > 0;
+
+    wait_clocks(300);
+    check(unexpected == 0, $sformatf("%0d beats beyond the expected stream", unexpected));
+    check(expect_index == expect_end, $sformatf(
+          "%0d of %0d expected beats seen", expect_index, expect_end));
+    apb_read(REG_STATUS, value);
+    check_value(value & 32'hFF, STATUS_RESET, "STATUS at the end (banks FREE, queue empty, IDLE)");
+    apb_read(REG_INT_STATUS, value);
+    check(value[INT_PACKET_DONE] == seen_done, "INT_STATUS.PACKET_DONE follows the packets done");
+    check(value[INT_CTX_TAKEN] == seen_ctx, "INT_STATUS.CTX_TAKEN follows the contexts taken");
+    check(value[INT_COMMIT_REFUSED] == seen_refused, "INT_STATUS.COMMIT_REFUSED");
+    check(value[INT_PROTO_ERR] == proto_expected, $sformatf(
+          "INT_STATUS.PROTO_ERR expected %0d", proto_expected));
+    if (check_counters) check_all_counters();
+  endtask
+
+  task automatic report_stats();
+    longint span;
+    longint total;
+    span = (first_out_cycle < 0) ? 0 : last_out_cycle - first_out_cycle + 1;
+    total = (first_input_cycle < 0 || last_out_cycle < 0) ? 0 : last_out_cycle - first_input_cycle + 1;
+    $display(
+        "STAT %s: clocks %0d, vectors out %0d, output beat on %0.1f%% of clocks (%0.1f%% from the first beat out)",
+        test_name, total, out_beats, total ? 100.0 * out_beats / total : 0.0,
+        span ? 100.0 * out_beats / span : 0.0);
+
+    // The first QRD and the pipeline fill are left out, so short packets
+    // measure what each packet change costs
+    if (rate_min > 0)
+      check(span > 0 && 100.0 * out_beats / span >= rate_min, $sformatf(
+            "output beat on %0.1f%% of clocks from the first beat out, at least %0d%%",
+            span ? 100.0 * out_beats / span : 0.0,
+            rate_min
+            ));
+    if (stall_len > 0)
+      $display(
+          "STAT %s: %0d clocks checked back to back after stalls, %0d gaps",
+          test_name,
+          release_checked,
+          release_gaps
+      );
+    foreach (h_take_cycle[n]) begin
+      if (h_present_cycle.exists(n) && h_done_cycle.exists(n) && out_done_cycle.exists(n))
+        $display(
+            "STAT %s: packet %0d H at clock %0d, first beat taken %0d, last %0d, LLR out %0d to %0d",
+            test_name,
+            n,
+            h_present_cycle[n],
+            h_take_cycle[n],
+            h_done_cycle[n],
+            out_start_cycle[n],
+            out_done_cycle[n]
+        );
+    end
+  endtask
+
+  `include "tb_tests.svh"
+
+  // Main
+  initial begin
+    void'($value$plusargs("vecdir=%s", vecdir));
+    void'($value$plusargs("test=%s", test_name));
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    void'($value$plusargs("h_gap=%d", h_gap));
+    void'($value$plusargs("y_gap=%d", y_gap));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("stall_at=%d", stall_at));
+    void'($value$plusargs("stall_every=%d", stall_every));
+    void'($value$plusargs("stall_len=%d", stall_len));
+    void'($value$plusargs("release_len=%d", release_len));
+    void'($value$plusargs("release_check=%d", release_check));
+    void'($value$plusargs("check_counters=%d", check_counters));
+    void'($value$plusargs("poll_counters=%d", poll_counters));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("hang_limit=%d", hang_limit));
+    void'($value$plusargs("rate_min=%d", rate_min));
+    stall_next = stall_at;
+
+    h_random = new(seed, 1);
+    y_random = new(seed, 2);
+    ready_random = new(seed, 3);
+
+    $display("test %s, seed %0d, H gap %0d%%, y gap %0d%%, ready %0d%%", test_name, seed, h_gap,
+             y_gap, ready_pct);
+    load_vectors();
+    aim_sources(0, packets.size() - 1);
+    h_hold = test_name == "top_regs";
+    y_hold = h_hold;
+    h_now  = 1'b1;
+    y_now  = 1'b1;
+    power_on_reset();
+
+    case (test_name)
+      "top_basic": test_basic();
+      "top_dr1": test_dr1();
+      "top_reset": test_reset();
+      "top_regs": test_regs();
+      "top_singular": test_singular();
+      "top_proto": test_proto();
+      "top_stall", "top_dr2", "top_dr6", "top_dr7", "top_dr8", "top_dr9", "top_kmix", "top_rate":
+      test_stream();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    report_stats();
+    failed += u_h_rules.failures + u_y_rules.failures + u_llr_rules.failures + quiet_failures;
+    $display("RESULT: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
