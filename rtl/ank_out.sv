@@ -8,7 +8,9 @@
 // vector has been written.
 module ank_out
   import ank_pkg::*;
-(
+#(
+    parameter int unsigned FIFO_DEPTH = OUT_FIFO_DEPTH
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  logic                     i_valid,
@@ -34,7 +36,7 @@ module ank_out
   localparam int unsigned STREAM_BYTES = O_TDATA_W / 8 / ANT_MAX;
   localparam int unsigned FLAGS_W = $bits(vec_flags_t);
   localparam int unsigned TUSER_USED_W = SYMBOL_W + TONE_W + FLAGS_W;
-  localparam int unsigned LEVEL_W = $clog2(OUT_FIFO_DEPTH + 3);
+  localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 3);
 
   typedef struct packed {
     logic [O_TDATA_W-1:0]    tdata;
@@ -88,7 +90,7 @@ module ank_out
   logic                pop;
 
   ank_out_fifo #(
-      .DEPTH(OUT_FIFO_DEPTH),
+      .DEPTH(FIFO_DEPTH),
       .WIDTH(BEAT_W)
   ) u_fifo (
       .i_clk  (i_clk),
@@ -154,12 +156,11 @@ module ank_out
 
   // Never more vectors inside than the rotator holds credits for
   a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) level <= LEVEL_W'(OUT_FIFO_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level <= LEVEL_W'(FIFO_DEPTH))
   else $error("ank_out: more vectors held than credits exist");
 
   a_write_has_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> level < LEVEL_W'(OUT_FIFO_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> level < LEVEL_W'(FIFO_DEPTH))
   else $error("ank_out: vector arrived with the FIFO full");
 
   a_credit_per_beat :
