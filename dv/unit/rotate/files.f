@@ -4,4 +4,6 @@ rtl/ank_ram_sp_macro.sv
 rtl/ank_ram_sp.sv
 rtl/ank_rstore.sv
 rtl/ank_rotate.sv
+dv/formal/rotate_credit/rotate_credit_sva.sv
+dv/formal/rotate_credit/rotate_credit_bind.sv
 dv/unit/rotate/tb_rotate.sv

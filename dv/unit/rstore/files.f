@@ -5,4 +5,6 @@ rtl/ank_ram_sp.sv
 rtl/ank_ram_1r1w_macro.sv
 rtl/ank_ram_1r1w.sv
 rtl/ank_rstore.sv
+dv/formal/ownership/ownership_sva.sv
+dv/formal/ownership/ownership_bind.sv
 dv/unit/rstore/tb_rstore.sv

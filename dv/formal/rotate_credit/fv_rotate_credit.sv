@@ -1,0 +1,103 @@
+// Proof harness of the rotator's output credits with free vectors and bank states
+/* verilator lint_off PROCASSINIT */
+// The harness starts from its declared values, the design under proof does not
+/* verilator lint_off UNUSEDSIGNAL */
+// Outputs outside the properties are left open
+module fv_rotate_credit
+  import ank_pkg::*;
+(
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input logic                                   i_y_valid,
+    input y_vec_t                                 i_y,
+    input bank_state_e [        1:0]              i_bank_state,
+    input ctx_der_t    [        1:0]              i_bank_ctx,
+    input cplx16_t     [ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
+    input meta_t                                  i_meta_rdata,
+    input logic                                   i_credit_return
+);
+
+  logic      y_ready;
+  logic      take;
+  logic      take_bank;
+  store_rd_t qh_rd;
+  logic      out_valid;
+  logic      out_half;
+  vec_sb_t   out_sb;
+  logic      ev_zsat;
+  logic      drained;
+
+  ank_rotate u_dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_y_valid      (i_y_valid),
+      .o_y_ready      (y_ready),
+      .i_y            (i_y),
+      .i_bank_state   (i_bank_state),
+      .i_bank_ctx     (i_bank_ctx),
+      .o_take         (take),
+      .o_take_bank    (take_bank),
+      .o_qh_rd        (qh_rd),
+      .i_qh_rdata     (i_qh_rdata),
+      .i_meta_rdata   (i_meta_rdata),
+      .i_credit_return(i_credit_return),
+      .o_valid        (out_valid),
+      .o_half         (out_half),
+      .o_sb           (out_sb),
+      .o_ev_zsat      (ev_zsat),
+      .o_drained      (drained)
+  );
+
+  // Reset in the first clock
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // Vectors admitted whose FIFO entry has not been handed back yet
+  logic admit;
+  logic [CREDIT_W-1:0] held_r;
+
+  assign admit = i_y_valid && y_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_r + CREDIT_W'(admit) - CREDIT_W'(i_credit_return);
+    end
+  end
+
+  // The output hands a credit back only for a vector it holds, never in reset
+  always_comb begin
+    if (i_credit_return) begin
+      assume (i_rst_n);
+      assume (held_r != '0);
+    end
+  end
+
+  // Credits never exceed the FIFO depth, and nothing is admitted without one
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      assert (u_dut.credits_r <= CREDIT_W'(OUT_FIFO_DEPTH));
+      assert (32'(u_dut.credits_r) + 32'(held_r) == OUT_FIFO_DEPTH);
+      assert (drained == (held_r == '0));
+      if (admit) begin
+        assert (held_r < CREDIT_W'(OUT_FIFO_DEPTH));
+      end
+    end
+    if (!i_rst_n) begin
+      assert (!y_ready);
+    end
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on PROCASSINIT */
