@@ -10,7 +10,7 @@ JOBS   ?= $(shell nproc)
 include tools/tools.mk
 include tools/targets.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab formal mutants clean print-tools
+.PHONY: all lint lint-verilator lint-slang test long accuracy elab formal mutants clean print-tools
 
 all: lint test elab
 
@@ -27,6 +27,15 @@ lint-slang:
 test:
 	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" python3 dv/run_tests.py --build $(BUILD)/test --seed $(SEED) \
 		--jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+
+# Long runs outside CI: the throughput measurement over 16 full packets
+long:
+	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" python3 dv/run_tests.py --build $(BUILD)/long \
+		--seed $(SEED) --no-units --list dv/tb/tests_long.txt --timeout 7200
+
+# Error-rate and LLR agreement targets on the models, outside CI
+accuracy:
+	python3 dv/model/accuracy.py --vectors 200000
 
 # Synthesis reads the whole design: no latch, loop, undriven or multiply driven net
 elab:

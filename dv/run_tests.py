@@ -46,9 +46,8 @@ def unit_tests():
     return tests
 
 
-def top_tests():
+def top_tests(listing):
     tests = []
-    listing = ROOT / "dv" / "tb" / "tests.txt"
     if not listing.exists():
         return tests
     for line in listing.read_text().splitlines():
@@ -145,6 +144,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--list", default="dv/tb/tests.txt", help="top-level test list")
+    parser.add_argument("--no-units", action="store_true", help="only the listed top-level tests")
     args = parser.parse_args()
 
     sim = os.environ.get("SIM")
@@ -154,9 +155,9 @@ def main():
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
-    tests = unit_tests() + top_tests()
+    tests = ([] if args.no_units else unit_tests()) + top_tests(ROOT / args.list)
     only = {name for name in args.only.split(",") if name}
-    run_model = not only or "model" in only
+    run_model = not args.no_units and (not only or "model" in only)
     if only:
         tests = [t for t in tests if t["name"] in only]
 

@@ -21,6 +21,7 @@ module tb_top;
   int unsigned     max_cycles = 400000;
   int unsigned     hang_limit = 20000;
   int unsigned     rate_min = 0;
+  int unsigned     rate_total_min = 0;
 
   // Clock and reset
   logic            clk = 1'b0;
@@ -945,6 +946,15 @@ module tb_top;
             span ? 100.0 * out_beats / span : 0.0,
             rate_min
             ));
+
+    // The throughput target counts from the first input beat, so the first
+    // QRD and the pipeline fill are included
+    if (rate_total_min > 0)
+      check(total > 0 && 100.0 * out_beats / total >= rate_total_min, $sformatf(
+            "output beat on %0.1f%% of clocks from the first beat in, at least %0d%%",
+            total ? 100.0 * out_beats / total : 0.0,
+            rate_total_min
+            ));
     if (stall_len > 0)
       $display(
           "STAT %s: %0d clocks checked back to back after stalls, %0d gaps",
@@ -987,6 +997,7 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("hang_limit=%d", hang_limit));
     void'($value$plusargs("rate_min=%d", rate_min));
+    void'($value$plusargs("rate_total_min=%d", rate_total_min));
     stall_next = stall_at;
 
     h_random = new(seed, 1);
