@@ -1021,7 +1021,8 @@ module tb_top;
       "top_regs": test_regs();
       "top_singular": test_singular();
       "top_proto": test_proto();
-      "top_stall", "top_dr2", "top_dr6", "top_dr7", "top_dr8", "top_dr9", "top_kmix", "top_rate":
+      "top_stall", "top_dr2", "top_dr6", "top_dr7", "top_dr8", "top_dr9", "top_kmix", "top_rate",
+      "top_rate_full":
       test_stream();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
