@@ -237,6 +237,9 @@ package ank_pkg;
     logic [2:0]       branch;
   } cand_t;
 
+  // An empty sorter entry sorts after every candidate
+  localparam cand_t CAND_NONE = '{valid: 1'b0, ped: '1, parent: '1, branch: '1};
+
   // MCU output of one lane: branches in ascending order with their symbols
   typedef struct packed {
     cand_t [B_MAX-1:0]               cand;
