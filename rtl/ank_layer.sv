@@ -1,0 +1,179 @@
+// One real layer of the K-best search
+//
+// The metric unit expands every path of the list, the sorter keeps the K best
+// branches, and the path unit builds the new list from them. The parent list,
+// branch symbols and sideband wait in delay lines beside the sorter, and the
+// first stage of a pair reads its R slice in the clock the vector enters.
+// Every mode, pass-through included, takes exactly LAYER_LAT clocks.
+module ank_layer
+  import ank_pkg::*;
+#(
+    parameter int unsigned STAGE = 1,
+    parameter int unsigned N_ANT = 4,
+    parameter int unsigned KMAX  = 16
+) (
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_valid,
+    input  logic      i_half,
+    input  vec_sb_t   i_sb,
+    input  list_t     i_list,
+    output store_rd_t o_r_rd,
+    input  r_slice_t  i_r_rdata,
+    output logic      o_valid,
+    output logic      o_half,
+    output vec_sb_t   o_sb,
+    output list_t     o_list
+);
+
+  localparam int unsigned PAIR = (STAGE + 1) / 2;
+  localparam bit FIRST_OF_PAIR = (STAGE % 2) == 1;
+  localparam int unsigned PARENT_DELAY = SORTER_LAT - 1;
+  localparam int unsigned SB_DELAY = SORTER_LAT + PATHS_LAT;
+
+  typedef logic [LANES-1:0][B_MAX-1:0][PAM_IDX_W-1:0] sym_table_t;
+
+  if (STAGE < 1 || STAGE > LAYERS_MAX || PATHS_LAT != 1 || SORTER_LAT < 2) begin : g_bad_config
+    $error("ank_layer: unsupported STAGE or latency split");
+  end
+
+  // R slice read
+  if (FIRST_OF_PAIR && PAIR <= N_ANT) begin : g_r_read
+    assign o_r_rd.re   = i_valid && !i_half;
+    assign o_r_rd.bank = i_sb.bank;
+    assign o_r_rd.tone = i_sb.tone;
+  end else begin : g_no_r_read
+    assign o_r_rd = '0;
+  end
+
+  // Expansion
+  logic                  mcu_valid;
+  logic                  mcu_half;
+  vec_sb_t               mcu_sb;
+  list_t                 mcu_list;
+  lane_exp_t [LANES-1:0] mcu_exp;
+
+  ank_mcu #(
+      .STAGE(STAGE),
+      .N_ANT(N_ANT),
+      .KMAX (KMAX)
+  ) u_mcu (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_valid),
+      .i_half   (i_half),
+      .i_sb     (i_sb),
+      .i_list   (i_list),
+      .i_r_rdata(i_r_rdata),
+      .o_valid  (mcu_valid),
+      .o_half   (mcu_half),
+      .o_sb     (mcu_sb),
+      .o_list   (mcu_list),
+      .o_exp    (mcu_exp)
+  );
+
+  // K best
+  cand_t      [LANES-1:0][B_MAX-1:0] mcu_cand;
+  sym_table_t                        mcu_sym;
+  logic                              win_valid;
+  logic                              win_half;
+  cand_t      [LANES-1:0]            win_cand;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    assign mcu_cand[l] = mcu_exp[l].cand;
+    assign mcu_sym[l]  = mcu_exp[l].sym;
+  end
+
+  ank_sorter #(
+      .KMAX(KMAX)
+  ) u_sorter (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(mcu_valid),
+      .i_half (mcu_half),
+      .i_kmode(mcu_sb.kmode),
+      .i_cand (mcu_cand),
+      .o_valid(win_valid),
+      .o_half (win_half),
+      .o_cand (win_cand)
+  );
+
+  // Parent list and symbols, one clock ahead of the winners
+  logic       [PARENT_DELAY-1:0] parent_valid_r;
+  logic       [PARENT_DELAY-1:0] parent_half_r;
+  list_t                         parent_list_r  [PARENT_DELAY];
+  sym_table_t                    parent_sym_r   [PARENT_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parent_valid_r <= '0;
+      parent_half_r  <= '0;
+    end else begin
+      parent_valid_r <= {parent_valid_r[PARENT_DELAY-2:0], mcu_valid};
+      parent_half_r  <= {parent_half_r[PARENT_DELAY-2:0], mcu_half};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    parent_list_r[0] <= mcu_list;
+    parent_sym_r[0]  <= mcu_sym;
+    for (int unsigned d = 1; d < PARENT_DELAY; d++) begin
+      parent_list_r[d] <= parent_list_r[d-1];
+      parent_sym_r[d]  <= parent_sym_r[d-1];
+    end
+  end
+
+  ank_paths #(
+      .STAGE(STAGE),
+      .KMAX (KMAX)
+  ) u_paths (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_parent_valid(parent_valid_r[PARENT_DELAY-1]),
+      .i_parent_half (parent_half_r[PARENT_DELAY-1]),
+      .i_parent_list (parent_list_r[PARENT_DELAY-1]),
+      .i_parent_sym  (parent_sym_r[PARENT_DELAY-1]),
+      .i_valid       (win_valid),
+      .i_half        (win_half),
+      .i_win         (win_cand),
+      .o_valid       (o_valid),
+      .o_half        (o_half),
+      .o_list        (o_list)
+  );
+
+  // Sideband
+  vec_sb_t sb_r[SB_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    sb_r[0] <= mcu_sb;
+    for (int unsigned d = 1; d < SB_DELAY; d++) begin
+      sb_r[d] <= sb_r[d-1];
+    end
+  end
+
+  assign o_sb = sb_r[SB_DELAY-1];
+
+`ifndef SYNTHESIS
+  // Input tags LAYER_LAT clocks back, to check the total latency
+  logic [LAYER_LAT-1:0] in_valid_r;
+  logic [LAYER_LAT-1:0] in_half_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= '0;
+      in_half_r  <= '0;
+    end else begin
+      in_valid_r <= {in_valid_r[LAYER_LAT-2:0], i_valid};
+      in_half_r  <= {in_half_r[LAYER_LAT-2:0], i_half};
+    end
+  end
+
+  a_layer_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid == in_valid_r[LAYER_LAT-1] && (o_valid -> o_half == in_half_r[LAYER_LAT-1]));
+
+  a_mcu_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mcu_valid == in_valid_r[MCU_LAT-1]);
+`endif
+
+endmodule
