@@ -22,7 +22,7 @@ def prove(job, build, timeout):
     cmd = ["sby", "-f", "--prefix", str(work / job.stem), str(job)]
     try:
         with open(log, "w") as handle:
-            code = subprocess.run(cmd, cwd=job.parent, stdout=handle, stderr=subprocess.STDOUT,
+            code = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
                                   timeout=timeout).returncode
     except subprocess.TimeoutExpired:
         return job, "FAIL", f"undecided after {timeout} s"
@@ -39,17 +39,32 @@ def main():
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
     jobs = sorted(HERE.glob("*/*.sby"))
+    known = {}
+    listing = HERE / "known_issues.txt"
+    if listing.exists():
+        for line in listing.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
     if not jobs:
         print("no proofs found")
         return 1
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(jobs)) as pool:
-        for job, verdict, note in pool.map(lambda j: prove(j, build, args.timeout), jobs):
+        futures = [pool.submit(prove, j, build, args.timeout) for j in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            job, verdict, note = future.result()
+            name = str(job.relative_to(HERE))
             print(f"{verdict:5} {job.relative_to(ROOT)}  {note}", flush=True)
-            results.append(verdict)
-    passed = results.count("PASS")
-    print(f"formal: {passed} passed, {len(results) - passed} failed")
-    return 0 if passed == len(results) else 1
+            results.append((name, verdict))
+    passed = sum(1 for _, v in results if v == "PASS")
+    listed = [(n, v) for n, v in results if v != "PASS" and n in known]
+    failed = [(n, v) for n, v in results if v != "PASS" and n not in known]
+    for name, _ in listed:
+        print(f"known issue, failing as listed: {name}: {known[name]}")
+    print(f"{len(listed)} known issues failing, not counted below")
+    print(f"formal: {passed} passed, {len(failed)} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

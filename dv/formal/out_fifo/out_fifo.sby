@@ -16,6 +16,6 @@ read_slang -D SYNTHESIS --top out_fifo_formal ank_ram_1r1w.sv ank_out_fifo.sv ou
 prep -top out_fifo_formal
 
 [files]
-../../../rtl/ank_ram_1r1w.sv
-../../../rtl/ank_out_fifo.sv
-out_fifo_formal.sv
+rtl/ank_ram_1r1w.sv
+rtl/ank_out_fifo.sv
+dv/formal/out_fifo/out_fifo_formal.sv
