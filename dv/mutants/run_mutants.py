@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+"""Applies each planted fault of the table to a copy of the RTL and runs its test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+HERE = Path(__file__).resolve().parent
+RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
+
+
+def read_table():
+    rows = []
+    lines = (HERE / "mutants.tsv").read_text().splitlines()
+    header = None
+    for line in lines:
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if header is None:
+            header = fields
+            continue
+        rows.append(dict(zip(header, fields)))
+    return rows
+
+
+def listed(name):
+    """Lines of a plain list file, without comments."""
+    path = HERE / name
+    if not path.exists():
+        return {}
+    entries = {}
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            key, _, reason = line.partition(" ")
+            entries[key] = reason.strip()
+    return entries
+
+
+def top_knobs(name):
+    """The plusargs of a top-level test from its list."""
+    for line in (ROOT / "dv" / "tb" / "tests.txt").read_text().splitlines():
+        words = shlex.split(line)
+        if words and words[0] == name:
+            return words[1:]
+    return []
+
+
+def mirror(row, build):
+    """A copy of the tree with the fault applied to one line of one RTL file."""
+    work = build / f"m{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    (work / "dv").symlink_to(ROOT / "dv")
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return None
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    return work
+
+
+def run_one(row, sim, build, timeout):
+    work = mirror(row, build)
+    if work is None:
+        return row, "GONE", "line no longer holds the old text"
+    out = work / "out"
+    out.mkdir()
+    log = work / "run.log"
+    env = dict(os.environ)
+    with open(log, "w") as handle:
+        if row["test"].startswith("unit_"):
+            unit = row["test"].removeprefix("unit_")
+            gen = [sys.executable, str(ROOT / "dv" / "unit" / unit / "gen.py"), "--out", str(out)]
+            files, top, extra = f"dv/unit/{unit}/files.f", f"tb_{unit}", []
+            if not (ROOT / "dv" / "unit" / unit / "gen.py").exists():
+                gen = None
+        else:
+            gen = [sys.executable, str(ROOT / "dv" / "model" / "gen_top.py"), "--case",
+                   str(ROOT / "dv" / "tests" / "cases" / f"{row['test']}.json"), "--out", str(out)]
+            files, top = "dv/tb/files.f", "tb_top"
+            extra = [f"+test={row['test']}"] + top_knobs(row["test"])
+        if gen is not None:
+            subprocess.run(gen, cwd=work, stdout=handle, stderr=subprocess.STDOUT, env=env,
+                           check=False)
+        build_cmd = shlex.split(sim) + ["-f", files, "--top", top, "--lint-only"]
+        if subprocess.run(build_cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                          env=env).returncode != 0:
+            return row, "NOBUILD", "the mutated copy does not build"
+        cmd = shlex.split(sim) + ["-f", files, "--top", top, "--seed", "1",
+                                  f"+vecdir={out}"] + extra
+        try:
+            code = subprocess.run(cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                  env=env, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return row, "TIMEOUT", f"no result within {timeout} s, not a kill"
+    text = log.read_text(errors="replace")
+    results = RESULT_RE.findall(text)
+    if code != 0:
+        return row, "KILLED", f"exit code {code}"
+    if results and int(results[-1][1]) > 0:
+        return row, "KILLED", f"{results[-1][1]} checks failed"
+    if not results:
+        return row, "KILLED", "test ended without a result"
+    return row, "SURVIVED", f"{results[-1][0]} checks passed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--all", action="store_true", help="also units not yet in CI")
+    args = parser.parse_args()
+
+    sim = os.environ.get("SIM")
+    if not sim:
+        print("SIM is not set; run through make mutants")
+        return 2
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    enabled = listed("ci_units.txt")
+    waived = listed("waived.txt")
+    rows = [r for r in read_table() if args.all or r["unit"] in enabled]
+    if not rows:
+        print("no mutant rows for the units in CI")
+        return 1
+
+    outcome = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, r, sim, build, args.timeout) for r in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, status, note = future.result()
+            print(f"{status:8} {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']}  "
+                  f"'{row['old']}' -> '{row['new']}'  ({note})", flush=True)
+            outcome.append((row, status))
+
+    killed = sum(1 for _, s in outcome if s == "KILLED")
+    bad = [(r, s) for r, s in outcome if s in ("SURVIVED", "TIMEOUT", "GONE", "NOBUILD")
+           and r["id"] not in waived]
+    for row, status in outcome:
+        if row["id"] in waived:
+            print(f"waived: mutant {row['id']} ({status}): {waived[row['id']]}")
+    print(f"mutants: {killed} passed, {len(bad)} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
