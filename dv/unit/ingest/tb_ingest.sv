@@ -491,6 +491,18 @@ module tb_ingest #(
     end
   end
 
+  // A pushed context is derived, so the unit is busy two clocks after a push
+  logic [1:0] push_history = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_history <= '0;
+    end else begin
+      if (push_history[1]) check(busy, "busy while a context is derived");
+      push_history <= {push_history[0], ctx_push};
+    end
+  end
+
   // Scoreboards
   int qrd_seen = 0;
   int y_seen = 0;
