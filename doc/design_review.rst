@@ -132,7 +132,8 @@ Findings
      - Soft reset cancels every unretired job, sets RING_TAIL and the fetch
        pointer to RING_HEAD, and keeps fetching off until software enables
        the ring again.
-     - rule in the specification, build J is not built yet
+     - rule in the specification, case in the test plan, build J is not
+       built yet
    * - R4
      - A commit during soft reset is accepted into a queue held empty and
        lost, and the next packet hangs.
