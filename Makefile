@@ -56,4 +56,4 @@ clean:
 
 # Commands the flow needs on the machine
 print-tools:
-	@echo verilator slang sby yosys python3 $(firstword $(SIM)) $(ELAB_TOOL)
+	@echo verilator slang sby yosys eqy python3 $(firstword $(SIM)) $(ELAB_TOOL)

@@ -72,10 +72,50 @@ def mirror(row, build):
     return work
 
 
+EQY_TEMPLATE = """[gold]
+read_slang -D SYNTHESIS {params} {gold} --top {top}
+prep -top {top}
+
+[gate]
+read_slang -D SYNTHESIS {params} {gate} --top {top}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 5
+engine smtbmc bitwuzla
+"""
+
+
+def prove_equivalent(row, work, top, params, timeout):
+    """Equivalence of the unit with and without the fault, by the open checker."""
+    files = ["rtl/ank_pkg.sv", row["file"]]
+    job = work / "equiv.eqy"
+    job.write_text(EQY_TEMPLATE.format(
+        params=" ".join(f"-G {p}" for p in params), top=top,
+        gold=" ".join(str(ROOT / f) for f in files),
+        gate=" ".join(str(work / f) for f in files)))
+    try:
+        with open(work / "equiv.log", "w") as handle:
+            code = subprocess.run(["eqy", "-f", "-d", str(work / "equiv"), str(job)], cwd=work,
+                                  stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return False
+    return code == 0 and "DONE (PASS" in (work / "equiv.log").read_text(errors="replace")
+
+
 def run_one(row, sim, build, timeout):
     work = mirror(row, build)
     if work is None:
         return row, "GONE", "line no longer holds the old text"
+    equivalent = listed("equivalent.txt")
+    if row["id"] in equivalent:
+        words = equivalent[row["id"]].split()
+        top, params = words[0], [w for w in words[1:] if "=" in w]
+        if prove_equivalent(row, work, top, params, timeout):
+            return row, "EQUIV", f"proved equivalent on {top} {' '.join(params)}"
+        return row, "SURVIVED", "listed as equivalent, but the proof did not pass"
     out = work / "out"
     out.mkdir()
     log = work / "run.log"
@@ -147,7 +187,7 @@ def main():
                   f"'{row['old']}' -> '{row['new']}'  ({note})", flush=True)
             outcome.append((row, status))
 
-    killed = sum(1 for _, s in outcome if s == "KILLED")
+    killed = sum(1 for _, s in outcome if s in ("KILLED", "EQUIV"))
     bad = [(r, s) for r, s in outcome if s in ("SURVIVED", "TIMEOUT", "GONE", "NOBUILD")
            and r["id"] not in waived]
     for row, status in outcome:
