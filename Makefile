@@ -14,14 +14,19 @@ include tools/targets.mk
 
 all: lint test elab
 
-# Lint: Verilator with every warning, then slang
+# Lint: Verilator with every warning, then slang, on the full and the small build
+SMALL_BUILD = N_ANT=2 QAM_MAX=1 KMAX=4
+
 lint: lint-verilator lint-slang
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) rtl/lint.vlt
+	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(SMALL_BUILD)) \
+		-f $(RTL_F) rtl/lint.vlt
 
 lint-slang:
 	slang --top $(TOP) -f $(RTL_F)
+	slang --top $(TOP) $(addprefix -G ,$(SMALL_BUILD)) -f $(RTL_F)
 
 # Model tests, unit benches and top-level tests
 test:
