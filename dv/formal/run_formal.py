@@ -14,7 +14,7 @@ HERE = Path(__file__).resolve().parent
 
 
 def prove(job, build, timeout):
-    work = build / job.parent.name
+    work = build / job.parent.name / job.stem
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
