@@ -78,9 +78,9 @@ it. Synthesis figures are the synthesis tool's own estimates before layout.
 | QRD of 1,024 tones | at most 2,200 clocks | 2,187 clocks from the first matrix into the QRD, plus 4 of ingest | make test (unit_qrd) |
 | BER, 4x4 64-QAM Rayleigh, 200,000 vectors | at most 1.1 times the float K=8 model | 0.998 times, bit-true model against the float model at 25.8 dB | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2 | at least 99.5% | 99.999%, bit-true model against the float max-log reference | make accuracy |
-| clock, full build, slow corner | 384 MHz (2,604 ps) | met by the synthesis estimate, 1.32 M cells | make synth |
+| clock, full build, slow corner | 384 MHz (2,604 ps) | met by the synthesis estimate with 7 ps to spare, 1.32 M cells | make synth |
 | planted faults, 30 drawn across the units | each caught or proved equivalent, at most two waived | 28 caught by their tests, 2 proved equivalent, none waived | make mutants |
-| proofs | all decided and passing | the distinct-key sorter proof stays undecided, see the known issues | make formal |
+| proofs | all decided and passing | 7 of 8 proof files pass; the distinct-key sorter proof stays undecided, see the known issues | make formal |
 
 The BER and LLR figures come from the bit-true model, not from an RTL
 simulation of 200,000 vectors. The RTL matches the bit-true model bit for bit
