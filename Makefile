@@ -9,6 +9,7 @@ JOBS   ?= $(shell nproc)
 
 include tools/tools.mk
 include tools/targets.mk
+include dv/coverage/coverage.mk
 
 .PHONY: all lint lint-verilator lint-slang test long accuracy elab formal mutants clean print-tools
 
