@@ -80,6 +80,7 @@ it. Synthesis figures are the synthesis tool's own estimates before layout.
 | LLR sign agreement where the float LLR exceeds 2 | at least 99.5% | 99.999%, bit-true model against the float max-log reference | make accuracy |
 | clock, full build, slow corner | 384 MHz (2,604 ps) | met by the synthesis estimate with 7 ps to spare, 1.32 M cells | make synth |
 | planted faults, 30 drawn across the units | each caught or proved equivalent, at most two waived | 28 caught by their tests, 2 proved equivalent, none waived | make mutants |
+| line and branch coverage of rtl/ | 90% each | 96.5% of lines and 94.1% of branches over the 18 top-level tests and part of the unit benches, 32 exclusions with reasons; 5 files are below 90% | make coverage |
 | proofs | all decided and passing | 7 of 8 proof files pass; the distinct-key sorter proof stays undecided, see the known issues | make formal |
 
 The BER and LLR figures come from the bit-true model, not from an RTL
@@ -96,6 +97,6 @@ in every top-level test, which is what ties the two together.
 | the whole-sorter proof on distinct keys (dv/formal/sorter/sorter.sby) stays undecided | the solver does not finish the counting argument; the same K-best property is proved on two-valued keys by the 0-1 principle (dv/formal/sorter/sorter01.sby), and every merge node is proved on its own |
 | the ownership proof runs at two antennas and two tones per bank | a four-antenna run did not finish within 11 minutes |
 | the accuracy figures are from the bit-true model, not an RTL run | an RTL simulation of 200,000 vectors has not been run |
-| line and branch coverage is not measured in CI | the Verilator coverage build of the testbenches is later work; the testbench already builds in Verilator |
+| coverage is not in CI, and its last run did not include every unit bench | one Verilator build of the top-level testbench took 29 minutes on a loaded machine; ank_ingest_h, ank_mcu, ank_qrd_pass, ank_ingest and ank_noise_derive are below 90%, partly in functions whose returns only parameters pick, and the saturation of a stored QRD value is never reached |
 | timing margins after synthesis are a few picoseconds on several units | the synthesis tool trades spare time for area, and reports about 780 ps to spare for a speed build of the top; no layout timing exists yet |
 | two protocol errors on both streams in every clock for a long time can lose counts | the counter event takes one error a clock, with a backlog of 15 |
