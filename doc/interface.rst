@@ -1,5 +1,5 @@
-Ankogel-MIMO interface, build S
-===============================
+Ankogel-MIMO interface
+======================
 
 Build S (``ank_mimo_s``) takes channel matrices and received vectors on two
 AXI4-Stream inputs, returns LLRs on one AXI4-Stream output and is configured
@@ -232,3 +232,272 @@ Idle
 STATUS.IDLE is high when both banks are FREE, the context queue is empty, no
 vector is in the pipeline or the output FIFO and neither input is inside a
 packet.
+
+Build J
+=======
+
+Build J (``ank_mimo_j``) is the same detector core with the stream ports
+replaced by one AXI4 master. Software places jobs in a ring of descriptors in
+memory, and the block reads each job's channel matrices and received vectors,
+detects them and writes the LLRs and a status word back. APB, ``o_irq``,
+``i_clk`` and ``i_rst_n`` are as in build S, and every register of build S
+keeps its address and meaning except where this section says otherwise.
+
+Ports
+-----
+
+APB, ``i_clk``, ``i_rst_n`` and ``o_irq`` are as in build S. The AXI4 master
+has the ports below. Bursts are INCR with 64-byte beats (``AxSIZE`` 6).
+Locking, cache, protection, QoS and region signals are not used and the
+slave is expected to treat them as zero.
+
+==================== ===== ====== ==============================================
+port                 dir   width  function
+==================== ===== ====== ==============================================
+``o_axi_arvalid``    out   1      read address valid
+``i_axi_arready``    in    1      read address ready
+``o_axi_arid``       out   4      read ID
+``o_axi_araddr``     out   40     read byte address, 64-byte aligned
+``o_axi_arlen``      out   8      beats - 1, at most 15
+``o_axi_arsize``     out   3      always 6
+``o_axi_arburst``    out   2      always INCR (1)
+``i_axi_rvalid``     in    1      read data valid
+``o_axi_rready``     out   1      read data ready
+``i_axi_rid``        in    4      read data ID
+``i_axi_rdata``      in    512    read data
+``i_axi_rresp``      in    2      read response
+``i_axi_rlast``      in    1      last beat of a burst
+``o_axi_awvalid``    out   1      write address valid
+``i_axi_awready``    in    1      write address ready
+``o_axi_awid``       out   4      write ID, always 0
+``o_axi_awaddr``     out   40     write byte address, 64-byte aligned
+``o_axi_awlen``      out   8      beats - 1, at most 15
+``o_axi_awsize``     out   3      always 6
+``o_axi_awburst``    out   2      always INCR (1)
+``o_axi_wvalid``     out   1      write data valid
+``i_axi_wready``     in    1      write data ready
+``o_axi_wdata``      out   512    write data
+``o_axi_wstrb``      out   64     write byte strobes
+``o_axi_wlast``      out   1      last beat of a burst
+``i_axi_bvalid``     in    1      write response valid
+``o_axi_bready``     out   1      write response ready
+``i_axi_bid``        in    4      write response ID
+``i_axi_bresp``      in    2      write response
+==================== ===== ====== ==============================================
+
+Memory formats
+--------------
+
+All memory structures are little-endian. A 64-byte beat at address ``A``
+holds byte ``A + i`` in ``rdata``/``wdata`` bits ``8i + 7`` to ``8i``.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is 64 bytes at ``RING_BASE + 64 * index``.
+
+====== ====== ================= ================================================
+offset bytes  field             content
+====== ====== ================= ================================================
+0      8      H_ADDR            H buffer address
+8      8      Y_ADDR            y buffer address
+16     8      LLR_ADDR          LLR buffer address
+24     4      MODE              as CFG_MODE of build S
+28     4      QAM               as CFG_QAM
+32     4      N0                as CFG_N0
+36     4      SIZE              as CFG_SIZE
+40     4      RANK_THRESH       as CFG_RANK_THRESH
+44     4      -                 ignored
+48     8      STATUS            written by the block when the job retires
+56     8      -                 ignored and never written
+====== ====== ================= ================================================
+
+The settings are checked as a build S commit is (the Commit section). A job
+is also illegal when an address is not a multiple of 64 or has a bit set above
+bit 39. An illegal job reads and writes no buffer. It retires in its turn with
+STATUS.ILLEGAL set and a vector count of zero.
+
+Buffers
+~~~~~~~
+
+With ``T`` tones and ``S`` symbols a job has ``V = T * S`` vectors, and
+vector ``v = s * T + t`` is symbol ``s`` of tone ``t``.
+
+* The H buffer holds one 64-byte beat per tone, tone 0 first. Entry (row
+  ``r``, column ``c``) is at bits ``32 * (4c + r)`` upwards, in the complex
+  format of the H stream, so the low half of the beat is the H stream's beat 0
+  and the high half its beat 1.
+* The y buffer holds four 16-byte vectors per beat. Vector ``v`` is at byte
+  ``16 v``, antenna ``r`` at bits ``32 r`` of the vector, as on the y stream.
+  The block reads ``ceil(V / 4)`` beats, and the vectors after ``V - 1`` in
+  the last beat are ignored.
+* The LLR buffer holds one 32-byte record per vector, two per beat. Record
+  ``v`` is at byte ``32 v`` and holds the 32 bytes of build S's LLR beat for
+  that vector, with zeros in the bytes that build S marks as not kept. The
+  record's tone and symbol follow from its position. The tuser flags of the
+  vectors are ORed into the job's status word. The block writes
+  ``ceil(V / 2)`` beats, and when ``V`` is odd the last beat has strobes on its
+  low 32 bytes only. Nothing outside ``[LLR_ADDR, LLR_ADDR + 32 V)`` is
+  written.
+
+Status word
+~~~~~~~~~~~
+
+The block writes the 8-byte status at descriptor offset 48 with a one-beat
+burst whose strobes cover bytes 48 to 55 only.
+
+====== ============ ===========================================================
+bits   field        meaning
+====== ============ ===========================================================
+0      DONE         always 1
+1      ILLEGAL      the settings or an address were illegal; no data was moved
+2      DESC_ERR     the descriptor read had an error response
+3      H_ERR        an H read had an error response
+4      Y_ERR        a y read had an error response
+5      LLR_ERR      an LLR write had an error response
+7:6    -            zero
+8      RANK         OR of the vectors' rank flags
+9      ZSAT         OR of the vectors' zsat flags
+10     PEDSAT       OR of the vectors' pedsat flags
+11     CLIP         OR of the vectors' clip flags
+12     PERR         OR of the vectors' perr flags
+31:13  -            zero
+63:32  VECTORS      LLR records written, ``V`` for every job that is not
+                    illegal and had no descriptor error
+====== ============ ===========================================================
+
+Transfers
+---------
+
+Reads use three IDs: 0 for descriptors, 1 for H and 2 for y. Each reader's
+bursts use one ID, so their data returns in order, and the slave may return
+the three IDs in any order and interleave their beats. Every write uses ID 0,
+so write responses return in the order of the write addresses.
+
+* Descriptor reads are one beat each.
+* H and y buffers are read in bursts of 16 beats, shorter only at the end of
+  the buffer or where a burst would cross a 4 KB boundary. A burst is issued
+  only when its reader's landing buffer has room for all its beats, and at
+  most 16 read bursts are outstanding in all. When several readers could issue
+  in the same clock, y goes first, then H, then descriptors.
+* LLR bursts follow the same length rule. A burst's address is issued only
+  when all its beats are in the write buffer, and its W beats follow in
+  address order with ``o_axi_wvalid`` high from the clock of its address until
+  its last beat is accepted. ``o_axi_wlast`` marks the last beat of every
+  burst. At most 16 write bursts, status writes included, wait for their
+  responses.
+* Every valid, once high, stays high with stable payload until accepted.
+* ``o_axi_rready`` and ``o_axi_bready`` are high whenever the block is out of
+  reset.
+
+An H burst's data is passed to the core tone by tone, and a y burst's data
+vector by vector, in buffer order. The next job's H is read while the current
+job's y is read, so the next job's QRD overlaps the current job's detection.
+
+Jobs and the ring
+-----------------
+
+Software writes descriptors into slots ``RING_TAIL`` to ``RING_HEAD - 1``
+(modulo the ring size) and then advances ``RING_HEAD``. While
+``RING_CTRL.ENABLE`` is set the block fetches the descriptors from
+``RING_FETCH`` up to ``RING_HEAD - 1``, at most 8 jobs ahead of
+``RING_TAIL``, and runs them. The ring is empty when ``RING_HEAD`` equals
+``RING_TAIL``. Software must leave at least one slot free, so a full ring
+holds ``RING_SIZE`` descriptors.
+
+Jobs retire strictly in ring order. A job's status is written after every LLR
+write of the job has its response and after the previous job's status write
+has its own. When the status write's response arrives, ``RING_TAIL`` advances
+past the job and the job-done event is raised in the same clock. Software
+owns the descriptor and the job's buffers from then on.
+
+Errors
+------
+
+An error response (SLVERR or DECERR) never stops the ring:
+
+* on a descriptor read, the slot becomes a job with no data access and retires
+  in its turn with DESC_ERR set;
+* on an H or y read, the failed beats are replaced by zeros, so the job still
+  yields all its vectors, and H_ERR or Y_ERR is set;
+* on an LLR write, LLR_ERR is set;
+* on a status write, nothing more can be recorded in memory and the job
+  retires as usual.
+
+Every error response raises the bus-error event.
+
+Ring registers
+--------------
+
+The ring registers take addresses 0x080 to 0x09C. A ring address not listed
+completes with ``o_pslverr``. Reads and writes follow the APB timing of build S.
+
+========= ================== ====== ====== ====================================================
+address   name               access reset  content
+========= ================== ====== ====== ====================================================
+0x080     RING_BASE_LO       RW     0      [31:6] ring base address bits 31:6, [5:0] read zero
+0x084     RING_BASE_HI       RW     0      [7:0] ring base address bits 39:32
+0x088     RING_SIZE          RW     0      [11:0] descriptors in the ring - 1
+0x08C     RING_HEAD          RW     0      [11:0] slot after the last posted descriptor
+0x090     RING_TAIL          RO     0      [11:0] oldest job not yet retired
+0x094     RING_CTRL          RW     0      [0] ENABLE
+0x098     RING_FETCH         RO     0      [11:0] next descriptor to fetch
+0x09C     JOB_STATUS         RO     0      [3:0] jobs fetched and not retired, [8] BUSY
+========= ================== ====== ====== ====================================================
+
+JOB_STATUS.BUSY is high while any job is fetched and not retired or any AXI
+transaction is outstanding.
+
+* A write of RING_BASE_LO, RING_BASE_HI or RING_SIZE while ENABLE is set or
+  BUSY is high is refused with ``o_pslverr`` and has no effect.
+* A write of RING_HEAD with a value above RING_SIZE is refused with
+  ``o_pslverr`` and has no effect.
+* Writing ENABLE to 0 stops fetching. Jobs already fetched run and retire.
+* Writing ENABLE to 1 during a soft reset is refused with ``o_pslverr`` and
+  ENABLE stays 0.
+
+Same-clock outcomes
+~~~~~~~~~~~~~~~~~~~
+
+* A read returns the value that the register holds in the read's setup clock.
+  A job that retires in that clock shows in the next read of RING_TAIL.
+* A RING_HEAD write lands at the end of its access clock. The fetcher compares
+  with the old value in that clock and with the new one from the next clock.
+* A job-done, ring-empty or bus-error event and a W1C of the same bit follow
+  the INT_STATUS rule of build S.
+
+Interrupt events
+~~~~~~~~~~~~~~~~
+
+JOB_DONE is raised when ``RING_TAIL`` advances. RING_EMPTY is raised when
+``RING_TAIL`` advances to equal ``RING_HEAD`` and no fetched job is left.
+BUS_ERR is raised with every error response.
+
+Soft reset in build J
+---------------------
+
+Writing CTRL.SOFT_RESET clears RING_CTRL.ENABLE and starts a drain. During the
+drain no AXI address is issued (an address already presented stays until
+accepted), the W beats of every write burst whose address was issued are
+sent, read data is accepted and dropped and every outstanding response is
+awaited. Once nothing is outstanding the data path is reset for
+``SOFT_RESET_CYCLES`` clocks as in build S. In the last of those clocks every
+job that has not retired is cancelled, and ``RING_TAIL`` and ``RING_FETCH``
+take the value of ``RING_HEAD``. Cancelled jobs get no status write, so
+software owns their descriptors and buffers as soon as the soft reset ends.
+Fetching stays disabled until software sets ENABLE again.
+
+Once the last outstanding response has been accepted and every issued write
+burst's last beat has been accepted, the soft reset ends within
+``SOFT_RESET_CYCLES + 2`` clocks. APB stays live throughout. RING_HEAD,
+RING_BASE and RING_SIZE writes during the soft reset take effect, and a new
+RING_HEAD value is also taken by RING_TAIL at the end.
+
+Block reset
+-----------
+
+While ``i_rst_n`` is low every AXI valid and ready output is low, so no
+transfer happens on any channel, and every register, job and buffer is reset.
+The memory's interconnect is expected to be reset with the block, so no
+transaction of the block survives a block reset. The first APB access after
+reset is served normally.

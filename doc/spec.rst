@@ -493,14 +493,106 @@ and 4 (5 to 4) comparisons, and the last layer 3 to find the least of four,
 Build J
 -------
 
-Build J is not built yet. Its descriptor ring follows these rules, which the
-design and its tests must keep:
+In build J the DMA unit ``ank_jobdma`` stands in for the stream sources and
+the stream sink of build S. It feeds the core's H and y stream inputs and
+takes its LLR stream output, and pushes one context per job into the same
+context queue that a build S commit fills. The core cannot tell the builds
+apart, so every number of this specification holds unchanged. The formats in
+memory, the registers and the transfer rules are in the interface
+specification. This section gives the structure and the figures behind it.
+
+Units
+~~~~~
+
+================= ==============================================================
+unit              job
+================= ==============================================================
+ank_jobdma        top of the DMA, the job table and the soft-reset drain
+ank_job_regs      ring registers on APB, enable, head, tail and fetch pointers
+ank_job_fetch     descriptor reads, the legality check and the context push
+ank_job_hread     H bursts, H landing buffer, two stream beats per tone
+ank_job_yread     y bursts, y landing buffer, one stream beat per vector
+ank_job_llrwr     LLR records into beats, write buffer, LLR bursts
+ank_job_retire    status writes in ring order, tail advance, events
+ank_job_axi       read and write address arbitration, response routing, counts
+================= ==============================================================
+
+A job is a slot of the job table, which holds up to ``JOB_SLOTS`` (8) jobs
+from fetch to retirement in ring order. The H reader, the y reader and the LLR
+writer each walk the legal jobs of the table in order with their own pointer,
+and the retire unit walks every job. The core handles packets strictly in the
+order of their contexts, so a pointer per unit is all the bookkeeping that the
+data needs: the k-th context pushed, the k-th H packet, the k-th y packet and
+the k-th run of ``V`` LLR beats all belong to the k-th legal job.
+
+A descriptor is checked with the same function as a build S commit
+(``ctx_illegal`` in the package), plus the address rule of the interface. A
+legal job's context is pushed when the queue has room. An illegal job or a
+descriptor error only takes a table slot.
+
+Read sizing
+~~~~~~~~~~~
+
+At full rate a job of 4 streams reads y at 16 bytes a clock and H at 32 bytes
+a clock while its QRD runs (one tone every two clocks), so the peak, when the
+next job's H overlaps the current job's y, is 48 bytes a clock against the
+64 of the bus. A 1 KB burst against the 200-clock memory takes about 216
+clocks from address to last beat, so about 3.5 KB of y and 7 KB of H are in
+flight at the peak. Landing buffers of ``Y_LAND_BEATS`` and ``H_LAND_BEATS``
+(128 beats, 8 KB each) cover this with room for the memory's extra latency,
+and a burst is issued only when its beats fit beside the beats held and the
+beats of the reader's outstanding bursts. Up to 8 bursts of each reader and
+``READS_OUT_MAX`` (16) in all can be outstanding, which is above the 11 that
+the peak needs.
+
+The LLR writer packs two records a beat, 32 bytes a clock at full rate. A
+beat leaves the write buffer when it is sent on W, not when its response
+comes, so the buffer of ``LLR_BUF_BEATS`` (64 beats, 4 KB) holds only the
+bursts being assembled and sent, and the 200-clock response time is covered by
+up to ``WRITES_OUT_MAX`` (16) bursts waiting for their responses, against
+about 7 needed.
+
+The buffers are 1R1W register-file macros behind the RAM wrapper, because a
+beat is written from R or from the core while another is read in the same
+clock.
+
+Retirement
+~~~~~~~~~~
+
+The retire unit takes the oldest job of the table. For a legal job it waits
+until the LLR writer has issued every burst of the job and every one of them
+has its response, then issues the status write, which is the next write
+address in order. For an illegal job or a descriptor error it issues the
+status write at once. It issues the next job's status write only after the
+previous status write's response. Write responses come back in address order
+(every write uses ID 0), so a small queue of the kinds of the issued writes
+routes each response to the LLR writer's job count or to the retire unit.
+When a status write's response arrives, the job leaves the table, RING_TAIL
+advances and JOB_DONE is raised.
+
+Soft reset drain
+~~~~~~~~~~~~~~~~
+
+``ank_regs`` holds a soft reset pending until ``ank_jobdma`` reports that it
+has drained, and only then resets the data path. The drain stops every
+address issue, lets the W beats of issued bursts go, and counts outstanding
+read bursts and write responses down to zero while accepting and dropping
+read data. When both counts are zero, no W beat is owed and no address is
+presented, the DMA reports drained, and in the next clock the data path reset
+starts. The bound is then ``SOFT_RESET_CYCLES`` clocks for the data path plus
+one clock each for the drained report and the end of the reset.
+
+Rules the design keeps
+~~~~~~~~~~~~~~~~~~~~~~
 
 * Jobs retire strictly in ring order, and a job's status is written only after
   every LLR write of the job and the previous job's status write have their
   responses. RING_TAIL and the job interrupt move only after that.
+* RING_TAIL never passes RING_HEAD or RING_FETCH.
+* Outstanding reads never exceed 16 in all, and a reader's outstanding beats
+  plus the beats it holds never exceed its landing buffer.
 * A write burst is issued only when all its beats are buffered, so a started
-  burst always completes.
+  burst always completes, with WLAST on its last beat.
 * A soft reset stops issuing, completes the write bursts already started,
   accepts and drops read data and waits for every outstanding response. It
   then cancels every job that has not retired, sets RING_TAIL and the fetch

@@ -303,4 +303,71 @@ package ank_pkg;
     return 4 << int'(k);
   endfunction
 
+  // Build J memory port and job formats
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 512;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned BEAT_LOG2 = 6;
+  localparam int unsigned BURST_BEATS_MAX = 16;
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned READS_OUT_MAX = 16;
+  localparam int unsigned WRITES_OUT_MAX = 16;
+  localparam int unsigned H_LAND_BEATS = 128;
+  localparam int unsigned Y_LAND_BEATS = 128;
+  localparam int unsigned LLR_BUF_BEATS = 64;
+  localparam int unsigned RING_IDX_W = 12;
+  localparam int unsigned JOB_SLOTS = 8;
+  localparam int unsigned VEC_COUNT_W = TONE_W + SYMBOL_W + 1;
+
+  localparam logic [AXI_ID_W-1:0] AXI_ID_DESC = 4'd0;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_H = 4'd1;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_Y = 4'd2;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_WRITE = 4'd0;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [2:0] AXI_SIZE_64B = 3'd6;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+
+  // Descriptor byte offsets
+  localparam int unsigned DESC_H_ADDR = 0;
+  localparam int unsigned DESC_Y_ADDR = 8;
+  localparam int unsigned DESC_LLR_ADDR = 16;
+  localparam int unsigned DESC_MODE = 24;
+  localparam int unsigned DESC_QAM = 28;
+  localparam int unsigned DESC_N0 = 32;
+  localparam int unsigned DESC_SIZE = 36;
+  localparam int unsigned DESC_RANK_THRESH = 40;
+  localparam int unsigned DESC_STATUS = 48;
+
+  // Job status word, written at DESC_STATUS
+  typedef struct packed {
+    logic [31:0]      vectors;
+    logic [18:0]      zero_hi;
+    vec_flags_t       flags;
+    logic [1:0]       zero_lo;
+    logic             llr_err;
+    logic             y_err;
+    logic             h_err;
+    logic             desc_err;
+    logic             illegal;
+    logic             done;
+  } job_status_t;
+
+  // Settings that a commit or a descriptor may not carry
+  function automatic logic ctx_illegal(ctx_t ctx, int unsigned n_ant, int unsigned qam_max,
+                                       int unsigned kmax);
+    logic bad;
+    bad = (ctx.nstreams == 3'd0) || (32'(ctx.nstreams) > n_ant);
+    bad |= (ctx.kmode == 2'd3) || (k_value(ctx.kmode) > kmax);
+    bad |= (ctx.clip == '0);
+    for (int j = 0; j < ANT_MAX; j++) begin
+      if ((j < 32'(ctx.nstreams)) && (32'(ctx.qam[j]) > qam_max)) begin
+        bad = 1'b1;
+      end
+    end
+    return bad;
+  endfunction
+
 endpackage
