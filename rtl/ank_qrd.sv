@@ -1,11 +1,12 @@
 // MMSE-extended sorted QR decomposition on a pipelined CORDIC array
 //
 // We take one normalized matrix every two clocks, on the even phase of a
-// free-running toggle, form its column norms and run four stages of pivot pick
-// and four CORDIC passes. Q^H row i is written as soon as stage i ends. The R
+// free-running toggle, form its column norms and run N_ANT stages of pivot
+// pick and CORDIC passes. Q^H row i is written as soon as stage i ends. The R
 // rows wait beside the array until the last stage and go out with the meta
 // word, because slice p holds row N - p and every slice must be written at the
-// same latency whatever the stream count.
+// same latency whatever the stream count. Store rows and slices from N_ANT up
+// are driven with zero and never written.
 module ank_qrd
   import ank_pkg::*;
 #(
@@ -32,13 +33,16 @@ module ank_qrd
     output logic                                   o_busy
 );
 
-  localparam int unsigned STAGES = ANT_MAX - 1;
-  localparam int unsigned TERMS = 2 * ANT_MAX + 1;
+  localparam int unsigned STAGES = N_ANT - 1;
+  localparam int unsigned TERMS = 2 * N_ANT + 1;
+  localparam int unsigned PASSES = 1 + $clog2(N_ANT + 1);
+  // Clocks from a matrix taken to its last store write
+  localparam int unsigned LATENCY = 4 + 8 * N_ANT * PASSES + 3 * (N_ANT - 1);
   localparam int unsigned INFLIGHT_W = 8;
 
-
-
-  localparam int unsigned SB_W = $bits(qrd_sb_t);
+  if (N_ANT < 2 || N_ANT > ANT_MAX) begin : g_bad_size
+    $error("N_ANT %0d outside 2 to %0d", N_ANT, ANT_MAX);
+  end
 
   // Input handshake on the even phase
   logic phase_r;
@@ -82,9 +86,9 @@ module ank_qrd
   assign o_claim_ctx  = claim_ctx_r;
 
   // Input register
-  cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] h_r;
-  logic [ANT_MAX-1:0][IQ_W-1:0] ext_r;
-  qrd_sb_t sb_in_r;
+  cplx16_t [N_ANT-1:0][N_ANT-1:0] h_r;
+  logic [N_ANT-1:0][IQ_W-1:0] ext_r;
+  qrd_tag_t tag_in_r;
   logic [3:0] acc_r;
 
   always_ff @(posedge i_clk) begin
@@ -97,26 +101,23 @@ module ank_qrd
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      h_r                 <= i_mat.h;
-      ext_r               <= i_mat.ext;
-      sb_in_r             <= '0;
-      sb_in_r.tone        <= i_mat.tone;
-      sb_in_r.bank        <= i_mat.bank;
-      sb_in_r.last        <= i_mat.last;
-      sb_in_r.e_t         <= i_mat.e_t;
-      sb_in_r.nstreams    <= i_mat.ctx.cfg.nstreams;
-      sb_in_r.rank_thresh <= i_mat.ctx.cfg.rank_thresh;
-      sb_in_r.ext         <= i_mat.ext;
-      for (int j = 0; j < ANT_MAX; j++) begin
-        sb_in_r.col[j] <= 2'(j);
+      for (int r = 0; r < N_ANT; r++) begin
+        h_r[r] <= i_mat.h[r][N_ANT-1:0];
       end
+      ext_r                <= i_mat.ext[N_ANT-1:0];
+      tag_in_r.tone        <= i_mat.tone;
+      tag_in_r.bank        <= i_mat.bank;
+      tag_in_r.last        <= i_mat.last;
+      tag_in_r.e_t         <= i_mat.e_t;
+      tag_in_r.nstreams    <= i_mat.ctx.cfg.nstreams;
+      tag_in_r.rank_thresh <= i_mat.ctx.cfg.rank_thresh;
     end
   end
 
   // Initial column norms, squares then sums
-  logic [ANT_MAX-1:0][TERMS-1:0][NORM_W-1:0] square_nxt;
-  logic [ANT_MAX-1:0][TERMS-1:0][NORM_W-1:0] square_r;
-  logic [ANT_MAX-1:0][NORM_W-1:0] norm_nxt;
+  logic [N_ANT-1:0][TERMS-1:0][NORM_W-1:0] square_nxt;
+  logic [N_ANT-1:0][TERMS-1:0][NORM_W-1:0] square_r;
+  logic [N_ANT-1:0][NORM_W-1:0] norm_nxt;
 
   function automatic logic [NORM_W-1:0] square(input logic signed [IQ_W-1:0] v);
     logic signed [2*IQ_W-1:0] p;
@@ -131,8 +132,8 @@ module ank_qrd
   endfunction
 
   always_comb begin
-    for (int j = 0; j < ANT_MAX; j++) begin
-      for (int r = 0; r < ANT_MAX; r++) begin
+    for (int j = 0; j < N_ANT; j++) begin
+      for (int r = 0; r < N_ANT; r++) begin
         square_nxt[j][2*r]   = square(h_r[r][j].re);
         square_nxt[j][2*r+1] = square(h_r[r][j].im);
       end
@@ -147,7 +148,7 @@ module ank_qrd
   end
 
   always_comb begin
-    for (int j = 0; j < ANT_MAX; j++) begin
+    for (int j = 0; j < N_ANT; j++) begin
       norm_nxt[j] = '0;
       for (int k = 0; k < TERMS; k++) begin
         norm_nxt[j] = norm_nxt[j] + square_r[j][k];
@@ -156,17 +157,21 @@ module ank_qrd
   end
 
   // Stage 0 input: the matrix columns, then the appended identity
-  qrd_sb_t sb_head_r;
-  cplx_w_t [ANT_MAX-1:0][ANT_MAX-1:0] word_a_r;
-  cplx_w_t [ANT_MAX-1:0][ANT_MAX-1:0] word_ident;
-  cplx_w_t [ANT_MAX-1:0][ANT_MAX-1:0] word_head;
+  qrd_tag_t tag_head_r;
+  logic [N_ANT-1:0][IQ_W-1:0] ext_head_r;
+  logic [N_ANT-1:0][NORM_W-1:0] norm_head_r;
+  logic [N_ANT-1:0][ANT_IDX_W-1:0] col_head;
+  cplx_w_t [N_ANT-1:0][N_ANT-1:0] word_a_r;
+  cplx_w_t [N_ANT-1:0][N_ANT-1:0] word_ident;
+  cplx_w_t [N_ANT-1:0][N_ANT-1:0] word_head;
 
   always_ff @(posedge i_clk) begin
     if (acc_r[1]) begin
-      sb_head_r      <= sb_in_r;
-      sb_head_r.norm <= norm_nxt;
-      for (int r = 0; r < ANT_MAX; r++) begin
-        for (int c = 0; c < ANT_MAX; c++) begin
+      tag_head_r  <= tag_in_r;
+      ext_head_r  <= ext_r;
+      norm_head_r <= norm_nxt;
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int c = 0; c < N_ANT; c++) begin
           word_a_r[r][c].re <= QRD_W'(h_r[r][c].re) <<< QRD_GUARD;
           word_a_r[r][c].im <= QRD_W'(h_r[r][c].im) <<< QRD_GUARD;
         end
@@ -176,41 +181,54 @@ module ank_qrd
 
   always_comb begin
     word_ident = '0;
-    for (int r = 0; r < ANT_MAX; r++) begin
+    for (int r = 0; r < N_ANT; r++) begin
       word_ident[r][r].re = QRD_W'(1) << (QONE_LOG2 + QRD_GUARD);
     end
   end
 
+  for (genvar j = 0; j < N_ANT; j++) begin : g_col_head
+    assign col_head[j] = ANT_IDX_W'(j);
+  end
+
   assign word_head = acc_r[3] ? word_ident : word_a_r;
 
-  // Stages
+  // Stages, each handing its rows and sideband to the next
   logic [STAGES:0] st_valid;
   logic [STAGES:0] st_half;
-  logic [STAGES:0][ANT_MAX-1:0][ANT_MAX-1:0][2*QRD_W-1:0] st_word;
-  logic [STAGES:0][SB_W-1:0] st_sb;
+  cplx_w_t [STAGES:0][N_ANT-1:0][N_ANT-1:0] st_word;
+  qrd_tag_t [STAGES:0] st_tag;
+  logic [STAGES:0][N_ANT-1:0][ANT_IDX_W-1:0] st_col;
+  cplx16_t [STAGES:0][N_ANT-2:0][N_ANT-1:0] st_rrow;
   logic [STAGES:0] st_sb_live;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the stage before the last hands over its Q^H half early
+  // Only the stage before the last hands over its Q^H half early, and the
+  // last stage needs just the extension entry of its pivot
   logic [STAGES-1:0] st_valid_early;
   logic [STAGES-1:0] st_half_early;
-  logic [STAGES-1:0][ANT_MAX-1:0][ANT_MAX-1:0][2*QRD_W-1:0] st_word_early;
+  cplx_w_t [STAGES-1:0][N_ANT-1:0][N_ANT-1:0] st_word_early;
+  logic [STAGES:0][N_ANT-1:0][IQ_W-1:0] st_ext;
+  logic [STAGES:0][N_ANT-1:0][NORM_W-1:0] st_norm;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [STAGES-1:0] g_valid;
   logic [STAGES-1:0] g_half;
-  cplx16_t [STAGES-1:0][ANT_MAX-1:0] g_q16;
+  cplx16_t [STAGES-1:0][N_ANT-1:0] g_q16;
   logic [STAGES-1:0] g_bank;
   logic [STAGES-1:0][TONE_W-1:0] g_tone;
 
-  assign st_valid[0] = acc_r[2] || acc_r[3];
-  assign st_half[0]  = acc_r[3];
-  assign st_word[0]  = word_head;
-  assign st_sb[0]    = sb_head_r;
+  assign st_valid[0]   = acc_r[2] || acc_r[3];
+  assign st_half[0]    = acc_r[3];
+  assign st_word[0]    = word_head;
+  assign st_tag[0]     = tag_head_r;
+  assign st_ext[0]     = ext_head_r;
+  assign st_norm[0]    = norm_head_r;
+  assign st_col[0]     = col_head;
+  assign st_rrow[0]    = '0;
   assign st_sb_live[0] = acc_r[2];
 
   for (genvar i = 0; i < STAGES; i++) begin : g_stage
     ank_qrd_stage #(
-        .STAGE(i),
-        .SB_W (SB_W)
+        .N_ANT(N_ANT),
+        .STAGE(i)
     ) u_stage (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -218,7 +236,11 @@ module ank_qrd
         .i_valid      (st_valid[i]),
         .i_half       (st_half[i]),
         .i_word       (st_word[i]),
-        .i_sb         (st_sb[i]),
+        .i_tag        (st_tag[i]),
+        .i_ext        (st_ext[i]),
+        .i_norm       (st_norm[i]),
+        .i_col        (st_col[i]),
+        .i_rrow       (st_rrow[i]),
         .i_sb_live    (st_sb_live[i]),
         .o_valid      (st_valid[i+1]),
         .o_half       (st_half[i+1]),
@@ -226,7 +248,11 @@ module ank_qrd
         .o_valid_early(st_valid_early[i]),
         .o_half_early (st_half_early[i]),
         .o_word_early (st_word_early[i]),
-        .o_sb         (st_sb[i+1]),
+        .o_tag        (st_tag[i+1]),
+        .o_ext        (st_ext[i+1]),
+        .o_norm       (st_norm[i+1]),
+        .o_col        (st_col[i+1]),
+        .o_rrow       (st_rrow[i+1]),
         .o_sb_live    (st_sb_live[i+1]),
         .o_g_valid    (g_valid[i]),
         .o_g_half     (g_half[i]),
@@ -237,14 +263,13 @@ module ank_qrd
   end
 
   logic last_valid;
-  cplx16_t [ANT_MAX:0] last_q16;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The norms and extension entries are spent by the last pick
-  qrd_sb_t last_sb;
-  /* verilator lint_on UNUSEDSIGNAL */
+  cplx16_t [N_ANT:0] last_q16;
+  qrd_tag_t last_tag;
+  logic [N_ANT-1:0][ANT_IDX_W-1:0] last_col;
+  cplx16_t [N_ANT-2:0][N_ANT-1:0] last_rrow;
 
   ank_qrd_last #(
-      .SB_W(SB_W)
+      .N_ANT(N_ANT)
   ) u_last (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -255,38 +280,46 @@ module ank_qrd
       .i_valid_b(st_valid_early[STAGES-1]),
       .i_half_b (st_half_early[STAGES-1]),
       .i_word_b (st_word_early[STAGES-1]),
-      .i_sb     (st_sb[STAGES]),
+      .i_tag    (st_tag[STAGES]),
+      .i_ext    (st_ext[STAGES][N_ANT-1]),
+      .i_col    (st_col[STAGES]),
+      .i_rrow   (st_rrow[STAGES]),
       .i_sb_live(st_sb_live[STAGES]),
       .o_valid  (last_valid),
       .o_q16    (last_q16),
-      .o_sb     (last_sb)
+      .o_tag    (last_tag),
+      .o_col    (last_col),
+      .o_rrow   (last_rrow)
   );
 
   // Q^H rows as each stage ends
-  for (genvar i = 0; i < STAGES; i++) begin : g_qh
-    assign o_qh_wr[i].we   = g_valid[i] && g_half[i];
-    assign o_qh_wr[i].bank = g_bank[i];
-    assign o_qh_wr[i].tone = g_tone[i];
-    assign o_qh_wdata[i]   = g_q16[i];
-  end
-
-  assign o_qh_wr[STAGES].we   = last_valid;
-  assign o_qh_wr[STAGES].bank = last_sb.bank;
-  assign o_qh_wr[STAGES].tone = last_sb.tone;
-
   always_comb begin
-    for (int r = 0; r < ANT_MAX; r++) begin
+    o_qh_wr    = '0;
+    o_qh_wdata = '0;
+    for (int i = 0; i < STAGES; i++) begin
+      o_qh_wr[i].we   = g_valid[i] && g_half[i];
+      o_qh_wr[i].bank = g_bank[i];
+      o_qh_wr[i].tone = g_tone[i];
+      for (int r = 0; r < N_ANT; r++) begin
+        o_qh_wdata[i][r] = g_q16[i][r];
+      end
+    end
+
+    o_qh_wr[STAGES].we   = last_valid;
+    o_qh_wr[STAGES].bank = last_tag.bank;
+    o_qh_wr[STAGES].tone = last_tag.tone;
+    for (int r = 0; r < N_ANT; r++) begin
       o_qh_wdata[STAGES][r] = last_q16[r+1];
     end
   end
 
   // R rows by detection position
-  cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] rrow;
+  cplx16_t [N_ANT-1:0][N_ANT-1:0] rrow;
 
   always_comb begin
     rrow = '0;
     for (int m = 0; m < STAGES; m++) begin
-      rrow[m] = last_sb.rrow[m];
+      rrow[m] = last_rrow[m];
     end
     rrow[STAGES][STAGES] = last_q16[0];
   end
@@ -296,9 +329,9 @@ module ank_qrd
 
   always_comb begin
     slice = '0;
-    for (int p = 1; p <= ANT_MAX; p++) begin
-      for (int n = p; n <= ANT_MAX; n++) begin
-        if (last_sb.nstreams == 3'(n)) begin
+    for (int p = 1; p <= N_ANT; p++) begin
+      for (int n = p; n <= N_ANT; n++) begin
+        if (last_tag.nstreams == 3'(n)) begin
           slice[p-1].rmm = rrow[n-p][n-p].re;
           for (int k = 1; k < p; k++) begin
             slice[p-1].off[k-1] = rrow[n-p][n-p+k];
@@ -308,31 +341,42 @@ module ank_qrd
     end
   end
 
-  for (genvar p = 0; p < ANT_MAX; p++) begin : g_slice
-    assign o_r_wr[p].we   = last_valid;
-    assign o_r_wr[p].bank = last_sb.bank;
-    assign o_r_wr[p].tone = last_sb.tone;
+  always_comb begin
+    o_r_wr = '0;
+    for (int p = 0; p < N_ANT; p++) begin
+      o_r_wr[p].we   = last_valid;
+      o_r_wr[p].bank = last_tag.bank;
+      o_r_wr[p].tone = last_tag.tone;
+    end
   end
 
   assign o_r_wdata = slice;
 
   // Meta word and rank flag
   logic rank_def;
+  logic [ANT_MAX-1:0][ANT_IDX_W-1:0] perm;
 
   always_comb begin
     rank_def = 1'b0;
-    for (int m = 0; m < ANT_MAX; m++) begin
-      if (3'(m) < last_sb.nstreams && $unsigned(rrow[m][m].re) < last_sb.rank_thresh) begin
+    for (int m = 0; m < N_ANT; m++) begin
+      if (3'(m) < last_tag.nstreams && $unsigned(rrow[m][m].re) < last_tag.rank_thresh) begin
         rank_def = 1'b1;
       end
     end
   end
 
+  always_comb begin
+    perm = '0;
+    for (int m = 0; m < N_ANT; m++) begin
+      perm[m] = last_col[m];
+    end
+  end
+
   assign o_meta_wr.we          = last_valid;
-  assign o_meta_wr.bank        = last_sb.bank;
-  assign o_meta_wr.tone        = last_sb.tone;
-  assign o_meta_wdata.perm     = last_sb.col;
-  assign o_meta_wdata.e_t      = last_sb.e_t;
+  assign o_meta_wr.bank        = last_tag.bank;
+  assign o_meta_wr.tone        = last_tag.tone;
+  assign o_meta_wdata.perm     = perm;
+  assign o_meta_wdata.e_t      = last_tag.e_t;
   assign o_meta_wdata.rank_def = rank_def;
   assign o_ev_rank_def         = last_valid && rank_def;
 
@@ -347,9 +391,9 @@ module ank_qrd
       done_bank_r <= 1'b0;
       inflight_r  <= '0;
     end else begin
-      done_r <= last_valid && last_sb.last;
+      done_r <= last_valid && last_tag.last;
       if (last_valid) begin
-        done_bank_r <= last_sb.bank;
+        done_bank_r <= last_tag.bank;
       end
       inflight_r <= inflight_r + INFLIGHT_W'(accept) - INFLIGHT_W'(last_valid);
     end
@@ -387,6 +431,21 @@ module ank_qrd
       qh_bank[i] = o_qh_wr[i].bank;
       r_we[i]    = o_r_wr[i].we;
       r_bank[i]  = o_r_wr[i].bank;
+    end
+  end
+
+  // Input entries beyond N_ANT
+  logic beyond_nonzero;
+
+  always_comb begin
+    beyond_nonzero = 1'b0;
+    for (int r = 0; r < ANT_MAX; r++) begin
+      for (int c = 0; c < ANT_MAX; c++) begin
+        if ((r >= N_ANT || c >= N_ANT) && i_mat.h[r][c] != '0) beyond_nonzero = 1'b1;
+      end
+    end
+    for (int j = N_ANT; j < ANT_MAX; j++) begin
+      if (i_mat.ext[j] != '0) beyond_nonzero = 1'b1;
     end
   end
 
@@ -438,8 +497,21 @@ module ank_qrd
   else $error("matrix withdrawn before it was taken");
 
   a_inflight_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r < 8'd80)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inflight_r <= INFLIGHT_W'((LATENCY + 1) / 2))
   else $error("more matrices in flight than the array holds");
+
+  // Ingest zeroes what lies beyond N_ANT, and nothing here reads it
+  a_unused_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !beyond_nonzero)
+  else $error("matrix has nonzero entries beyond antenna %0d", N_ANT - 1);
+
+  // Rows and slices beyond N_ANT are never written
+  for (genvar i = N_ANT; i < ANT_MAX; i++) begin : g_assert_absent
+    a_absent_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !qh_we[i] && !r_we[i])
+    else $error("Q^H row or R slice %0d written in a %0d-antenna build", i, N_ANT);
+  end
 `endif
 
 endmodule

@@ -1,81 +1,84 @@
 // Last stage of the sorted QRD, one word per matrix
 //
-// Only one matrix column is left here, so we join it with the four Q^H
-// columns into one five-column word. That way the last row of Q^H comes out
-// in the same clock as the last row of R instead of one clock behind it.
+// Only one matrix column is left here, so we join it with the N_ANT Q^H
+// columns into one word of N_ANT + 1 columns. That way the last row of Q^H
+// comes out in the same clock as the last row of R instead of one clock
+// behind it. There is no pick, because the column left is the pivot.
 module ank_qrd_last
   import ank_pkg::*;
 #(
-    parameter int unsigned SB_W = 1
+    parameter int unsigned N_ANT = 4
 ) (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic                                            i_phase,
-    input  logic                                            i_valid,
-    input  logic                                            i_half,
-    input  logic    [ANT_MAX-1:0][ANT_MAX-1:0][2*QRD_W-1:0] i_word,
-    input  logic                                            i_valid_b,
-    input  logic                                            i_half_b,
-    input  logic    [ANT_MAX-1:0][ANT_MAX-1:0][2*QRD_W-1:0] i_word_b,
-    input  logic    [   SB_W-1:0]                           i_sb,
-    input  logic                                            i_sb_live,
-    output logic                                            o_valid,
-    output cplx16_t [  ANT_MAX:0]                           o_q16,
-    output logic    [   SB_W-1:0]                           o_sb
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_phase,
+    input  logic                                i_valid,
+    input  logic                                i_half,
+    input  cplx_w_t  [N_ANT-1:0][    N_ANT-1:0] i_word,
+    input  logic                                i_valid_b,
+    input  logic                                i_half_b,
+    input  cplx_w_t  [N_ANT-1:0][    N_ANT-1:0] i_word_b,
+    input  qrd_tag_t                            i_tag,
+    input  logic     [ IQ_W-1:0]                i_ext,
+    input  logic     [N_ANT-1:0][ANT_IDX_W-1:0] i_col,
+    input  cplx16_t  [N_ANT-2:0][    N_ANT-1:0] i_rrow,
+    input  logic                                i_sb_live,
+    output logic                                o_valid,
+    output cplx16_t  [  N_ANT:0]                o_q16,
+    output qrd_tag_t                            o_tag,
+    output logic     [N_ANT-1:0][ANT_IDX_W-1:0] o_col,
+    output cplx16_t  [N_ANT-2:0][    N_ANT-1:0] o_rrow
 );
 
-  localparam int unsigned STAGE = ANT_MAX - 1;
-  localparam int unsigned ROWS = ANT_MAX + 1;
-  localparam int unsigned COLS = ANT_MAX + 1;
-  localparam int unsigned PASS_LAT = 2 + QRD_ITER / 2;
-  localparam int unsigned PASSES = 4;
+  localparam int unsigned STAGE = N_ANT - 1;
+  localparam int unsigned ROWS = N_ANT + 1;
+  localparam int unsigned COLS = N_ANT + 1;
   localparam bit SHIFT_PHASE = 1'((STAGE + 1) % 2);
 
+  typedef struct packed {
+    qrd_tag_t                        tag;
+    logic [N_ANT-1:0][ANT_IDX_W-1:0] col;
+    cplx16_t [N_ANT-2:0][N_ANT-1:0]  rrow;
+  } side_t;
 
-
-  if ($bits(qrd_sb_t) != SB_W) begin : g_bad_width
-    $error("sideband width %0d does not match %0d", $bits(qrd_sb_t), SB_W);
-  end
-
-  cplx_w_t [ANT_MAX-1:0][ANT_MAX-1:0] word_a;
-  cplx_w_t [ANT_MAX-1:0][ANT_MAX-1:0] word_b;
-  qrd_sb_t sb_in;
   logic head;
 
-  assign word_a = i_word;
-  assign word_b = i_word_b;
-  assign sb_in  = i_sb;
-  assign head   = i_valid && !i_half;
+  assign head = i_valid && !i_half;
 
   // Join the pivot column with the Q^H columns
   cplx_w_t [ROWS-1:0][COLS-1:0] word_p0_nxt;
   logic [ROWS-1:0][QRD_W-1:0] vin_x_nxt;
   logic [ROWS-1:0][QRD_W-1:0] vin_y_nxt;
   logic [ROWS-1:0] neg_nxt;
+  side_t side_p0_nxt;
 
   always_comb begin
     word_p0_nxt = '0;
-    for (int r = 0; r < ANT_MAX; r++) begin
-      word_p0_nxt[r][0] = word_a[r][STAGE];
-      for (int c = 0; c < ANT_MAX; c++) begin
-        word_p0_nxt[r][c+1] = word_b[r][c];
+    for (int r = 0; r < N_ANT; r++) begin
+      word_p0_nxt[r][0] = i_word[r][STAGE];
+      for (int c = 0; c < N_ANT; c++) begin
+        word_p0_nxt[r][c+1] = i_word_b[r][c];
       end
-      neg_nxt[r]   = word_a[r][STAGE].re[QRD_W-1];
-      vin_x_nxt[r] = neg_nxt[r] ? -word_a[r][STAGE].re : word_a[r][STAGE].re;
-      vin_y_nxt[r] = neg_nxt[r] ? -word_a[r][STAGE].im : word_a[r][STAGE].im;
+      neg_nxt[r]   = i_word[r][STAGE].re[QRD_W-1];
+      vin_x_nxt[r] = neg_nxt[r] ? -i_word[r][STAGE].re : i_word[r][STAGE].re;
+      vin_y_nxt[r] = neg_nxt[r] ? -i_word[r][STAGE].im : i_word[r][STAGE].im;
     end
 
-    word_p0_nxt[ROWS-1][0].re = QRD_W'(sb_in.ext[STAGE]) << QRD_GUARD;
-    vin_x_nxt[ROWS-1] = QRD_W'(sb_in.ext[STAGE]) << QRD_GUARD;
+    word_p0_nxt[ROWS-1][0].re = QRD_W'(i_ext) << QRD_GUARD;
+    vin_x_nxt[ROWS-1] = QRD_W'(i_ext) << QRD_GUARD;
     vin_y_nxt[ROWS-1] = '0;
     neg_nxt[ROWS-1] = 1'b0;
+
+    side_p0_nxt.tag = i_tag;
+    side_p0_nxt.col = i_col;
+    side_p0_nxt.rrow = i_rrow;
   end
 
   cplx_w_t [ROWS-1:0][COLS-1:0] word_p0_r;
   logic [ROWS-1:0][QRD_W-1:0] vin_x_r;
   logic [ROWS-1:0][QRD_W-1:0] vin_y_r;
   logic [ROWS-1:0] neg_r;
-  qrd_sb_t sb_p0_r;
+  side_t side_p0_r;
   logic valid_p0_r;
 
   always_ff @(posedge i_clk) begin
@@ -92,106 +95,49 @@ module ank_qrd_last
       vin_x_r   <= vin_x_nxt;
       vin_y_r   <= vin_y_nxt;
       neg_r     <= neg_nxt;
-      sb_p0_r   <= sb_in;
+      side_p0_r <= side_p0_nxt;
     end
   end
 
-  // Slot marks beside the sideband
-  logic [PASSES*PASS_LAT/2:0] live_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      live_r <= '0;
-    end else if (i_phase == SHIFT_PHASE) begin
-      live_r <= {live_r[PASSES*PASS_LAT/2-1:0], head};
-    end
-  end
-
-  // Four passes
-  logic [PASSES:0] pass_valid;
+  // Passes over whole words, and the sideband beside them
+  side_t side_g;
+  logic live_g;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Every word here is whole, and only the last pass's row 0 is a result
-  logic [PASSES:0] pass_half;
-  cplx16_t [PASSES-1:0][COLS-1:0] pass_q16;
-  logic [PASSES:0][ROWS-1:0][COLS-1:0][2*QRD_W-1:0] pass_word;
+  // Only the rounded row 0 is a result here
+  logic half_g;
+  cplx_w_t [ROWS-1:0][COLS-1:0] word_g;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pass_valid[0] = valid_p0_r;
-  assign pass_half[0]  = 1'b0;
-  assign pass_word[0]  = word_p0_r;
-
-  ank_qrd_pass #(
-      .KIND(1),
+  ank_qrd_chain #(
+      .N_ANT(N_ANT),
       .COLS(COLS),
-      .PIV (0),
+      .PIV(0),
       .FULL(1'b1),
-      .NV  (ROWS)
-  ) u_pass1 (
+      .SIDE_W($bits(side_t)),
+      .SHIFT_PHASE(SHIFT_PHASE)
+  ) u_chain (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(pass_valid[0]),
-      .i_half (pass_half[0]),
-      .i_word (pass_word[0]),
+      .i_phase(i_phase),
+      .i_head (head),
+      .i_side (side_p0_r),
+      .i_valid(valid_p0_r),
+      .i_half (1'b0),
+      .i_word (word_p0_r),
       .i_vin_x(vin_x_r),
       .i_vin_y(vin_y_r),
       .i_neg  (neg_r),
-      .o_valid(pass_valid[1]),
-      .o_half (pass_half[1]),
-      .o_word (pass_word[1]),
-      .o_q16  (pass_q16[0])
+      .o_valid(o_valid),
+      .o_half (half_g),
+      .o_word (word_g),
+      .o_q16  (o_q16),
+      .o_live (live_g),
+      .o_side (side_g)
   );
 
-  for (genvar k = 2; k <= PASSES; k++) begin : g_fold
-    localparam int unsigned NV = (k == 2) ? 2 : 1;
-    logic [NV-1:0][QRD_W-1:0] vin_x;
-    logic [NV-1:0][QRD_W-1:0] vin_y;
-
-    if (k == 2) begin : g_pairs
-      assign vin_x = {pass_word[k-1][2][0][QRD_W-1:0], pass_word[k-1][0][0][QRD_W-1:0]};
-      assign vin_y = {pass_word[k-1][3][0][QRD_W-1:0], pass_word[k-1][1][0][QRD_W-1:0]};
-    end else if (k == 3) begin : g_pair
-      assign vin_x = pass_word[k-1][0][0][QRD_W-1:0];
-      assign vin_y = pass_word[k-1][2][0][QRD_W-1:0];
-    end else begin : g_pair
-      assign vin_x = pass_word[k-1][0][0][QRD_W-1:0];
-      assign vin_y = pass_word[k-1][ROWS-1][0][QRD_W-1:0];
-    end
-
-    ank_qrd_pass #(
-        .KIND(k),
-        .COLS(COLS),
-        .PIV (0),
-        .FULL(1'b1),
-        .NV  (NV)
-    ) u_pass (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(pass_valid[k-1]),
-        .i_half (pass_half[k-1]),
-        .i_word (pass_word[k-1]),
-        .i_vin_x(vin_x),
-        .i_vin_y(vin_y),
-        .i_neg  ('0),
-        .o_valid(pass_valid[k]),
-        .o_half (pass_half[k]),
-        .o_word (pass_word[k]),
-        .o_q16  (pass_q16[k-1])
-    );
-  end
-
-  // Sideband, one step every two clocks
-  ank_qrd_delay #(
-      .WIDTH(SB_W),
-      .DEPTH(PASSES * PASS_LAT / 2)
-  ) u_sb_delay (
-      .i_clk (i_clk),
-      .i_en  (i_phase == SHIFT_PHASE),
-      .i_data(sb_p0_r),
-      .o_data(o_sb)
-  );
-
-  assign o_valid = pass_valid[PASSES];
-  assign o_q16   = pass_q16[PASSES-1];
+  assign o_tag  = side_g.tag;
+  assign o_col  = side_g.col;
+  assign o_rrow = side_g.rrow;
 
 `ifndef SYNTHESIS
   a_sideband_in :
@@ -200,7 +146,7 @@ module ank_qrd_last
 
   a_sideband_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_phase != SHIFT_PHASE |-> o_valid == live_r[PASSES*PASS_LAT/2])
+      i_phase != SHIFT_PHASE |-> o_valid == live_g)
   else $error("last stage: sideband and matrix out of step");
 
   // The second half is taken one register earlier, in the same clock

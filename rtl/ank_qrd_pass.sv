@@ -1,51 +1,50 @@
-// One CORDIC pass of a QRD stage over the five active rows
+// One CORDIC pass of a QRD stage over the N_ANT + 1 active rows
 //
 // Each vectoring unit looks at its pivot pair and hands its direction bits to
 // the rotation units of its rows, which apply them one clock later to every
-// column and then compensate the gain. KIND 1 makes the pivot entry of every
-// row real, and KINDs 2 to 4 fold rows (0, 1) and (2, 3), then (0, 2), then
-// (0, 4). A matrix arrives as two words on consecutive clocks, so every unit
-// serves both halves, and only the first half carries the pivot column.
+// column and then compensate the gain. LEVEL 0 makes the pivot entry of every
+// row real. Fold level l pairs each row whose index is a multiple of 2^l with
+// the row 2^(l-1) below it, so rows (0, 1) and (2, 3), then (0, 2), then
+// (0, 4) at four antennas. A matrix arrives as two words on consecutive
+// clocks, so every unit serves both halves, and only the first half carries
+// the pivot column.
 module ank_qrd_pass
   import ank_pkg::*;
 #(
-    parameter int unsigned KIND = 1,
-    parameter int unsigned COLS = 4,
-    parameter int unsigned PIV  = 0,
-    parameter bit          FULL = 1'b0,
-    parameter int unsigned NV   = 5
+    parameter int unsigned N_ANT = 4,
+    parameter int unsigned LEVEL = 0,
+    parameter int unsigned COLS  = 4,
+    parameter int unsigned PIV   = 0,
+    parameter bit          FULL  = 1'b0,
+    parameter int unsigned NV    = N_ANT + 1
 ) (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic                                        i_valid,
-    input  logic                                        i_half,
-    input  logic    [ANT_MAX:0][ COLS-1:0][2*QRD_W-1:0] i_word,
-    input  logic    [   NV-1:0][QRD_W-1:0]              i_vin_x,
-    input  logic    [   NV-1:0][QRD_W-1:0]              i_vin_y,
-    input  logic    [   NV-1:0]                         i_neg,
-    output logic                                        o_valid,
-    output logic                                        o_half,
-    output logic    [ANT_MAX:0][ COLS-1:0][2*QRD_W-1:0] o_word,
-    output cplx16_t [ COLS-1:0]                         o_q16
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_valid,
+    input  logic                          i_half,
+    input  cplx_w_t [ N_ANT:0][ COLS-1:0] i_word,
+    input  logic    [  NV-1:0][QRD_W-1:0] i_vin_x,
+    input  logic    [  NV-1:0][QRD_W-1:0] i_vin_y,
+    input  logic    [  NV-1:0]            i_neg,
+    output logic                          o_valid,
+    output logic                          o_half,
+    output cplx_w_t [ N_ANT:0][ COLS-1:0] o_word,
+    output cplx16_t [COLS-1:0]            o_q16
 );
 
-  localparam int unsigned ROWS = ANT_MAX + 1;
+  localparam int unsigned ROWS = N_ANT + 1;
   localparam int unsigned LAT = 2 + QRD_ITER / 2;
   localparam int unsigned PROD_W = QRD_W + 18;
 
-
   // Row roles of each vectoring unit
   function automatic int unsigned row_a(int unsigned v);
-    if (KIND == 1) return v;
-    if (KIND == 2) return 2 * v;
-    return 0;
+    if (LEVEL == 0) return v;
+    return v * 2 ** LEVEL;
   endfunction
 
   function automatic int unsigned row_b(int unsigned v);
-    if (KIND == 1) return v;
-    if (KIND == 2) return 2 * v + 1;
-    if (KIND == 3) return 2;
-    return ROWS - 1;
+    if (LEVEL == 0) return v;
+    return v * 2 ** LEVEL + 2 ** (LEVEL - 1);
   endfunction
 
   function automatic bit rotated(int unsigned r);
@@ -54,6 +53,10 @@ module ank_qrd_pass
     end
     return 1'b0;
   endfunction
+
+  if (row_b(NV - 1) >= ROWS) begin : g_bad_pairs
+    $error("level %0d: %0d units reach past row %0d", LEVEL, NV, ROWS - 1);
+  end
 
   // Gain compensation and the store format, rnd(v * KINV, 16) and rnd(that, 4)
   /* verilator lint_off UNUSEDSIGNAL */
@@ -76,7 +79,6 @@ module ank_qrd_pass
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  cplx_w_t [ROWS-1:0][COLS-1:0] word_in;
   logic signed [QRD_W-1:0] rot_re[ROWS][COLS];
   logic signed [QRD_W-1:0] rot_im[ROWS][COLS];
   cplx_w_t [ROWS-1:0][COLS-1:0] word_nxt;
@@ -88,8 +90,7 @@ module ank_qrd_pass
   logic [LAT-1:0] valid_r;
   logic [LAT-1:0] half_r;
 
-  assign word_in = i_word;
-  assign vec_en  = i_valid && (FULL || !i_half);
+  assign vec_en = i_valid && (FULL || !i_half);
 
   // Valid and half
   always_ff @(posedge i_clk) begin
@@ -115,14 +116,14 @@ module ank_qrd_pass
   end
 
   // Rotation units
-  if (KIND == 1) begin : g_row_pass
+  if (LEVEL == 0) begin : g_row_pass
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         ank_cordic_rot u_rot (
             .i_clk(i_clk),
             .i_neg(i_neg[r]),
-            .i_a  (word_in[r][c].re),
-            .i_b  (word_in[r][c].im),
+            .i_a  (i_word[r][c].re),
+            .i_b  (i_word[r][c].im),
             .i_dir(dir[r]),
             .o_a  (rot_re[r][c]),
             .o_b  (rot_im[r][c])
@@ -135,8 +136,8 @@ module ank_qrd_pass
         ank_cordic_rot u_rot_re (
             .i_clk(i_clk),
             .i_neg(i_neg[v]),
-            .i_a  (word_in[row_a(v)][c].re),
-            .i_b  (word_in[row_b(v)][c].re),
+            .i_a  (i_word[row_a(v)][c].re),
+            .i_b  (i_word[row_b(v)][c].re),
             .i_dir(dir[v]),
             .o_a  (rot_re[row_a(v)][c]),
             .o_b  (rot_re[row_b(v)][c])
@@ -145,8 +146,8 @@ module ank_qrd_pass
         ank_cordic_rot u_rot_im (
             .i_clk(i_clk),
             .i_neg(i_neg[v]),
-            .i_a  (word_in[row_a(v)][c].im),
-            .i_b  (word_in[row_b(v)][c].im),
+            .i_a  (i_word[row_a(v)][c].im),
+            .i_b  (i_word[row_b(v)][c].im),
             .i_dir(dir[v]),
             .o_a  (rot_im[row_a(v)][c]),
             .o_b  (rot_im[row_b(v)][c])
@@ -193,7 +194,7 @@ module ank_qrd_pass
 
     if (FULL || !half_r[LAT-2]) begin
       for (int v = 0; v < NV; v++) begin
-        if (KIND == 1) begin
+        if (LEVEL == 0) begin
           word_nxt[row_b(v)][PIV].im = '0;
         end else begin
           word_nxt[row_b(v)][PIV].re = '0;
@@ -219,15 +220,15 @@ module ank_qrd_pass
 
 `ifndef SYNTHESIS
   // Only the first pass of a stage can see a negative x
-  if (KIND != 1) begin : g_assert_fold
+  if (LEVEL != 0) begin : g_assert_fold
     for (genvar v = 0; v < NV; v++) begin : g_vec
       a_x_non_negative :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_en |-> !i_vin_x[v][QRD_W-1])
-      else $error("fold pass %0d: vectored x is negative", KIND);
+      else $error("fold level %0d: vectored x is negative", LEVEL);
 
       a_no_negate :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_neg[v])
-      else $error("fold pass %0d: negate requested", KIND);
+      else $error("fold level %0d: negate requested", LEVEL);
     end
   end
 `endif

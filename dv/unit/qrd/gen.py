@@ -12,6 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from ankmodel.ingest import derive, ingest_tone  # noqa: E402
 from ankmodel.qrd import qrd_tone  # noqa: E402
 
+ANT_MAX = 4
 PORT_STD = 3000.0
 E_T_ZERO = 30
 
@@ -25,12 +26,21 @@ SEEDS = {
     "pacing": 1106,
 }
 
+# Random packets per antenna count: stream count, tones and constellations.
+# The two-antenna build carries constellations up to 16-QAM (code 1).
+RANDOM_PACKETS = {
+    4: ((4, 48, [2, 2, 2, 2]), (1, 12, [3]), (2, 16, [0, 3]), (3, 16, [1, 2, 3]),
+        (4, 24, [0, 1, 2, 3])),
+    2: ((2, 48, [1, 1]), (1, 12, [1]), (2, 16, [0, 1]), (1, 16, [0]), (2, 24, [1, 0])),
+}
+QAM_MAX = {4: 3, 2: 1}
+
 
 class Packet:
     def __init__(self, name, nstreams, qam, n0reg, rank_thresh, bank):
         self.name = name
         self.nstreams = nstreams
-        self.qam = qam
+        self.qam = (list(qam) + [0] * ANT_MAX)[:ANT_MAX]
         self.n0reg = n0reg
         self.rank_thresh = rank_thresh
         self.bank = bank
@@ -43,19 +53,33 @@ class Packet:
         self.reset_wait = 0
 
 
-def rayleigh(rng, nstreams):
+def pad(values, shape):
+    """Values widened with zeros to the store's four-antenna shape."""
+    values = np.asarray(values, dtype=np.int64)
+    out = np.zeros(shape, dtype=np.int64)
+    out[tuple(slice(0, n) for n in values.shape)] = values
+    return out
+
+
+def rayleigh(rng, nstreams, n_ant):
     """Port-level H of one tone, i.i.d. complex Gaussian, absent columns zero."""
-    h = (rng.standard_normal((4, 4)) + 1j * rng.standard_normal((4, 4))) * PORT_STD / np.sqrt(2)
+    size = (n_ant, n_ant)
+    h = (rng.standard_normal(size) + 1j * rng.standard_normal(size)) * PORT_STD / np.sqrt(2)
     h[:, nstreams:] = 0
     h_re = np.clip(np.round(h.real), -32768, 32767).astype(np.int64)
     h_im = np.clip(np.round(h.imag), -32768, 32767).astype(np.int64)
-    return h_re, h_im
+    return pad(h_re, (ANT_MAX, ANT_MAX)), pad(h_im, (ANT_MAX, ANT_MAX))
 
 
-def from_ports(pkt, h_re, h_im):
+def from_ports(pkt, h_re, h_im, n_ant):
     sqrt_n0 = derive(pkt.n0reg)[0]
-    a_re, a_im, x, e_t = ingest_tone(h_re, h_im, pkt.qam, pkt.nstreams, sqrt_n0)
-    return a_re, a_im, x, e_t
+    return ingest_tone(h_re, h_im, pkt.qam, pkt.nstreams, sqrt_n0, n_ant=n_ant)
+
+
+def decompose(tone, nstreams, rank_thresh, n_ant):
+    """The model's QRD of one ingested tone."""
+    a_re, a_im, x = tone[:3]
+    return qrd_tone(a_re, a_im, x, nstreams, rank_thresh, n_ant=n_ant)
 
 
 def noise_for_snr(snr_db):
@@ -64,89 +88,106 @@ def noise_for_snr(snr_db):
     return int(round(n0 * 16))
 
 
-def add_random(pkt, rng, count):
+def add_random(pkt, rng, count, n_ant):
     for _ in range(count):
-        h_re, h_im = rayleigh(rng, pkt.nstreams)
-        pkt.tones.append(from_ports(pkt, h_re, h_im))
+        h_re, h_im = rayleigh(rng, pkt.nstreams, n_ant)
+        pkt.tones.append(from_ports(pkt, h_re, h_im, n_ant))
 
 
-def directed(rng):
+def directed(rng, n_ant):
+    """Directed tones: name, port H or a ready matrix, the pick order and rank flag they must give."""
     tones = []
+    zero = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
 
-    # Pivot order 2, 3, 0, 1: orthogonal columns of rising norm in that order
-    h_re = np.zeros((4, 4), dtype=np.int64)
-    h_im = np.zeros((4, 4), dtype=np.int64)
-    size = {2: 1000, 3: 1700, 0: 2600, 1: 3500}
-    for c, rows in ((0, (1, 2)), (1, (0, 3)), (2, (3, 1)), (3, (2, 0))):
-        h_re[rows[0]][c] = size[c]
-        h_im[rows[1]][c] = size[c] // 2
-    tones.append(("order_2301", h_re, h_im, None))
+    # Orthogonal columns of rising norm in the order to be picked
+    h_re = zero.copy()
+    h_im = zero.copy()
+    if n_ant == 4:
+        order = [2, 3, 0, 1]
+        size = {2: 1000, 3: 1700, 0: 2600, 1: 3500}
+        rows = ((1, 2), (0, 3), (3, 1), (2, 0))
+    else:
+        order = [1, 0]
+        size = {1: 1000, 0: 2600}
+        rows = ((0, 1), (1, 0))
+    for c, (re_row, im_row) in enumerate(rows):
+        h_re[re_row][c] = size[c]
+        h_im[im_row][c] = size[c] // 2
+    tones.append(("order_" + "".join(str(c) for c in order), h_re, h_im, None, order, None))
 
     # Orthogonal full-scale channel: (1 + j) times a Hadamard matrix at 2^13
-    had = np.array([[1, 1, 1, 1], [1, -1, 1, -1], [1, 1, -1, -1], [1, -1, -1, 1]], dtype=np.int64)
+    had = np.array([[1]])
+    while had.shape[0] < n_ant:
+        had = np.block([[had, had], [had, -had]])
+    had = pad(had[:n_ant, :n_ant] * 8192, (ANT_MAX, ANT_MAX))
     tones.append(("orthogonal_full_scale", None, None,
-                  (had * 8192, had * 8192, np.zeros(4, dtype=np.int64), 3)))
+                  (had, had, np.zeros(ANT_MAX, dtype=np.int64), 3), None, None))
 
-    # Singular channel: columns 1 and 3 repeat columns 0 and 2
-    h_re, h_im = rayleigh(rng, 4)
-    h_re[:, 1] = h_re[:, 0]
-    h_im[:, 1] = h_im[:, 0]
-    h_re[:, 3] = h_re[:, 2]
-    h_im[:, 3] = h_im[:, 2]
-    tones.append(("singular", h_re, h_im, None))
+    # Singular channel: every odd column repeats the column before it
+    h_re, h_im = rayleigh(rng, n_ant, n_ant)
+    for c in range(1, n_ant, 2):
+        h_re[:, c] = h_re[:, c - 1]
+        h_im[:, c] = h_im[:, c - 1]
+    tones.append(("singular", h_re, h_im, None, None, True))
 
-    # Columns 1 and 3 tie for the least norm, so the lower index goes first
-    h_re = np.zeros((4, 4), dtype=np.int64)
-    h_im = np.zeros((4, 4), dtype=np.int64)
-    for c, (row, size) in enumerate(((0, 3000), (1, 1200), (2, 2500), (3, 1200))):
-        h_re[row][c] = size
-    tones.append(("norm_tie", h_re, h_im, None))
+    # The two last columns tie for the least norm, so the lower index goes first
+    h_re = zero.copy()
+    sizes = ((0, 3000), (1, 1200), (2, 2500), (3, 1200)) if n_ant == 4 else ((0, 1200), (1, 1200))
+    for c, (row, value) in enumerate(sizes):
+        h_re[row][c] = value
+    tie = [1, 3] if n_ant == 4 else [0, 1]
+    tones.append(("norm_tie", h_re, zero.copy(), None, tie, None))
 
     # All-zero tone
-    zero = np.zeros((4, 4), dtype=np.int64)
-    tones.append(("all_zero", None, None, (zero, zero, np.zeros(4, dtype=np.int64), E_T_ZERO)))
+    tones.append(("all_zero", None, None,
+                  (zero, zero, np.zeros(ANT_MAX, dtype=np.int64), E_T_ZERO), None, True))
     return tones
 
 
-def main():
+def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, type=Path)
-    args = parser.parse_args()
+    parser.add_argument("--n-ant", type=int, default=ANT_MAX, choices=sorted(RANDOM_PACKETS))
+    args = parser.parse_args(argv)
     args.out.mkdir(parents=True, exist_ok=True)
+    n_ant = args.n_ant
+    qam_max = QAM_MAX[n_ant]
+
+    def qam_list(qam):
+        return [min(q, qam_max) for q in qam]
 
     packets = []
     rng = np.random.default_rng(SEEDS["rayleigh"])
 
     # Random channels, every stream count, mixed constellations
     bank = 0
-    for nstreams, count, qam in ((4, 48, [2, 2, 2, 2]), (1, 12, [3, 0, 0, 0]),
-                                 (2, 16, [0, 3, 0, 0]), (3, 16, [1, 2, 3, 0]),
-                                 (4, 24, [0, 1, 2, 3])):
+    for nstreams, count, qam in RANDOM_PACKETS[n_ant]:
         snr = rng.uniform(5.0, 30.0)
         pkt = Packet(f"rayleigh_n{nstreams}", nstreams, qam, noise_for_snr(snr),
                      int(rng.integers(0, 600)), bank)
-        add_random(pkt, rng, count)
+        add_random(pkt, rng, count, n_ant)
         packets.append(pkt)
         bank ^= 1
 
     # A threshold high enough to flag a good share of random tones
-    pkt = Packet("rank_thresh", 4, [2, 2, 2, 2], noise_for_snr(20.0), 3600, bank)
-    add_random(pkt, rng, 16)
+    pkt = Packet("rank_thresh", n_ant, qam_list([2] * n_ant), noise_for_snr(20.0), 3600, bank)
+    add_random(pkt, rng, 16, n_ant)
     packets.append(pkt)
     bank ^= 1
 
     # Zero forcing, no extension rows
-    pkt = Packet("rayleigh_zf", 4, [2, 2, 2, 2], 0, 100, bank)
-    add_random(pkt, rng, 16)
+    pkt = Packet("rayleigh_zf", n_ant, qam_list([2] * n_ant), 0, 100, bank)
+    add_random(pkt, rng, 16, n_ant)
     packets.append(pkt)
     bank ^= 1
 
     # Directed tones
     rng = np.random.default_rng(SEEDS["directed"])
-    pkt = Packet("directed", 4, [1, 1, 1, 1], 0, 64, bank)
-    for _, h_re, h_im, raw in directed(rng):
+    pkt = Packet("directed", n_ant, [1] * n_ant, 0, 64, bank)
+    directed_tones = directed(rng, n_ant)
+    for _, h_re, h_im, raw, _, _ in directed_tones:
         if raw is None:
-            pkt.tones.append(from_ports(pkt, h_re, h_im))
+            pkt.tones.append(from_ports(pkt, h_re, h_im, n_ant))
         else:
             pkt.tones.append(raw)
     packets.append(pkt)
@@ -156,13 +197,13 @@ def main():
     # next one finds it taken and must wait for it
     packets[-1].release = 400
     rng = np.random.default_rng(SEEDS["refused"])
-    pkt = Packet("short", 2, [2, 2, 0, 0], noise_for_snr(12.0), 0, bank)
-    add_random(pkt, rng, 1)
+    pkt = Packet("short", 2, qam_list([2, 2]), noise_for_snr(12.0), 0, bank)
+    add_random(pkt, rng, 1, n_ant)
     packets.append(pkt)
     bank ^= 1
-    pkt = Packet("refused", 4, [3, 3, 3, 3], noise_for_snr(25.0), 200, bank)
+    pkt = Packet("refused", n_ant, qam_list([3] * n_ant), noise_for_snr(25.0), 200, bank)
     pkt.refusal = 1
-    add_random(pkt, rng, 8)
+    add_random(pkt, rng, 8, n_ant)
     packets.append(pkt)
     bank ^= 1
 
@@ -170,21 +211,21 @@ def main():
     # this packet is never sent, and the next one starts on bank 0 in the
     # first clock after the reset.
     rng = np.random.default_rng(SEEDS["reset"])
-    pkt = Packet("reset", 3, [2, 1, 0, 0], noise_for_snr(18.0), 0, bank)
+    pkt = Packet("reset", min(3, n_ant), qam_list([2, 1]), noise_for_snr(18.0), 0, bank)
     pkt.reset_after = 40
     pkt.reset_wait = 3
     pkt.gap_max = 0
-    add_random(pkt, rng, 64)
+    add_random(pkt, rng, 64, n_ant)
     packets.append(pkt)
     bank = 0
 
     # Speed: 1,024 tones at full rate
     rng = np.random.default_rng(SEEDS["speed"])
-    pkt = Packet("speed", 4, [3, 3, 3, 3], noise_for_snr(30.0), 0, bank)
+    pkt = Packet("speed", n_ant, qam_list([3] * n_ant), noise_for_snr(30.0), 0, bank)
     pkt.speed = 1
     pkt.gap_max = 0
     pkt.release = 10
-    add_random(pkt, rng, 1024)
+    add_random(pkt, rng, 1024, n_ant)
     packets.append(pkt)
 
     not_identity = 0
@@ -201,8 +242,9 @@ def main():
                      f"{pkt.speed} {pkt.nstreams} {qam_word} {pkt.n0reg} {sqrt_n0} {inv_mant} "
                      f"{inv_exp} {int(n0_zero)} {pkt.rank_thresh} {len(pkt.tones) - 1} "
                      f"{pkt.reset_after} {pkt.reset_wait}\n")
-            for t, (a_re, a_im, x, e_t) in enumerate(pkt.tones):
-                res = qrd_tone(a_re, a_im, x, pkt.nstreams, pkt.rank_thresh)
+            for t, tone in enumerate(pkt.tones):
+                a_re, a_im, x, e_t = tone
+                res = decompose(tone, pkt.nstreams, pkt.rank_thresh, n_ant)
                 if res.overflow:
                     raise SystemExit(f"{pkt.name} tone {t}: working values leave 22 bits")
                 if list(res.perm[:pkt.nstreams]) != list(range(pkt.nstreams)):
@@ -210,41 +252,44 @@ def main():
                 rank_flags += int(res.rank_def)
                 gap = int(rng.integers(0, pkt.gap_max + 1)) if pkt.gap_max else 0
                 values = [gap, t, e_t]
-                for r in range(4):
-                    for c in range(4):
+                for r in range(ANT_MAX):
+                    for c in range(ANT_MAX):
                         values += [int(a_re[r][c]), int(a_im[r][c])]
                 values += [int(v) for v in x]
                 mf.write(" ".join(str(v) for v in values) + "\n")
 
+                qh_re = pad(res.QH_re, (ANT_MAX, ANT_MAX))
+                qh_im = pad(res.QH_im, (ANT_MAX, ANT_MAX))
                 values = []
-                for i in range(4):
-                    for r in range(4):
-                        values += [int(res.QH_re[i][r]), int(res.QH_im[i][r])]
-                for rmm, off_re, off_im in res.slices:
+                for i in range(ANT_MAX):
+                    for r in range(ANT_MAX):
+                        values += [int(qh_re[i][r]), int(qh_im[i][r])]
+                slices = list(res.slices) + [(0, [], [])] * (ANT_MAX - len(res.slices))
+                for rmm, off_re, off_im in slices:
+                    off_re = pad(off_re, (ANT_MAX - 1,))
+                    off_im = pad(off_im, (ANT_MAX - 1,))
                     values.append(int(rmm))
-                    for k in range(3):
+                    for k in range(ANT_MAX - 1):
                         values += [int(off_re[k]), int(off_im[k])]
-                values += [int(p) for p in res.perm]
+                values += [int(p) for p in pad(res.perm, (ANT_MAX,))]
                 values.append(int(res.rank_def))
                 ef.write(" ".join(str(v) for v in values) + "\n")
             first_index += len(pkt.tones)
 
     # The directed tones must be what they claim to be
     directed_pkt = next(p for p in packets if p.name == "directed")
-    checks = [qrd_tone(*t[:3], directed_pkt.nstreams, directed_pkt.rank_thresh)
-              for t in directed_pkt.tones]
-    if list(checks[0].perm) != [2, 3, 0, 1]:
-        raise SystemExit(f"order tone picks {checks[0].perm}, not [2, 3, 0, 1]")
-    if not checks[2].rank_def or not checks[4].rank_def:
-        raise SystemExit("singular or zero tone does not set the rank flag")
-    if list(checks[3].perm[:2]) != [1, 3]:
-        raise SystemExit(f"tie tone picks {checks[3].perm}, not 1 before 3")
+    for tone, (name, _, _, _, order, rank_def) in zip(directed_pkt.tones, directed_tones):
+        res = decompose(tone, directed_pkt.nstreams, directed_pkt.rank_thresh, n_ant)
+        if order is not None and list(res.perm[:len(order)]) != order:
+            raise SystemExit(f"{name} tone picks {list(res.perm)}, not {order} first")
+        if rank_def is not None and bool(res.rank_def) != rank_def:
+            raise SystemExit(f"{name} tone: rank flag {res.rank_def}, not {rank_def}")
     if not_identity < 100:
         raise SystemExit(f"only {not_identity} tones with a pivot order other than the identity")
 
     total = sum(len(p.tones) for p in packets)
-    print(f"{len(packets)} packets, {total} tones, {not_identity} with a non-identity order, "
-          f"{rank_flags} rank-deficient")
+    print(f"{n_ant} antennas: {len(packets)} packets, {total} tones, {not_identity} with a "
+          f"non-identity order, {rank_flags} rank-deficient")
 
 
 if __name__ == "__main__":

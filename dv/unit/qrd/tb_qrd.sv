@@ -1,10 +1,17 @@
 // Unit testbench of ank_qrd against the bit-true model's store writes
 
-module tb_qrd;
+module tb_qrd
   import ank_pkg::*;
+#(
+    parameter int unsigned N_ANT = ANT_MAX
+);
 
   localparam int unsigned WATCHDOG_CYCLES = 20000;
-  localparam int unsigned LATENCY_MAX = 141;
+  // The specification's latency from the last H beat into ingest, less the
+  // ingest clocks ahead of the QRD
+  localparam int unsigned INGEST_LATENCY = 4;
+  localparam int unsigned SPEC_LATENCY = 8 + 8 * N_ANT * (1 + $clog2(N_ANT + 1)) + 3 * (N_ANT - 1);
+  localparam int unsigned LATENCY_MAX = SPEC_LATENCY - INGEST_LATENCY;
   localparam int unsigned SPEED_TONES = 1024;
   localparam int unsigned SPEED_MAX = 2196;
 
@@ -81,7 +88,7 @@ module tb_qrd;
   end
 
   ank_qrd #(
-      .N_ANT(ANT_MAX)
+      .N_ANT(N_ANT)
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -424,8 +431,8 @@ module tb_qrd;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      foreach (qh_count[i]) qh_count[i] = resume_index;
-      foreach (r_count[i]) r_count[i] = resume_index;
+      foreach (qh_count[i]) qh_count[i] = (i < N_ANT) ? resume_index : 0;
+      foreach (r_count[i]) r_count[i] = (i < N_ANT) ? resume_index : 0;
       meta_count = resume_index;
       matrices_done = resume_index;
     end else begin
@@ -507,13 +514,17 @@ module tb_qrd;
     wait (meta_count == matrices.size() && packets_done == packets.size());
     repeat (4) @(posedge clk);
 
+    // Rows and slices beyond N_ANT are never written
     for (int i = 0; i < ANT_MAX; i++) begin
-      check(qh_count[i] == matrices.size() && r_count[i] == matrices.size(), $sformatf(
-            "port %0d: %0d Q^H and %0d R writes for %0d matrices",
+      int unsigned writes;
+      writes = (i < N_ANT) ? matrices.size() : 0;
+      check(qh_count[i] == writes && r_count[i] == writes, $sformatf(
+            "port %0d: %0d Q^H and %0d R writes for %0d matrices at %0d antennas",
             i,
             qh_count[i],
             r_count[i],
-            matrices.size()
+            matrices.size(),
+            N_ANT
             ));
     end
     check(claims == packets.size(), $sformatf("%0d claims for %0d packets", claims, packets.size()

@@ -1,0 +1,2 @@
+-f dv/unit/qrd/files.f
+dv/unit/qrd_small/tb_qrd_small.sv
