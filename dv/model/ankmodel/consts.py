@@ -1,6 +1,7 @@
 """Constants shared with the RTL package."""
 
-LAYERS_MAX = 8
+ANT_MAX = 4
+LAYERS_MAX = 2 * ANT_MAX
 
 COL_SCALE = (46341, 20724, 10112, 5026)
 COL_SCALE_SQ = (32768, 6554, 1560, 386)

@@ -2,16 +2,21 @@
 
 import numpy as np
 
-from .consts import CORDIC_KINV, QONE_LOG2, QRD_GUARD, QRD_ITER, QRD_W
+from .consts import ANT_MAX, CORDIC_KINV, QONE_LOG2, QRD_GUARD, QRD_ITER, QRD_W
 from .fixed import rnd, sat
 
 
 class QrdResult:
+    """What the store receives for one tone, in the four-antenna shape of the package.
+
+    Rows, columns, slices and perm entries from n_ant up are zero.
+    """
+
     def __init__(self):
-        self.R_re = np.zeros((4, 4), dtype=np.int64)
-        self.R_im = np.zeros((4, 4), dtype=np.int64)
-        self.QH_re = np.zeros((4, 4), dtype=np.int64)
-        self.QH_im = np.zeros((4, 4), dtype=np.int64)
+        self.R_re = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
+        self.R_im = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
+        self.QH_re = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
+        self.QH_im = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
         self.perm = []
         self.rank_def = False
         self.slices = []
@@ -41,7 +46,7 @@ def _pass(x, y, fa, fb):
 
 
 def _vector_row(re, im, row, pivot):
-    cols = [c for c in range(8) if c != pivot]
+    cols = [c for c in range(len(re[row])) if c != pivot]
     x, fa, fb = _pass(re[row][pivot], im[row][pivot],
                       [re[row][c] for c in cols], [im[row][c] for c in cols])
     re[row][pivot] = x
@@ -52,7 +57,7 @@ def _vector_row(re, im, row, pivot):
 
 
 def _fold_rows(re, im, top, bottom, pivot):
-    cols = [c for c in range(8) if c != pivot]
+    cols = [c for c in range(len(re[top])) if c != pivot]
     fa = [re[top][c] for c in cols] + [im[top][c] for c in cols]
     fb = [re[bottom][c] for c in cols] + [im[bottom][c] for c in cols]
     x, fa, fb = _pass(re[top][pivot], re[bottom][pivot], fa, fb)
@@ -61,85 +66,96 @@ def _fold_rows(re, im, top, bottom, pivot):
     for n, c in enumerate(cols):
         re[top][c] = fa[n]
         re[bottom][c] = fb[n]
-        im[top][c] = fa[n + 7]
-        im[bottom][c] = fb[n + 7]
+        im[top][c] = fa[n + len(cols)]
+        im[bottom][c] = fb[n + len(cols)]
+
+
+def fold_levels(n_ant):
+    """Pairs (a, b) of the active row list folded at each level, one level per pass."""
+    levels = []
+    span = 1
+    while span < n_ant + 1:
+        levels.append([(a, a + span) for a in range(0, n_ant + 1, 2 * span) if a + span <= n_ant])
+        span *= 2
+    return levels
 
 
 def _peak(re, im):
     return max(max(abs(v) for row in re for v in row), max(abs(v) for row in im for v in row))
 
 
-def qrd_tone(A_re, A_im, X, nstreams, rank_thresh):
+def qrd_tone(A_re, A_im, X, nstreams, rank_thresh, n_ant=ANT_MAX):
+    """Sorted QRD of [A; diag(X)] on the first n_ant rows and columns of A and entries of X."""
+    if not 1 <= nstreams <= n_ant <= ANT_MAX:
+        raise ValueError(f"{nstreams} streams on {n_ant} antennas")
     res = QrdResult()
     one = (1 << QONE_LOG2) << QRD_GUARD
+    size = 2 * n_ant
 
     # Working slots
-    re = [[0] * 8 for _ in range(8)]
-    im = [[0] * 8 for _ in range(8)]
-    for r in range(4):
-        for c in range(4):
+    re = [[0] * size for _ in range(size)]
+    im = [[0] * size for _ in range(size)]
+    for r in range(n_ant):
+        for c in range(n_ant):
             re[r][c] = int(A_re[r][c]) << QRD_GUARD
             im[r][c] = int(A_im[r][c]) << QRD_GUARD
-        re[r][4 + r] = one
-    for j in range(4):
-        re[4 + j][j] = int(X[j]) << QRD_GUARD
+        re[r][n_ant + r] = one
+    for j in range(n_ant):
+        re[n_ant + j][j] = int(X[j]) << QRD_GUARD
 
     # Initial norms
     norm = []
-    for j in range(4):
+    for j in range(n_ant):
         n = int(X[j]) ** 2
-        for r in range(4):
+        for r in range(n_ant):
             n += int(A_re[r][j]) ** 2 + int(A_im[r][j]) ** 2
         norm.append(n)
 
     picked = []
-    for i in range(4):
+    for i in range(n_ant):
         # Pivot pick
-        free = [c for c in range(4) if c not in picked]
+        free = [c for c in range(n_ant) if c not in picked]
         active = [c for c in free if c < nstreams]
         if active:
             pivot = min(active, key=lambda c: (norm[c], c))
         else:
             pivot = free[0]
         res.norms.append(list(norm))
-        rows = list(range(i, 4)) + [4 + p for p in picked] + [4 + pivot]
+        rows = list(range(i, n_ant)) + [n_ant + p for p in picked] + [n_ant + pivot]
         picked.append(pivot)
 
-        # Four passes
+        # Each row alone, then the fold tree into rows[0]
         for row in rows:
             _vector_row(re, im, row, pivot)
         res.peak = max(res.peak, _peak(re, im))
-        _fold_rows(re, im, rows[0], rows[1], pivot)
-        _fold_rows(re, im, rows[2], rows[3], pivot)
-        res.peak = max(res.peak, _peak(re, im))
-        _fold_rows(re, im, rows[0], rows[2], pivot)
-        res.peak = max(res.peak, _peak(re, im))
-        _fold_rows(re, im, rows[0], rows[4], pivot)
-        res.peak = max(res.peak, _peak(re, im))
+        for level in fold_levels(n_ant):
+            for a, b in level:
+                _fold_rows(re, im, rows[a], rows[b], pivot)
+            res.peak = max(res.peak, _peak(re, im))
 
         # Row i of R and Q^H
-        for c in range(4):
+        for c in range(n_ant):
             res.R_re[i][c] = sat(rnd(re[i][c], QRD_GUARD), 16)
             res.R_im[i][c] = sat(rnd(im[i][c], QRD_GUARD), 16)
-            res.QH_re[i][c] = sat(rnd(re[i][4 + c], QRD_GUARD), 16)
-            res.QH_im[i][c] = sat(rnd(im[i][4 + c], QRD_GUARD), 16)
+            res.QH_re[i][c] = sat(rnd(re[i][n_ant + c], QRD_GUARD), 16)
+            res.QH_im[i][c] = sat(rnd(im[i][n_ant + c], QRD_GUARD), 16)
 
         # Norm downdate
-        for c in range(4):
+        for c in range(n_ant):
             if c not in picked:
                 norm[c] = max(0, norm[c] - int(res.R_re[i][c]) ** 2 - int(res.R_im[i][c]) ** 2)
 
-    res.perm = picked
+    res.perm = picked + [0] * (ANT_MAX - n_ant)
     res.overflow = res.peak >= (1 << (QRD_W - 1))
 
     # Rank flag
-    diag = [int(res.R_re[m][picked[m]]) for m in range(4)]
+    diag = [int(res.R_re[m][picked[m]]) for m in range(n_ant)]
     res.rank_def = any(diag[m] < rank_thresh for m in range(nstreams))
 
     # R slices in detection order
-    for p in range(1, 5):
-        off_re = [0, 0, 0]
-        off_im = [0, 0, 0]
+    for p in range(1, ANT_MAX + 1):
+        off_re = [0] * (ANT_MAX - 1)
+        off_im = [0] * (ANT_MAX - 1)
         rmm = 0
         if p <= nstreams:
             m = nstreams - p

@@ -1,17 +1,18 @@
 """z = Q^H y in the scale of R."""
 
-from .consts import QONE_LOG2, Z_W
+from .consts import ANT_MAX, QONE_LOG2, Z_W
 from .fixed import rnd, sat
 
 
-def rotate(QH_re, QH_im, y_re, y_im, e_t):
+def rotate(QH_re, QH_im, y_re, y_im, e_t, n_ant=ANT_MAX):
+    """z of the first n_ant rows from the first n_ant antennas, with zeros after."""
     z_re = []
     z_im = []
     zsat = False
-    for i in range(4):
+    for i in range(n_ant):
         acc_re = 0
         acc_im = 0
-        for r in range(4):
+        for r in range(n_ant):
             q_re = int(QH_re[i][r])
             q_im = int(QH_im[i][r])
             acc_re += q_re * int(y_re[r]) - q_im * int(y_im[r])
@@ -21,4 +22,6 @@ def rotate(QH_re, QH_im, y_re, y_im, e_t):
             s = sat(v, Z_W)
             zsat = zsat or s != v
             out.append(s)
+    z_re += [0] * (ANT_MAX - n_ant)
+    z_im += [0] * (ANT_MAX - n_ant)
     return z_re, z_im, zsat
