@@ -36,9 +36,9 @@ module ank_ingest
     input  logic   i_y_ready,
     output y_vec_t o_y,
 
-    output logic o_ev_proto_err,
-    output logic o_ev_ctx_taken,
-    output logic o_busy
+    output logic [PROTO_ERR_W-1:0] o_ev_proto_err,
+    output logic                   o_ev_ctx_taken,
+    output logic                   o_busy
 );
 
   // Context queue
@@ -111,35 +111,19 @@ module ank_ingest
       .o_busy      (y_busy)
   );
 
-  // Protocol errors of both streams can meet in one clock, so we queue them
-  // and send one pulse per clock to keep the counter exact.
-  localparam int unsigned ERR_PEND_W = 4;
-
-  logic [ERR_PEND_W-1:0] err_pend_r;
-  logic [  ERR_PEND_W:0] err_total;
-  logic                  err_pulse_r;
-
-  assign err_total = (ERR_PEND_W + 1)'(err_pend_r) + (ERR_PEND_W + 1)'(h_proto_err) +
-                     (ERR_PEND_W + 1)'(y_proto_err);
+  // Protocol errors of both streams, counted per clock
+  logic [PROTO_ERR_W-1:0] proto_err_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_pend_r  <= '0;
-      err_pulse_r <= 1'b0;
+      proto_err_r <= '0;
     end else begin
-      err_pulse_r <= (err_total != '0);
-      if (err_total == '0) begin
-        err_pend_r <= '0;
-      end else if (err_total > (ERR_PEND_W + 1)'({ERR_PEND_W{1'b1}})) begin
-        err_pend_r <= '1;
-      end else begin
-        err_pend_r <= ERR_PEND_W'(err_total - 1'b1);
-      end
+      proto_err_r <= PROTO_ERR_W'(h_proto_err) + PROTO_ERR_W'(y_proto_err);
     end
   end
 
-  assign o_ev_proto_err = err_pulse_r;
-  assign o_busy = h_busy || y_busy || derive_busy || (err_pend_r != '0);
+  assign o_ev_proto_err = proto_err_r;
+  assign o_busy = h_busy || y_busy || derive_busy;
 
 `ifndef SYNTHESIS
   a_take_only_derived :

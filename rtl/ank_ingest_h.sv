@@ -183,18 +183,16 @@ module ank_ingest_h
     ctx_der_t          ctx;
   } beat_meta_t;
 
-  logic                                        s1_valid_r;
-  beat_meta_t                                  s1_meta_r;
-  cplx16_t    [ANT_MAX-1:0][COLS_PER_BEAT-1:0] s1_data_r;
-  cplx16_t    [ANT_MAX-1:0][COLS_PER_BEAT-1:0] beat_data;
+  logic                                              s1_valid_r;
+  beat_meta_t                                        s1_meta_r;
+  cplx16_t    [        N_ANT-1:0][COLS_PER_BEAT-1:0] s1_data_r;
+  cplx16_t    [        N_ANT-1:0][COLS_PER_BEAT-1:0] beat_data;
+  logic       [COLS_PER_BEAT-1:0]                    s1_col_active;
 
   always_comb begin
-    for (int r = 0; r < ANT_MAX; r++) begin
+    for (int r = 0; r < N_ANT; r++) begin
       for (int k = 0; k < COLS_PER_BEAT; k++) begin
-        beat_data[r][k] = i_h_tdata[32*(k*ANT_MAX+r)+:32];
-        if (pad || (r >= N_ANT)) begin
-          beat_data[r][k] = '0;
-        end
+        beat_data[r][k] = pad ? '0 : i_h_tdata[32*(k*ANT_MAX+r)+:32];
       end
     end
   end
@@ -219,10 +217,19 @@ module ank_ingest_h
   end
 
   // Column and extension products
-  logic                                        s2_valid_r;
-  beat_meta_t                                  s2_meta_r;
-  cprod_t     [ANT_MAX-1:0][COLS_PER_BEAT-1:0] s2_prod_r;
-  logic       [ANT_MAX-1:0][       PROD_W-1:0] s2_ext_r;
+  logic                                      s2_valid_r;
+  beat_meta_t                                s2_meta_r;
+  cprod_t     [N_ANT-1:0][COLS_PER_BEAT-1:0] s2_prod_r;
+  logic       [N_ANT-1:0][       PROD_W-1:0] s2_ext_r;
+
+  // A column at or above N_ANT never holds a stream, so its products are zero
+  always_comb begin
+    for (int k = 0; k < COLS_PER_BEAT; k++) begin
+      int unsigned column;
+      column = COLS_PER_BEAT * 32'(s1_meta_r.half) + 32'(k);
+      s1_col_active[k] = (column < 32'(s1_meta_r.ctx.cfg.nstreams)) && (column < N_ANT);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,20 +242,20 @@ module ank_ingest_h
       if (s1_valid_r) begin
         s2_meta_r <= s1_meta_r;
         for (int k = 0; k < COLS_PER_BEAT; k++) begin
-          for (int r = 0; r < ANT_MAX; r++) begin
+          for (int r = 0; r < N_ANT; r++) begin
             s2_prod_r[r][k][0] <= scale_signed(
                 s1_data_r[r][k].re,
                 s1_meta_r.ctx.cfg.qam[COLS_PER_BEAT*s1_meta_r.half+k],
-                32'(COLS_PER_BEAT * s1_meta_r.half + k) < 32'(s1_meta_r.ctx.cfg.nstreams)
+                s1_col_active[k]
             );
             s2_prod_r[r][k][1] <= scale_signed(
                 s1_data_r[r][k].im,
                 s1_meta_r.ctx.cfg.qam[COLS_PER_BEAT*s1_meta_r.half+k],
-                32'(COLS_PER_BEAT * s1_meta_r.half + k) < 32'(s1_meta_r.ctx.cfg.nstreams)
+                s1_col_active[k]
             );
           end
         end
-        for (int j = 0; j < ANT_MAX; j++) begin
+        for (int j = 0; j < N_ANT; j++) begin
           s2_ext_r[j] <= scale_unsigned(s1_meta_r.ctx.sqrt_n0, s1_meta_r.ctx.cfg.qam[j],
                                         j < 32'(s1_meta_r.ctx.cfg.nstreams));
         end
@@ -263,25 +270,25 @@ module ank_ingest_h
   always_comb begin
     s2_or  = '0;
     ext_or = '0;
-    for (int r = 0; r < ANT_MAX; r++) begin
+    for (int r = 0; r < N_ANT; r++) begin
       for (int k = 0; k < COLS_PER_BEAT; k++) begin
         s2_or |= magnitude(s2_prod_r[r][k][0]) | magnitude(s2_prod_r[r][k][1]);
       end
     end
-    for (int j = 0; j < ANT_MAX; j++) begin
+    for (int j = 0; j < N_ANT; j++) begin
       ext_or |= s2_ext_r[j];
     end
   end
 
-  cprod_t     [ANT_MAX-1:0][COLS_PER_BEAT-1:0] hold_prod_r;
-  logic       [ PROD_W-1:0]                    hold_or_r;
-  logic                                        hold_first_r;
-  logic                                        s3_valid_r;
-  beat_meta_t                                  s3_meta_r;
-  cprod_t     [ANT_MAX-1:0][      ANT_MAX-1:0] s3_prod_r;
-  logic       [ANT_MAX-1:0][       PROD_W-1:0] s3_ext_r;
-  logic       [ LEAD_W-1:0]                    s3_lead_r;
-  logic       [  MAG_W-1:0]                    tone_or;
+  cprod_t     [ N_ANT-1:0][COLS_PER_BEAT-1:0] hold_prod_r;
+  logic       [PROD_W-1:0]                    hold_or_r;
+  logic                                       hold_first_r;
+  logic                                       s3_valid_r;
+  beat_meta_t                                 s3_meta_r;
+  cprod_t     [ N_ANT-1:0][        N_ANT-1:0] s3_prod_r;
+  logic       [ N_ANT-1:0][       PROD_W-1:0] s3_ext_r;
+  logic       [LEAD_W-1:0]                    s3_lead_r;
+  logic       [ MAG_W-1:0]                    tone_or;
 
   assign tone_or = {hold_or_r | s2_or, 2'b00} | MAG_W'(ext_or);
 
@@ -305,10 +312,10 @@ module ank_ingest_h
       if (s2_valid_r && s2_meta_r.half) begin
         s3_meta_r <= s2_meta_r;
         s3_meta_r.first <= hold_first_r;
-        for (int r = 0; r < ANT_MAX; r++) begin
-          for (int k = 0; k < COLS_PER_BEAT; k++) begin
-            s3_prod_r[r][k] <= hold_prod_r[r][k];
-            s3_prod_r[r][COLS_PER_BEAT+k] <= s2_prod_r[r][k];
+        for (int r = 0; r < N_ANT; r++) begin
+          for (int c = 0; c < N_ANT; c++) begin
+            s3_prod_r[r][c] <= (c < COLS_PER_BEAT) ? hold_prod_r[r][c%COLS_PER_BEAT] :
+                                                     s2_prod_r[r][c%COLS_PER_BEAT];
           end
         end
         s3_ext_r  <= s2_ext_r;
@@ -318,36 +325,66 @@ module ank_ingest_h
   end
 
   // Normalized matrix into the QRD
-  qrd_in_t qrd_r;
+  cplx16_t     [ N_ANT-1:0][N_ANT-1:0] out_h_r;
+  logic        [ N_ANT-1:0][ IQ_W-1:0] out_ext_r;
+  logic signed [ EXP_W-1:0]            out_e_t_r;
+  logic        [TONE_W-1:0]            out_tone_r;
+  logic                                out_first_r;
+  logic                                out_last_r;
+  logic                                out_bank_r;
+  ctx_der_t                            out_ctx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-      qrd_r <= '0;
+      out_h_r <= '0;
+      out_ext_r <= '0;
+      out_e_t_r <= '0;
+      out_tone_r <= '0;
+      out_first_r <= 1'b0;
+      out_last_r <= 1'b0;
+      out_bank_r <= 1'b0;
+      out_ctx_r <= '0;
     end else if (advance) begin
       out_valid_r <= s3_valid_r;
       if (s3_valid_r) begin
-        for (int r = 0; r < ANT_MAX; r++) begin
-          for (int c = 0; c < ANT_MAX; c++) begin
-            qrd_r.h[r][c].re <= normalize_a(s3_prod_r[r][c][0], s3_lead_r);
-            qrd_r.h[r][c].im <= normalize_a(s3_prod_r[r][c][1], s3_lead_r);
+        for (int r = 0; r < N_ANT; r++) begin
+          for (int c = 0; c < N_ANT; c++) begin
+            out_h_r[r][c].re <= normalize_a(s3_prod_r[r][c][0], s3_lead_r);
+            out_h_r[r][c].im <= normalize_a(s3_prod_r[r][c][1], s3_lead_r);
           end
         end
-        for (int j = 0; j < ANT_MAX; j++) begin
-          qrd_r.ext[j] <= normalize_x(s3_ext_r[j], s3_lead_r);
+        for (int j = 0; j < N_ANT; j++) begin
+          out_ext_r[j] <= normalize_x(s3_ext_r[j], s3_lead_r);
         end
-        qrd_r.e_t   <= EXP_W'(E_T_BASE - 32'(s3_lead_r));
-        qrd_r.tone  <= s3_meta_r.tone;
-        qrd_r.first <= s3_meta_r.first;
-        qrd_r.last  <= s3_meta_r.last;
-        qrd_r.bank  <= s3_meta_r.bank;
-        qrd_r.ctx   <= s3_meta_r.ctx;
+        out_e_t_r   <= EXP_W'(E_T_BASE - 32'(s3_lead_r));
+        out_tone_r  <= s3_meta_r.tone;
+        out_first_r <= s3_meta_r.first;
+        out_last_r  <= s3_meta_r.last;
+        out_bank_r  <= s3_meta_r.bank;
+        out_ctx_r   <= s3_meta_r.ctx;
       end
     end
   end
 
+  // Rows and columns of absent antennas read zero
+  always_comb begin
+    o_qrd       = '0;
+    o_qrd.e_t   = out_e_t_r;
+    o_qrd.tone  = out_tone_r;
+    o_qrd.first = out_first_r;
+    o_qrd.last  = out_last_r;
+    o_qrd.bank  = out_bank_r;
+    o_qrd.ctx   = out_ctx_r;
+    for (int r = 0; r < N_ANT; r++) begin
+      for (int c = 0; c < N_ANT; c++) begin
+        o_qrd.h[r][c] = out_h_r[r][c];
+      end
+      o_qrd.ext[r] = out_ext_r[r];
+    end
+  end
+
   assign o_qrd_valid = out_valid_r;
-  assign o_qrd = qrd_r;
   assign o_busy = frame_busy || s1_valid_r || s2_valid_r || s3_valid_r || out_valid_r;
 
 `ifndef SYNTHESIS

@@ -114,30 +114,51 @@ module ank_ingest_y
       .o_busy      (frame_busy)
   );
 
-  // Output register
-  y_vec_t y_r;
+  // Output register, with the samples of absent antennas at zero
+  cplx16_t [   N_ANT-1:0] out_y_r;
+  logic    [  TONE_W-1:0] out_tone_r;
+  logic    [SYMBOL_W-1:0] out_symbol_r;
+  logic                   out_first_r;
+  logic                   out_last_r;
+  logic                   out_perr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-      y_r <= '0;
+      out_y_r <= '0;
+      out_tone_r <= '0;
+      out_symbol_r <= '0;
+      out_first_r <= 1'b0;
+      out_last_r <= 1'b0;
+      out_perr_r <= 1'b0;
     end else if (advance) begin
       out_valid_r <= beat;
       if (beat) begin
-        for (int r = 0; r < ANT_MAX; r++) begin
-          y_r.y[r] <= (pad || (r >= N_ANT)) ? '0 : i_y_tdata[32*r+:32];
+        for (int r = 0; r < N_ANT; r++) begin
+          out_y_r[r] <= pad ? '0 : i_y_tdata[32*r+:32];
         end
-        y_r.tone   <= tone;
-        y_r.symbol <= symbol;
-        y_r.first  <= first;
-        y_r.last   <= last;
-        y_r.perr   <= pad || index_err;
+        out_tone_r   <= tone;
+        out_symbol_r <= symbol;
+        out_first_r  <= first;
+        out_last_r   <= last;
+        out_perr_r   <= pad || index_err;
       end
     end
   end
 
+  always_comb begin
+    o_y        = '0;
+    o_y.tone   = out_tone_r;
+    o_y.symbol = out_symbol_r;
+    o_y.first  = out_first_r;
+    o_y.last   = out_last_r;
+    o_y.perr   = out_perr_r;
+    for (int r = 0; r < N_ANT; r++) begin
+      o_y.y[r] = out_y_r[r];
+    end
+  end
+
   assign o_y_valid = out_valid_r;
-  assign o_y = y_r;
   assign o_busy = frame_busy || out_valid_r;
 
 `ifndef SYNTHESIS

@@ -4,7 +4,9 @@
 // register the read data, PSLVERR and PREADY for the access clock, so a counter
 // is read and cleared at the end of the setup clock. Writes land at the end of
 // the access clock, and COMMIT and CTRL.SOFT_RESET act in that clock from
-// selects registered in the setup clock.
+// selects registered in the setup clock. In build J the ring registers answer
+// from the DMA, the settings come from descriptors, and a soft reset waits for
+// the DMA to drain before the data path is reset.
 module ank_regs
   import ank_pkg::*;
 #(
@@ -20,7 +22,10 @@ module ank_regs
     input  logic                  i_penable,
     input  logic                  i_pwrite,
     input  logic [APB_ADDR_W-1:0] i_paddr,
+    // Build J writes no settings, so it reads only the low bits
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [APB_DATA_W-1:0] i_pwdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [APB_DATA_W-1:0] o_prdata,
     output logic                  o_pready,
     output logic                  o_pslverr,
@@ -33,7 +38,16 @@ module ank_regs
     input  bank_state_e [1:0] i_bank_state,
     input  logic              i_idle,
     input  events_t           i_events,
-    output logic              o_irq
+    output logic              o_irq,
+
+    // Build J hooks: read only in build J, where the DMA drives them
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [APB_DATA_W-1:0] i_ext_rdata,
+    input  logic                  i_ext_err,
+    input  logic [           2:0] i_job_events,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  i_dma_drained,
+    output logic                  o_soft_req
 );
 
   // Register map
@@ -50,10 +64,13 @@ module ank_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG_RANK_THRESH = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BASE = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RING_BASE = 12'h080;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h414E_4B01;
   localparam int unsigned NUM_COUNTERS = 9;
-  localparam int unsigned INT_BITS = 4;
+  localparam int unsigned CNT_W = 32;
+  localparam int unsigned CNT_INC_W = PROTO_ERR_W;
+  localparam int unsigned INT_BITS = BUILD_J ? 7 : 4;
   localparam int unsigned SOFT_CNT_W = $clog2(SOFT_RESET_CYCLES + 1);
 
   // Counter slots in address order
@@ -72,6 +89,7 @@ module ank_regs
   localparam int unsigned INT_CTX_TAKEN = 1;
   localparam int unsigned INT_COMMIT_REFUSED = 2;
   localparam int unsigned INT_PROTO_ERR = 3;
+  localparam int unsigned INT_JOB_DONE = 4;
 
   // Codes the build supports
   localparam logic [3:0] QAM_OK = 4'((32'd1 << (QAM_MAX + 1)) - 1);
@@ -107,57 +125,75 @@ module ank_regs
   assign write_access = access && i_pwrite;
 
   // State
-  logic           [  APB_DATA_W-1:0]       prdata_r;
-  logic                                    pready_r;
-  logic                                    pslverr_r;
-  logic                                    commit_sel_r;
-  logic                                    soft_start_r;
-  logic           [  SOFT_CNT_W-1:0]       soft_cnt_r;
-  logic           [  SOFT_CNT_W-1:0]       soft_cnt_nxt;
-  commit_result_e                          commit_result_r;
-  logic           [    INT_BITS-1:0]       int_status_r;
-  logic           [    INT_BITS-1:0]       int_status_nxt;
-  logic           [    INT_BITS-1:0]       int_enable_r;
-  cfg_mode_t                               mode_r;
-  logic           [     ANT_MAX-1:0][ 1:0] qam_r;
-  logic           [        N0_W-1:0]       n0_r;
-  logic           [      TONE_W-1:0]       tones_m1_r;
-  logic           [    SYMBOL_W-1:0]       symbols_m1_r;
-  logic           [            15:0]       rank_thresh_r;
-  logic           [NUM_COUNTERS-1:0][31:0] cnt_r;
-  logic           [NUM_COUNTERS-1:0][31:0] cnt_nxt;
+  logic           [  APB_DATA_W-1:0]            prdata_r;
+  logic                                         pready_r;
+  logic                                         pslverr_r;
+  logic                                         commit_sel_r;
+  logic                                         soft_start_r;
+  logic                                         soft_pending_r;
+  logic                                         soft_pending_nxt;
+  logic           [  SOFT_CNT_W-1:0]            soft_cnt_r;
+  logic           [  SOFT_CNT_W-1:0]            soft_cnt_nxt;
+  commit_result_e                               commit_result_r;
+  logic           [    INT_BITS-1:0]            int_status_r;
+  logic           [    INT_BITS-1:0]            int_status_nxt;
+  logic           [    INT_BITS-1:0]            int_enable_r;
+  cfg_mode_t                                    mode_r;
+  logic           [     ANT_MAX-1:0][      1:0] qam_r;
+  logic           [        N0_W-1:0]            n0_r;
+  logic           [      TONE_W-1:0]            tones_m1_r;
+  logic           [    SYMBOL_W-1:0]            symbols_m1_r;
+  logic           [            15:0]            rank_thresh_r;
+  logic           [NUM_COUNTERS-1:0][CNT_W-1:0] cnt_r;
+  logic           [NUM_COUNTERS-1:0][CNT_W-1:0] cnt_nxt;
 
   // Address decode
-  logic                                    mapped;
-  logic                                    is_counter;
-  logic           [             3:0]       counter_sel;
-  logic           [  APB_DATA_W-1:0]       read_value;
+  logic                                         mapped;
+  logic                                         is_counter;
+  logic                                         is_ring;
+  logic           [             3:0]            counter_sel;
+  logic           [  APB_DATA_W-1:0]            read_value;
 
   assign counter_sel = i_paddr[5:2];
   assign is_counter = (i_paddr[APB_ADDR_W-1:6] == ADDR_CNT_BASE[APB_ADDR_W-1:6]) &&
                       (i_paddr[1:0] == 2'b00) &&
                       (32'(counter_sel) < NUM_COUNTERS);
+  assign is_ring = BUILD_J && (i_paddr[APB_ADDR_W-1:6] == ADDR_RING_BASE[APB_ADDR_W-1:6]);
 
+  // The settings and COMMIT exist in build S only
   always_comb begin
     mapped = 1'b1;
     unique case (i_paddr)
-      ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS, ADDR_INT_STATUS, ADDR_INT_ENABLE,
-      ADDR_CFG_MODE, ADDR_CFG_QAM, ADDR_CFG_N0, ADDR_CFG_SIZE, ADDR_CFG_RANK_THRESH,
-      ADDR_COMMIT:
-      mapped = 1'b1;
+      ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS, ADDR_INT_STATUS, ADDR_INT_ENABLE: mapped = 1'b1;
+      ADDR_CFG_MODE, ADDR_CFG_QAM, ADDR_CFG_N0, ADDR_CFG_SIZE, ADDR_CFG_RANK_THRESH, ADDR_COMMIT:
+      mapped = !BUILD_J;
       default: mapped = is_counter;
     endcase
   end
 
   // Soft reset
+  //
+  // In build S the data path reset starts in the write's access clock, as
+  // i_dma_drained is tied high. In build J the request waits in soft_pending_r,
+  // because the DMA sees o_soft_req only from the next clock and must drain
+  // first. A write during the count restarts it in both builds.
   logic soft_busy;
+  logic soft_active;
+  logic soft_restart;
+  logic soft_go;
 
-  assign soft_busy  = (soft_cnt_r != '0);
-  assign o_soft_rst = soft_start_r || (soft_cnt_r > SOFT_CNT_W'(1));
+  assign soft_busy = (soft_cnt_r != '0);
+  assign soft_active = soft_pending_r || soft_busy;
+  assign soft_restart = soft_start_r && soft_busy;
+  assign soft_go = ((soft_pending_r || (!BUILD_J && soft_start_r)) && i_dma_drained) ||
+                   soft_restart;
+  assign soft_pending_nxt = (soft_pending_r || (soft_start_r && !soft_busy)) && !soft_go;
+  assign o_soft_rst = soft_go || (soft_cnt_r > SOFT_CNT_W'(1));
+  assign o_soft_req = soft_active;
 
   always_comb begin
     soft_cnt_nxt = soft_cnt_r;
-    if (soft_start_r) begin
+    if (soft_go) begin
       soft_cnt_nxt = SOFT_CNT_W'(SOFT_RESET_CYCLES);
     end else if (soft_busy) begin
       soft_cnt_nxt = soft_cnt_r - SOFT_CNT_W'(1);
@@ -170,7 +206,7 @@ module ank_regs
 
   assign build_value = {15'd0, BUILD_J, 3'd0, 5'(KMAX), 2'd0, 2'(QAM_MAX), 4'(N_ANT)};
   assign status_value = {
-    22'd0, commit_result_r, soft_busy, i_idle, i_ctx_level, i_bank_state[1], i_bank_state[0]
+    22'd0, commit_result_r, soft_active, i_idle, i_ctx_level, i_bank_state[1], i_bank_state[0]
   };
 
   always_comb begin
@@ -178,7 +214,7 @@ module ank_regs
     unique case (i_paddr)
       ADDR_ID: read_value = ID_VALUE;
       ADDR_BUILD: read_value = build_value;
-      ADDR_CTRL: read_value = {31'd0, soft_busy};
+      ADDR_CTRL: read_value = {31'd0, soft_active};
       ADDR_STATUS: read_value = status_value;
       ADDR_INT_STATUS: read_value = 32'(int_status_r);
       ADDR_INT_ENABLE: read_value = 32'(int_enable_r);
@@ -204,6 +240,11 @@ module ank_regs
         end
       end
     endcase
+    if (is_ring) begin
+      read_value = i_ext_rdata;
+    end else if (!mapped) begin
+      read_value = '0;
+    end
   end
 
   // APB response
@@ -216,9 +257,9 @@ module ank_regs
       soft_start_r <= 1'b0;
     end else begin
       pready_r <= setup;
-      pslverr_r <= setup && !mapped;
+      pslverr_r <= setup && (is_ring ? i_ext_err : !mapped);
       prdata_r <= (setup && !i_pwrite) ? read_value : '0;
-      commit_sel_r <= setup && i_pwrite && (i_paddr == ADDR_COMMIT);
+      commit_sel_r <= !BUILD_J && setup && i_pwrite && (i_paddr == ADDR_COMMIT);
       soft_start_r <= setup && i_pwrite && (i_paddr == ADDR_CTRL) && i_pwdata[0];
     end
   end
@@ -244,7 +285,7 @@ module ank_regs
   end
 
   always_comb begin
-    if (soft_busy) begin
+    if (soft_active) begin
       commit_code = COMMIT_SOFT_RESET;
     end else if (illegal) begin
       commit_code = COMMIT_ILLEGAL;
@@ -273,26 +314,44 @@ module ank_regs
     o_ctx.rank_thresh = rank_thresh_r;
   end
 
-  // Settings and control writes
+  // Control writes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      soft_pending_r <= 1'b0;
       soft_cnt_r <= '0;
       commit_result_r <= COMMIT_TAKEN;
       int_enable_r <= '0;
-      mode_r <= MODE_RESET;
-      qam_r <= QAM_RESET;
-      n0_r <= '0;
-      tones_m1_r <= TONES_M1_RESET;
-      symbols_m1_r <= SYMBOLS_M1_RESET;
-      rank_thresh_r <= '0;
     end else begin
+      soft_pending_r <= soft_pending_nxt;
       soft_cnt_r <= soft_cnt_nxt;
       if (commit_sel_r) begin
         commit_result_r <= commit_code;
       end
-      if (write_access) begin
+      if (write_access && (i_paddr == ADDR_INT_ENABLE)) begin
+        int_enable_r <= i_pwdata[INT_BITS-1:0];
+      end
+    end
+  end
+
+  // Settings shadow, held at its reset values in build J
+  if (BUILD_J) begin : g_fixed_settings
+    assign mode_r = MODE_RESET;
+    assign qam_r = QAM_RESET;
+    assign n0_r = '0;
+    assign tones_m1_r = TONES_M1_RESET;
+    assign symbols_m1_r = SYMBOLS_M1_RESET;
+    assign rank_thresh_r = '0;
+  end else begin : g_settings
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        mode_r <= MODE_RESET;
+        qam_r <= QAM_RESET;
+        n0_r <= '0;
+        tones_m1_r <= TONES_M1_RESET;
+        symbols_m1_r <= SYMBOLS_M1_RESET;
+        rank_thresh_r <= '0;
+      end else if (write_access) begin
         unique case (i_paddr)
-          ADDR_INT_ENABLE: int_enable_r <= i_pwdata[INT_BITS-1:0];
           ADDR_CFG_MODE: begin
             mode_r.nstreams <= i_pwdata[2:0];
             mode_r.kcode <= i_pwdata[5:4];
@@ -323,7 +382,12 @@ module ank_regs
   assign int_events[INT_PACKET_DONE] = i_events.packet_done;
   assign int_events[INT_CTX_TAKEN] = i_events.ctx_taken;
   assign int_events[INT_COMMIT_REFUSED] = commit_refused;
-  assign int_events[INT_PROTO_ERR] = i_events.proto_err;
+  assign int_events[INT_PROTO_ERR] = (i_events.proto_err != '0);
+
+  if (BUILD_J) begin : g_job_events
+    assign int_events[INT_BITS-1:INT_JOB_DONE] = i_job_events;
+  end
+
   assign int_clear = (write_access && (i_paddr == ADDR_INT_STATUS)) ? i_pwdata[INT_BITS-1:0] : '0;
   assign int_status_nxt = (int_status_r & ~int_clear) | int_events;
 
@@ -338,26 +402,31 @@ module ank_regs
   assign o_irq = |(int_status_r & int_enable_r);
 
   // Statistics counters
-  logic [NUM_COUNTERS-1:0] cnt_event;
+  //
+  // Each counter adds the events of its clock, up to two protocol errors, and
+  // stops at its largest value.
+  logic [NUM_COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc;
+  logic [NUM_COUNTERS-1:0][      CNT_W:0] cnt_sum;
 
-  assign cnt_event[CNT_VECTORS] = i_events.vector_out;
-  assign cnt_event[CNT_PACKETS] = i_events.packet_done;
-  assign cnt_event[CNT_RANK_DEF] = i_events.rank_def_tone;
-  assign cnt_event[CNT_PED_SAT] = i_events.ped_sat;
-  assign cnt_event[CNT_LLR_CLIP] = i_events.llr_clip;
-  assign cnt_event[CNT_ZSAT] = i_events.zsat;
-  assign cnt_event[CNT_PROTO_ERR] = i_events.proto_err;
-  assign cnt_event[CNT_REFUSED] = commit_refused;
-  assign cnt_event[CNT_STALL] = i_events.stall_cycle;
+  assign cnt_inc[CNT_VECTORS] = CNT_INC_W'(i_events.vector_out);
+  assign cnt_inc[CNT_PACKETS] = CNT_INC_W'(i_events.packet_done);
+  assign cnt_inc[CNT_RANK_DEF] = CNT_INC_W'(i_events.rank_def_tone);
+  assign cnt_inc[CNT_PED_SAT] = CNT_INC_W'(i_events.ped_sat);
+  assign cnt_inc[CNT_LLR_CLIP] = CNT_INC_W'(i_events.llr_clip);
+  assign cnt_inc[CNT_ZSAT] = CNT_INC_W'(i_events.zsat);
+  assign cnt_inc[CNT_PROTO_ERR] = CNT_INC_W'(i_events.proto_err);
+  assign cnt_inc[CNT_REFUSED] = CNT_INC_W'(commit_refused);
+  assign cnt_inc[CNT_STALL] = CNT_INC_W'(i_events.stall_cycle);
 
   always_comb begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
+      cnt_sum[i] = (CNT_W + 1)'(cnt_r[i]) + (CNT_W + 1)'(cnt_inc[i]);
       if (setup && !i_pwrite && is_counter && (32'(counter_sel) == i)) begin
-        cnt_nxt[i] = {31'd0, cnt_event[i]};
-      end else if (cnt_event[i] && (cnt_r[i] != '1)) begin
-        cnt_nxt[i] = cnt_r[i] + 32'd1;
+        cnt_nxt[i] = CNT_W'(cnt_inc[i]);
+      end else if (cnt_sum[i][CNT_W]) begin
+        cnt_nxt[i] = '1;
       end else begin
-        cnt_nxt[i] = cnt_r[i];
+        cnt_nxt[i] = cnt_sum[i][CNT_W-1:0];
       end
     end
   end
@@ -380,10 +449,25 @@ module ank_regs
 
   a_push_only_when_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_ctx_push |-> (i_ctx_level < 2'(CTX_QUEUE_DEPTH)) && !soft_busy);
+                   o_ctx_push |-> (i_ctx_level < 2'(CTX_QUEUE_DEPTH)) && !soft_active);
 
   a_no_push_in_soft_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_soft_rst |-> !o_ctx_push);
+
+  // Soft reset: a request either waits for the drain or counts, never both
+  a_pending_or_counting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(soft_pending_r && soft_busy));
+
+  if (BUILD_J) begin : g_checks_j
+    a_request_covers_reset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_soft_rst |-> o_soft_req);
+
+    a_no_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ctx_push && !commit_sel_r);
+  end else begin : g_checks_s
+    a_never_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !soft_pending_r);
+  end
 `endif
 
 endmodule

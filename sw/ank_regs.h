@@ -83,6 +83,12 @@
 #define ANK_INT_PROTO_ERR        0x00000008u
 #define ANK_INT_MASK             0x0000000Fu
 
+/* Build J only; build S reads these bits as zero */
+#define ANK_INT_JOB_DONE         0x00000010u
+#define ANK_INT_RING_EMPTY       0x00000020u
+#define ANK_INT_BUS_ERR          0x00000040u
+#define ANK_INT_MASK_J           0x0000007Fu
+
 /* CFG_MODE */
 #define ANK_CFG_MODE_N_SHIFT     0u
 #define ANK_CFG_MODE_N_MASK      0x00000007u

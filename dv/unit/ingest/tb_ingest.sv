@@ -51,7 +51,7 @@ module tb_ingest #(
   logic                    yv_valid;
   logic                    yv_ready;
   y_vec_t                  yv;
-  logic                    ev_proto_err;
+  logic    [PROTO_ERR_W-1:0] ev_proto_err;
   logic                    ev_ctx_taken;
   logic                    busy;
 
@@ -205,16 +205,19 @@ module tb_ingest #(
     bit perr;
   } exp_y_t;
 
+  // err marks a beat that the framing rules call faulty
   typedef struct {
     logic [H_TDATA_W-1:0] data;
     logic [H_TUSER_W-1:0] user;
     logic                 last;
+    bit                   err;
   } h_beat_t;
 
   typedef struct {
     logic [Y_TDATA_W-1:0] data;
     logic [Y_TUSER_W-1:0] user;
     logic                 last;
+    bit                   err;
   } y_beat_t;
 
   typedef enum {
@@ -326,6 +329,7 @@ module tb_ingest #(
         beat.user = beat.user ^ 10'h2A5;
         expected_errors++;
       end
+      beat.err = (beat.user != 10'(t)) || (beat.last != (b == beats - 1));
       h_beats.push_back(beat);
     end
     if (h_fault == FR_SURPLUS) begin
@@ -333,6 +337,7 @@ module tb_ingest #(
       extra.data = {8{32'hDEAD_BEEF}};
       extra.user = 10'(tones + 1);
       extra.last = 1'b1;
+      extra.err  = 1'b0;
       h_beats.push_back(extra);
     end
     if ((h_fault != FR_CLEAN) && (h_fault != FR_INDEX_ALL)) expected_errors++;
@@ -400,6 +405,7 @@ module tb_ingest #(
         beat.user = beat.user ^ 22'h15A5A5;
         e.perr = 1'b1;
       end
+      beat.err = (beat.user != {12'(s), 10'(t)}) || (beat.last != (b == beats - 1));
       if ((y_fault == FR_EARLY) && (b > cut)) begin
         for (int r = 0; r < 4; r++) begin
           e.re[r] = 0;
@@ -416,6 +422,7 @@ module tb_ingest #(
       extra.data = {4{32'hBAD0_0BAD}};
       extra.user = {12'd3, 10'd5};
       extra.last = 1'b0;
+      extra.err  = 1'b0;
       y_beats.push_back(extra);
       extra.user = {12'd0, 10'd9};
       extra.last = 1'b1;
@@ -436,7 +443,20 @@ module tb_ingest #(
   bit          h_hold = 1'b0;
   bit          y_hold = 1'b0;
 
+  // Protocol errors of the beats taken in a clock are due in the next clock
+  int err_due = 0;
+  int clocks_with_two = 0;
+
   always @(posedge clk) begin
+    if (rst_n) begin
+      check(int'(ev_proto_err) == err_due, $sformatf(
+            "protocol error event %0d, expected %0d for the beats of the clock before",
+            ev_proto_err,
+            err_due
+            ));
+      if (ev_proto_err == 2'd2) clocks_with_two++;
+    end
+    err_due = 0;
     if (!rst_n || !sources_on) begin
       h_hold <= 1'b0;
       y_hold <= 1'b0;
@@ -444,9 +464,11 @@ module tb_ingest #(
       h_hold <= h_tvalid && !h_tready;
       y_hold <= y_tvalid && !y_tready;
       if (h_tvalid && h_tready) begin
+        err_due += int'(h_beats[0].err);
         void'(h_beats.pop_front());
       end
       if (y_tvalid && y_tready) begin
+        err_due += int'(y_beats[0].err);
         void'(y_beats.pop_front());
       end
     end
@@ -509,7 +531,7 @@ module tb_ingest #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (ev_proto_err) seen_errors++;
+      seen_errors += int'(ev_proto_err);
       if (ev_ctx_taken) seen_taken++;
       if (qrd_valid && qrd_ready) begin
         qrd_seen++;
@@ -727,6 +749,20 @@ module tb_ingest #(
     check_errors("errors on both streams");
     check(seen_taken == packets_built, $sformatf(
           "%0d contexts taken for %0d packets", seen_taken, packets_built));
+
+    // Both streams faulty in the same clocks for several hundred clocks, far
+    // past any backlog a one-a-clock event could hide
+    begin
+      int mark;
+      mark = clocks_with_two;
+      for (int p = 0; p < 4; p++) begin
+        build_packet(rand_ctx(32, 4, rand_n0()), FR_INDEX_ALL, FR_INDEX_ALL, -1);
+      end
+      wait_drained(4000, "long run of errors on both streams");
+      check_errors("long run of errors on both streams");
+      check(clocks_with_two - mark >= 200, $sformatf(
+            "%0d clocks with errors on both streams", clocks_with_two - mark));
+    end
 
     // H waits at its first beat for a late commit (DR1)
     begin

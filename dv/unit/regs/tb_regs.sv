@@ -1,6 +1,19 @@
-// Unit testbench of the register file, full and small builds side by side
-module tb_regs;
+// Unit testbench of the register file, full and small builds side by side.
+// With REGS_BUILD_J defined it runs both as build J.
+`ifdef REGS_BUILD_J
+`define TB_REGS_NAME tb_regs_j
+`else
+`define TB_REGS_NAME tb_regs
+`endif
+
+module `TB_REGS_NAME;
   import ank_pkg::*;
+
+`ifdef REGS_BUILD_J
+  localparam bit BUILD_J = 1'b1;
+`else
+  localparam bit BUILD_J = 1'b0;
+`endif
 
   localparam int unsigned WATCHDOG_CLOCKS = 100000;
   localparam int unsigned DUTS = 2;
@@ -21,7 +34,11 @@ module tb_regs;
   localparam logic [11:0] A_CFG_RANK = 12'h030;
   localparam logic [11:0] A_COMMIT = 12'h034;
   localparam logic [11:0] A_CNT0 = 12'h040;
+  localparam logic [11:0] A_RING0 = 12'h080;
+  localparam logic [11:0] A_RING_END = 12'h0BC;
   localparam int unsigned COUNTERS = 9;
+  localparam int unsigned CNT_PROTO = 6;
+  localparam int unsigned INT_PROTO = 3;
 
   localparam logic [31:0] MODE_RESET = 32'h007F_0014;
   localparam logic [31:0] QAM_RESET = 32'h0000_2222;
@@ -32,7 +49,8 @@ module tb_regs;
   localparam logic [31:0] QAM_MASK = 32'h0000_3333;
   localparam logic [31:0] SIZE_MASK = 32'h0FFF_03FF;
   localparam logic [31:0] RANK_MASK = 32'h0000_FFFF;
-  localparam logic [31:0] INT_MASK = 32'h0000_000F;
+  localparam logic [31:0] INT_MASK = BUILD_J ? 32'h0000_007F : 32'h0000_000F;
+  localparam logic [31:0] BUILD_J_BIT = 32'(BUILD_J) << 16;
 
   // Clock, reset, checks
   logic clk = 1'b0;
@@ -60,6 +78,11 @@ module tb_regs;
     $fatal(1, "watchdog: testbench did not finish in %0d clocks", WATCHDOG_CLOCKS);
   end
 
+  // Clock number: cycle is n during the clock that ends at the n+1th edge
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
   // APB bus and side inputs
   logic        [DUTS-1:0]       psel;
   logic                         penable;
@@ -77,57 +100,107 @@ module tb_regs;
   logic                         idle;
   events_t                      events;
   logic        [DUTS-1:0]       irq;
+  logic        [    31:0]       ext_rdata;
+  logic                         ext_err;
+  logic        [     2:0]       job_events;
+  logic                         dma_drained;
+  logic        [DUTS-1:0]       soft_req;
+
+  // Random event traffic replaces the directed events while stress_on is set
+  bit                           stress_on = 1'b0;
+  events_t                      stress_events;
+  logic        [     2:0]       stress_job;
+  events_t                      dut_events;
+  logic        [     2:0]       dut_job;
+
+  assign dut_events = stress_on ? stress_events : events;
+  assign dut_job    = stress_on ? stress_job : job_events;
+
+  // Ring registers as the DMA answers them: from the address in the setup
+  // clock, and garbage in the access clock, which must never be used
+  function automatic logic [31:0] ring_value(input logic [11:0] addr);
+    return {8'hC3, ~addr[7:0], 4'h5, addr};
+  endfunction
+
+  function automatic logic ring_fault(input logic [11:0] addr);
+    return addr[2] ^ addr[4] ^ (addr[1:0] != 2'b00);
+  endfunction
+
+  always_comb begin
+    ext_rdata = ring_value(paddr);
+    ext_err   = ring_fault(paddr);
+    if (penable) begin
+      ext_rdata = 32'hDEAD_BEEF;
+      ext_err   = !ext_err;
+    end
+  end
+
+  // DMA drained from drain_from to drain_to
+  int drain_from = 0;
+  int drain_to = 32'h7FFF_FFFF;
+
+  assign dma_drained = !BUILD_J || ((cycle >= drain_from) && (cycle <= drain_to));
 
   ank_regs #(
       .N_ANT  (4),
       .QAM_MAX(3),
       .KMAX   (16),
-      .BUILD_J(1'b0)
+      .BUILD_J(BUILD_J)
   ) u_full (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_psel      (psel[FULL]),
-      .i_penable   (penable),
-      .i_pwrite    (pwrite),
-      .i_paddr     (paddr),
-      .i_pwdata    (pwdata),
-      .o_prdata    (prdata[FULL]),
-      .o_pready    (pready[FULL]),
-      .o_pslverr   (pslverr[FULL]),
-      .o_ctx_push  (ctx_push[FULL]),
-      .o_ctx       (ctx[FULL]),
-      .i_ctx_level (ctx_level[FULL]),
-      .o_soft_rst  (soft_rst[FULL]),
-      .i_bank_state(bank_state),
-      .i_idle      (idle),
-      .i_events    (events),
-      .o_irq       (irq[FULL])
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel[FULL]),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .o_prdata     (prdata[FULL]),
+      .o_pready     (pready[FULL]),
+      .o_pslverr    (pslverr[FULL]),
+      .o_ctx_push   (ctx_push[FULL]),
+      .o_ctx        (ctx[FULL]),
+      .i_ctx_level  (ctx_level[FULL]),
+      .o_soft_rst   (soft_rst[FULL]),
+      .i_bank_state (bank_state),
+      .i_idle       (idle),
+      .i_events     (dut_events),
+      .o_irq        (irq[FULL]),
+      .i_ext_rdata  (ext_rdata),
+      .i_ext_err    (ext_err),
+      .i_job_events (dut_job),
+      .i_dma_drained(dma_drained),
+      .o_soft_req   (soft_req[FULL])
   );
 
   ank_regs #(
       .N_ANT  (2),
       .QAM_MAX(1),
       .KMAX   (4),
-      .BUILD_J(1'b0)
+      .BUILD_J(BUILD_J)
   ) u_small (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_psel      (psel[SMALL]),
-      .i_penable   (penable),
-      .i_pwrite    (pwrite),
-      .i_paddr     (paddr),
-      .i_pwdata    (pwdata),
-      .o_prdata    (prdata[SMALL]),
-      .o_pready    (pready[SMALL]),
-      .o_pslverr   (pslverr[SMALL]),
-      .o_ctx_push  (ctx_push[SMALL]),
-      .o_ctx       (ctx[SMALL]),
-      .i_ctx_level (ctx_level[SMALL]),
-      .o_soft_rst  (soft_rst[SMALL]),
-      .i_bank_state(bank_state),
-      .i_idle      (idle),
-      .i_events    (events),
-      .o_irq       (irq[SMALL])
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel[SMALL]),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .o_prdata     (prdata[SMALL]),
+      .o_pready     (pready[SMALL]),
+      .o_pslverr    (pslverr[SMALL]),
+      .o_ctx_push   (ctx_push[SMALL]),
+      .o_ctx        (ctx[SMALL]),
+      .i_ctx_level  (ctx_level[SMALL]),
+      .o_soft_rst   (soft_rst[SMALL]),
+      .i_bank_state (bank_state),
+      .i_idle       (idle),
+      .i_events     (dut_events),
+      .o_irq        (irq[SMALL]),
+      .i_ext_rdata  (ext_rdata),
+      .i_ext_err    (ext_err),
+      .i_job_events (dut_job),
+      .i_dma_drained(dma_drained),
+      .o_soft_req   (soft_req[SMALL])
   );
 
   // Context queue and data path reset, modelled as the core connects them
@@ -166,8 +239,11 @@ module tb_regs;
   // APB transfers, started just after a falling edge
   events_t            ev_setup;
   events_t            ev_access;
+  logic    [     2:0] job_setup;
+  logic    [     2:0] job_access;
   logic    [DUTS-1:0] pop_access;
   int                 target;
+  int                 setup_cycle;
 
   task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                      output logic [31:0] rdata, output logic err);
@@ -178,9 +254,12 @@ module tb_regs;
     paddr = addr;
     pwdata = wdata;
     events = ev_setup;
+    job_events = job_setup;
+    setup_cycle = cycle;
     @(negedge clk);
     penable = 1'b1;
     events = ev_access;
+    job_events = job_access;
     pop = pop_access;
     check(pready[target] === 1'b1, $sformatf("PREADY in the access phase of 0x%03h", addr));
     rdata = prdata[target];
@@ -189,9 +268,12 @@ module tb_regs;
     psel = '0;
     penable = 1'b0;
     events = '0;
+    job_events = '0;
     pop = '0;
     ev_setup = '0;
     ev_access = '0;
+    job_setup = '0;
+    job_access = '0;
     pop_access = '0;
     check(pready[target] === 1'b0, "PREADY low after the access");
   endtask
@@ -226,7 +308,7 @@ module tb_regs;
   endtask
 
   function automatic logic [31:0] build_word(input int ant, input int qam, input int kmax);
-    return 32'(ant) | (32'(qam) << 4) | (32'(kmax) << 8);
+    return 32'(ant) | (32'(qam) << 4) | (32'(kmax) << 8) | BUILD_J_BIT;
   endfunction
 
   function automatic events_t one_event(input int counter);
@@ -272,29 +354,8 @@ module tb_regs;
   int          soft_before;
   logic [31:0] refused_before;
 
-  initial begin
-    psel = '0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    events = '0;
-    pop = '0;
-    ev_setup = '0;
-    ev_access = '0;
-    pop_access = '0;
-    bank_state = {BANK_FREE, BANK_FREE};
-    idle = 1'b1;
-    target = FULL;
-    for (int d = 0; d < DUTS; d++) begin
-      pushes[d] = 0;
-      soft_high[d] = 0;
-    end
-
-    @(negedge clk);
-    check(pready === '0, "PREADY low in reset");
-    do_reset();
-
+  // Build S: the register map with its settings and commits
+  task automatic test_build_s();
     // Reset values of both builds, first access right after reset
     for (int d = 0; d < DUTS; d++) begin
       target = d;
@@ -598,9 +659,498 @@ module tb_regs;
     expect_rd(A_STATUS, 32'h40, "STATUS back to reset");
     expect_rd(A_CNT0 + 12'h1C, 32'h0, "counter back to reset");
 
+  endtask
+
+  // Counter and interrupt model, written from the interface's rules: a read
+  // returns the value at the start of its setup clock and leaves the events of
+  // that clock, and a W1C in its access clock clears before that clock's events
+  bit          model_on = 1'b0;
+  logic [31:0] cnt_model       [DUTS] [COUNTERS];
+  logic [31:0] int_model       [DUTS];
+  logic [31:0] enable_model    [DUTS];
+  logic [31:0] read_expected   [DUTS];
+  bit          read_modelled   [DUTS];
+  int          model_reads = 0;
+
+  function automatic int event_count(input events_t ev, input int counter);
+    unique case (counter)
+      0: return int'(ev.vector_out);
+      1: return int'(ev.packet_done);
+      2: return int'(ev.rank_def_tone);
+      3: return int'(ev.ped_sat);
+      4: return int'(ev.llr_clip);
+      5: return int'(ev.zsat);
+      6: return int'(ev.proto_err);
+      8: return int'(ev.stall_cycle);
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] int_bits(input events_t ev, input logic [2:0] job);
+    logic [31:0] bits;
+    bits = '0;
+    bits[0] = ev.packet_done;
+    bits[1] = ev.ctx_taken;
+    bits[3] = (ev.proto_err != '0);
+    if (BUILD_J) bits[6:4] = job;
+    return bits;
+  endfunction
+
+  always @(posedge clk) begin
+    if (model_on && rst_n) begin
+      for (int d = 0; d < DUTS; d++) begin
+        logic        setup_d;
+        logic        access_d;
+        logic [32:0] sum;
+        logic [31:0] clear;
+        setup_d  = psel[d] && !penable;
+        access_d = psel[d] && penable;
+        check(
+            irq[d] === |(int_model[d] & enable_model[d]), $sformatf(
+            "dut %0d clock %0d: o_irq %0b against INT_STATUS 0x%02h", d, cycle, irq[d], int_model[d]
+            ));
+        if (access_d && !pwrite && read_modelled[d]) begin
+          check_eq(prdata[d], read_expected[d], $sformatf(
+                   "dut %0d clock %0d: read of 0x%03h", d, cycle, paddr));
+          model_reads++;
+        end
+        if (setup_d) begin
+          read_modelled[d] = 1'b0;
+          if (!pwrite && (paddr == A_INT_STATUS)) begin
+            read_expected[d] = int_model[d];
+            read_modelled[d] = 1'b1;
+          end
+        end
+        for (int c = 0; c < COUNTERS; c++) begin
+          if (setup_d && !pwrite && (paddr == A_CNT0 + 12'(4 * c))) begin
+            read_expected[d] = cnt_model[d][c];
+            read_modelled[d] = 1'b1;
+            cnt_model[d][c]  = 32'(event_count(dut_events, c));
+          end else begin
+            sum = {1'b0, cnt_model[d][c]} + 33'(event_count(dut_events, c));
+            cnt_model[d][c] = sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+          end
+        end
+        clear = (access_d && pwrite && (paddr == A_INT_STATUS)) ? (pwdata & INT_MASK) : '0;
+        int_model[d] = (int_model[d] & ~clear) | int_bits(dut_events, dut_job);
+      end
+    end
+  end
+
+  // Random events in every clock, or every event at once with two protocol
+  // errors when stress_full is set
+  bit stress_full = 1'b0;
+
+  always @(negedge clk) begin
+    if (stress_full) begin
+      stress_events <= '1;
+      stress_events.proto_err <= PROTO_ERR_W'(2);
+      stress_job <= '1;
+    end else begin
+      stress_events <= events_t'($urandom);
+      stress_events.proto_err <= PROTO_ERR_W'($urandom_range(0, 2));
+      stress_job <= 3'($urandom);
+    end
+  end
+
+  // Reads racing increments in every clock, with W1C writes among them
+  task automatic test_counter_stress();
+    int          reads_before;
+    logic [31:0] enable;
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      for (int c = 0; c < COUNTERS; c++) begin
+        rd(A_CNT0 + 12'(4 * c), data);
+      end
+      enable = (d == FULL) ? (32'h1 << INT_PROTO) : INT_MASK;
+      wr(A_INT_ENABLE, enable);
+      wr(A_INT_STATUS, INT_MASK);
+      enable_model[d]  = enable;
+      int_model[d]     = '0;
+      read_modelled[d] = 1'b0;
+      for (int c = 0; c < COUNTERS; c++) begin
+        cnt_model[d][c] = '0;
+      end
+    end
+    reads_before = model_reads;
+    model_on = 1'b1;
+    for (int phase = 0; phase < 2; phase++) begin
+      stress_full = (phase == 0);
+      @(negedge clk);
+      stress_on = 1'b1;
+      for (int n = 0; n < 400; n++) begin
+        int pick;
+        target = $urandom_range(0, DUTS - 1);
+        pick   = $urandom_range(0, 99);
+        if (pick < 70) begin
+          rd(A_CNT0 + 12'(4 * $urandom_range(0, COUNTERS - 1)), data);
+        end else if (pick < 85) begin
+          rd(A_INT_STATUS, data);
+        end else begin
+          wr(A_INT_STATUS, $urandom);
+        end
+        if ($urandom_range(0, 3) == 0) idle_clocks($urandom_range(1, 3));
+      end
+      stress_on = 1'b0;
+      idle_clocks(2);
+      for (int d = 0; d < DUTS; d++) begin
+        target = d;
+        for (int c = 0; c < COUNTERS; c++) begin
+          rd(A_CNT0 + 12'(4 * c), data);
+        end
+        rd(A_INT_STATUS, data);
+      end
+    end
+    check(model_reads - reads_before >= 600, $sformatf(
+          "%0d reads compared with the model", model_reads - reads_before));
+    model_on = 1'b0;
+    target   = FULL;
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      wr(A_INT_ENABLE, 32'h0);
+      wr(A_INT_STATUS, INT_MASK);
+    end
+    target = FULL;
+  endtask
+
+  // Two protocol errors in one clock: count, saturation and interrupt timing
+  task automatic test_two_errors();
+    events_t two;
+    two = '0;
+    two.proto_err = PROTO_ERR_W'(2);
+    target = FULL;
+    rd(A_CNT0 + 12'(4 * CNT_PROTO), data);
+    repeat (5) pulse(two);
+    ev_setup  = two;
+    ev_access = two;
+    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd10, "ten errors before a read racing two pairs");
+    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd4, "both pairs of the read's clocks kept");
+    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd0, "protocol error counter empty");
+
+    force u_full.cnt_r[CNT_PROTO] = 32'hFFFF_FFFC;
+    @(negedge clk);
+    release u_full.cnt_r[CNT_PROTO];
+    pulse(two);
+    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'hFFFF_FFFE, "two errors below the top");
+    force u_full.cnt_r[CNT_PROTO] = 32'hFFFF_FFFE;
+    @(negedge clk);
+    release u_full.cnt_r[CNT_PROTO];
+    pulse(two);
+    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'hFFFF_FFFF,
+              "two errors one below the top stop there");
+    force u_full.cnt_r[CNT_PROTO] = 32'hFFFF_FFFD;
+    @(negedge clk);
+    release u_full.cnt_r[CNT_PROTO];
+    pulse(two);
+    pulse(two);
+    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'hFFFF_FFFF, "errors at the top are held");
+
+    // PROTO_ERR is raised at the end of the clock of its event
+    wr(A_INT_STATUS, INT_MASK);
+    wr(A_INT_ENABLE, 32'h1 << INT_PROTO);
+    for (int n = 1; n <= 2; n++) begin
+      events = '0;
+      events.proto_err = PROTO_ERR_W'(n);
+      #1;
+      check(irq[FULL] === 1'b0, $sformatf("%0d errors: o_irq low in the clock of the event", n));
+      @(negedge clk);
+      events = '0;
+      check(irq[FULL] === 1'b1, $sformatf("%0d errors: o_irq high in the next clock", n));
+      expect_rd(A_INT_STATUS, 32'h1 << INT_PROTO, "PROTO_ERR read in the next clock");
+      expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'(n), "count read in the next clock");
+      wr(A_INT_STATUS, 32'h1 << INT_PROTO);
+      check(irq[FULL] === 1'b0, "o_irq low after the clear");
+    end
+    wr(A_INT_ENABLE, 32'h0);
+  endtask
+
+  // Soft reset windows by clock number, checked in every clock while watched
+  bit soft_watch = 1'b0;
+  int req_from;
+  int req_to;
+  int dp_from;
+  int dp_to;
+
+  always @(posedge clk) begin
+    if (soft_watch && rst_n) begin
+      check(soft_req[FULL] === ((cycle >= req_from) && (cycle <= req_to)), $sformatf(
+            "clock %0d: o_soft_req %0b, expected high in clocks %0d to %0d",
+            cycle,
+            soft_req[FULL],
+            req_from,
+            req_to
+            ));
+      check(dp_rst_n[FULL] === !((cycle >= dp_from) && (cycle <= dp_to)), $sformatf(
+            "clock %0d: data path reset %0b, expected in clocks %0d to %0d",
+            cycle,
+            !dp_rst_n[FULL],
+            dp_from,
+            dp_to
+            ));
+    end
+  end
+
+  // Wait until the clock before the one given, so a transfer started now has
+  // its access clock there
+  task automatic wait_access_at(input int access);
+    while (cycle < access - 1) @(negedge clk);
+    check(cycle == access - 1, $sformatf("transfer placed at clock %0d", access));
+  endtask
+
+  // One build J soft reset. The DMA is drained from clock delay after the
+  // write's access clock A. A second write has its access clock at second,
+  // or none when second is 0. With reads set, CTRL and STATUS are read back
+  // to back throughout.
+  task automatic soft_case_j(input int delay, input int second, input bit reads, input string what);
+    int access;
+    int drained_at;
+    int start;
+    int soft_before;
+    int restart;
+    soft_before = soft_high[FULL];
+    access = cycle + 1;
+    drained_at = access + delay;
+    start = (drained_at > access) ? drained_at : access + 1;
+    drain_from = drained_at;
+    drain_to = 32'h7FFF_FFFF;
+    restart = 0;
+    if (second > start) begin
+      restart  = second;
+      drain_to = start;
+    end
+    req_from = access + 1;
+    dp_from = start + 1;
+    dp_to = ((restart > 0) ? restart : start) + SOFT_RESET_CYCLES;
+    req_to = dp_to;
+    soft_watch = 1'b1;
+    wr(A_CTRL, 32'h1);
+    check(setup_cycle + 1 == access, {what, ": write placed"});
+    if (second > 0) begin
+      wait_access_at(second);
+      wr(A_CTRL, 32'h1);
+    end
+    if (reads) begin
+      int n;
+      n = 0;
+      while (cycle <= req_to + 2) begin
+        logic [31:0] value;
+        logic        expected;
+        rd(((n % 2) == 0) ? A_CTRL : A_STATUS, value);
+        expected = (setup_cycle >= req_from) && (setup_cycle <= req_to);
+        check(((n % 2) == 0) ? (value[0] == expected) : (value[7] == expected), $sformatf(
+              "%s: SOFT_RESET bit in a read set up in clock %0d, expected %0b",
+              what,
+              setup_cycle,
+              expected
+              ));
+        n++;
+      end
+    end
+    while (cycle <= req_to + 3) @(negedge clk);
+    soft_watch = 1'b0;
+    check(soft_high[FULL] - soft_before == dp_to - dp_from + 1, $sformatf(
+          "%s: data path reset for %0d clocks", what, soft_high[FULL] - soft_before));
+    expect_rd(A_CTRL, 32'h0, {what, ": SOFT_RESET clear at the end"});
+    drain_from = 0;
+    drain_to   = 32'h7FFF_FFFF;
+  endtask
+
+  // Build S ignores the build J hooks
+  task automatic test_s_without_j();
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      wr(A_INT_STATUS, INT_MASK);
+      for (logic [11:0] a = A_RING0; a <= A_RING_END; a += 12'h4) begin
+        apb(1'b0, a, '0, data, err);
+        check(err === 1'b1, $sformatf("build S: PSLVERR on read of 0x%03h", a));
+        check_eq(data, 32'h0, $sformatf("build S: read of 0x%03h", a));
+        apb(1'b1, a, 32'hFFFF_FFFF, data, err);
+        check(err === 1'b1, $sformatf("build S: PSLVERR on write of 0x%03h", a));
+      end
+      job_events = '1;
+      @(negedge clk);
+      job_events = '0;
+      wr(A_INT_ENABLE, 32'hFFFF_FFFF);
+      expect_rd(A_INT_ENABLE, 32'hF, "build S: INT_ENABLE has bits 3:0");
+      expect_rd(A_INT_STATUS, 32'h0, "build S: job events raise nothing");
+      check(irq[d] === 1'b0, "build S: no IRQ from job events");
+      wr(A_INT_ENABLE, 32'h0);
+      check(soft_req[d] === 1'b0, "build S: no soft reset request at rest");
+      wr(A_CTRL, 32'h1);
+      check(soft_req[d] === 1'b1 && !dp_rst_n[d], "build S: request with the data path reset");
+      idle_clocks(SOFT_RESET_CYCLES);
+      check(soft_req[d] === 1'b0 && dp_rst_n[d], "build S: request ends with the reset");
+    end
+    target = FULL;
+  endtask
+
+  // Build J: ring window, fixed settings, job interrupts, soft reset after drain
+  task automatic test_build_j();
+    ctx_t ctx_reset[DUTS];
+
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      expect_rd(A_ID, 32'h414E_4B01, "ID");
+      expect_rd(A_BUILD, (d == FULL) ? build_word(4, 3, 16) : build_word(2, 1, 4), "BUILD");
+      expect_rd(A_CTRL, 32'h0, "CTRL reset");
+      expect_rd(A_STATUS, 32'h40, "STATUS reset");
+      expect_rd(A_INT_STATUS, 32'h0, "INT_STATUS reset");
+      expect_rd(A_INT_ENABLE, 32'h0, "INT_ENABLE reset");
+      for (int c = 0; c < COUNTERS; c++) begin
+        expect_rd(A_CNT0 + 12'(4 * c), 32'h0, $sformatf("counter %0d reset", c));
+      end
+      check(irq[d] === 1'b0, "IRQ low after reset");
+      check(soft_req[d] === 1'b0, "no soft reset request after reset");
+      ctx_reset[d] = ctx[d];
+    end
+
+    // Settings and COMMIT are unmapped and have no effect
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      push_mark = pushes[d];
+      for (logic [11:0] a = A_CFG_MODE; a <= A_COMMIT; a += 12'h4) begin
+        apb(1'b0, a, '0, data, err);
+        check(err === 1'b1, $sformatf("PSLVERR on read of 0x%03h", a));
+        check_eq(data, 32'h0, $sformatf("read of 0x%03h", a));
+        apb(1'b1, a, 32'hFFFF_FFFF, data, err);
+        check(err === 1'b1, $sformatf("PSLVERR on write of 0x%03h", a));
+      end
+      apb(1'b1, A_COMMIT, 32'h1, data, err);
+      idle_clocks(2);
+      check(pushes[d] == push_mark, "no context pushed by COMMIT");
+      check(ctx[d] == ctx_reset[d], "context output unchanged by settings writes");
+      expect_rd(A_STATUS, 32'h40, "STATUS unchanged by COMMIT");
+      expect_rd(A_INT_STATUS, 32'h0, "no COMMIT_REFUSED");
+      expect_rd(A_CNT0 + 12'h1C, 32'h0, "no refused commit counted");
+    end
+
+    // Ring window: read value and PSLVERR from the DMA in the setup clock
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      wr(A_INT_ENABLE, 32'h5);
+      for (logic [11:0] a = A_RING0; a <= A_RING_END + 12'h3; a += 12'h1) begin
+        if ((a[1:0] != 2'b00) && (a[3:2] != 2'b11)) continue;
+        apb(1'b0, a, '0, data, err);
+        check(err === ring_fault(a), $sformatf("PSLVERR %0b on read of ring address 0x%03h", err, a
+              ));
+        check_eq(data, ring_value(a), $sformatf("read of ring address 0x%03h", a));
+        apb(1'b1, a, 32'hFFFF_FFFF, data, err);
+        check(err === ring_fault(a), $sformatf("PSLVERR %0b on write of ring address 0x%03h", err, a
+              ));
+      end
+      for (int i = 0; i < 4; i++) begin
+        logic [11:0] bad;
+        bad = (i == 0) ? 12'h07C : (i == 1) ? 12'h0C0 : (i == 2) ? 12'h0C8 : 12'h100;
+        apb(1'b0, bad, '0, data, err);
+        check(err === 1'b1, $sformatf("PSLVERR on read of 0x%03h outside the ring", bad));
+        check_eq(data, 32'h0, $sformatf("read of 0x%03h outside the ring", bad));
+        apb(1'b1, bad, 32'hFFFF_FFFF, data, err);
+        check(err === 1'b1, $sformatf("PSLVERR on write of 0x%03h outside the ring", bad));
+      end
+      expect_rd(A_INT_ENABLE, 32'h5, "ring writes leave the register file alone");
+      expect_rd(A_CTRL, 32'h0, "ring writes start no soft reset");
+      wr(A_INT_ENABLE, 32'h0);
+    end
+    target = FULL;
+
+    // Job interrupts: bits 4 to 6, W1C against an event in either clock
+    wr(A_INT_ENABLE, 32'hFFFF_FFFF);
+    expect_rd(A_INT_ENABLE, 32'h7F, "INT_ENABLE has bits 6:0");
+    wr(A_INT_ENABLE, 32'h0);
+    for (int k = 0; k < 3; k++) begin
+      logic [31:0] bit_k;
+      bit_k = 32'h10 << k;
+      job_events = 3'(1 << k);
+      @(negedge clk);
+      job_events = '0;
+      expect_rd(A_INT_STATUS, bit_k, $sformatf("job event %0d", k));
+      check(irq[FULL] === 1'b0, "job interrupt masked");
+      wr(A_INT_ENABLE, bit_k);
+      check(irq[FULL] === 1'b1, $sformatf("IRQ on job bit %0d", k));
+      job_access = 3'(1 << k);
+      wr(A_INT_STATUS, bit_k);
+      expect_rd(A_INT_STATUS, bit_k, $sformatf("job event %0d in the clearing clock is kept", k));
+      job_setup = 3'(1 << k);
+      wr(A_INT_STATUS, bit_k);
+      expect_rd(A_INT_STATUS, 32'h0, $sformatf("job event %0d in the setup clock is cleared", k));
+      check(irq[FULL] === 1'b0, "IRQ low after the clear");
+      job_access = 3'(1 << k);
+      ev_access = '0;
+      ev_access.packet_done = 1'b1;
+      wr(A_INT_STATUS, INT_MASK);
+      expect_rd(A_INT_STATUS, bit_k | 32'h1, "job and packet events in the clearing clock kept");
+      wr(A_INT_STATUS, INT_MASK);
+      wr(A_INT_ENABLE, 32'h0);
+    end
+
+    // Soft reset: the data path reset waits for the drain
+    soft_case_j(0, 0, 1'b0, "drained already at the write");
+    soft_case_j(-3, 0, 1'b0, "drained before the write");
+    soft_case_j(1, 0, 1'b0, "drained in the first pending clock");
+    for (int delay = 2; delay < 12; delay += 3) begin
+      soft_case_j(delay, 0, 1'b0, $sformatf("drained after %0d clocks", delay));
+    end
+    soft_case_j(0, 0, 1'b1, "read back, drained at once");
+    soft_case_j(7, 0, 1'b1, "read back, drained after 7 clocks");
+    soft_case_j(8, cycle + 5, 1'b0, "second write while pending");
+    soft_case_j(6, cycle + 7, 1'b0, "second write in the drained clock");
+    for (int k = 1; k <= SOFT_RESET_CYCLES; k++) begin
+      soft_case_j(3, cycle + 4 + k, 1'b0, $sformatf("second write in reset clock %0d", k));
+    end
+    soft_case_j(0, cycle + 3, 1'b0, "second write in the first reset clock after no wait");
+
+    // Soft reset keeps the register file
+    wr(A_INT_ENABLE, 32'h51);
+    job_events = 3'b101;
+    @(negedge clk);
+    job_events = '0;
+    soft_case_j(2, 0, 1'b0, "with interrupt state");
+    expect_rd(A_INT_ENABLE, 32'h51, "INT_ENABLE kept by soft reset");
+    expect_rd(A_INT_STATUS, 32'h50, "INT_STATUS kept by soft reset");
+    wr(A_INT_STATUS, INT_MASK);
+    wr(A_INT_ENABLE, 32'h0);
+  endtask
+
+  initial begin
+    psel = '0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    events = '0;
+    pop = '0;
+    ev_setup = '0;
+    ev_access = '0;
+    job_events = '0;
+    job_setup = '0;
+    job_access = '0;
+    pop_access = '0;
+    bank_state = {BANK_FREE, BANK_FREE};
+    idle = 1'b1;
+    target = FULL;
+    for (int d = 0; d < DUTS; d++) begin
+      pushes[d] = 0;
+      soft_high[d] = 0;
+    end
+
+    @(negedge clk);
+    check(pready === '0, "PREADY low in reset");
+    do_reset();
+
+    if (BUILD_J) begin
+      test_build_j();
+    end else begin
+      test_build_s();
+      test_s_without_j();
+    end
+    test_two_errors();
+    test_counter_stress();
+
     idle_clocks(4);
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
   end
 
 endmodule
+
+`undef TB_REGS_NAME

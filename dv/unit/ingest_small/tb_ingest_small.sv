@@ -1,0 +1,4 @@
+// Ingest testbench run on the two-antenna build
+module tb_ingest_small;
+  tb_ingest #(.DUT_ANT(2)) u_bench ();
+endmodule

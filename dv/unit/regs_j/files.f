@@ -1,0 +1,4 @@
++define+REGS_BUILD_J
+rtl/ank_pkg.sv
+rtl/ank_regs.sv
+dv/unit/regs/tb_regs.sv
