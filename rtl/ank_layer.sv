@@ -4,13 +4,15 @@
 // branches, and the path unit builds the new list from them. The parent list,
 // branch symbols and sideband wait in delay lines beside the sorter, and the
 // first stage of a pair reads its R slice in the clock the vector enters.
-// Every mode, pass-through included, takes exactly LAYER_LAT clocks.
+// Every mode, pass-through included, takes exactly layer_lat(KMAX) clocks,
+// which is LAYER_LAT in a build with K=16.
 module ank_layer
   import ank_pkg::*;
 #(
-    parameter int unsigned STAGE = 1,
-    parameter int unsigned N_ANT = 4,
-    parameter int unsigned KMAX  = 16
+    parameter int unsigned STAGE   = 1,
+    parameter int unsigned N_ANT   = 4,
+    parameter int unsigned QAM_MAX = 3,
+    parameter int unsigned KMAX    = 16
 ) (
     input  logic      i_clk,
     input  logic      i_rst_n,
@@ -26,19 +28,20 @@ module ank_layer
     output list_t     o_list
 );
 
-  localparam int unsigned PAIR = (STAGE + 1) / 2;
   localparam bit FIRST_OF_PAIR = (STAGE % 2) == 1;
-  localparam int unsigned PARENT_DELAY = SORTER_LAT - 1;
-  localparam int unsigned SB_DELAY = SORTER_LAT + PATHS_LAT;
+  localparam int unsigned SORT_LAT = sorter_lat(KMAX);
+  localparam int unsigned STAGE_LAT = layer_lat(KMAX);
+  localparam int unsigned PARENT_DELAY = SORT_LAT - 1;
+  localparam int unsigned SB_DELAY = SORT_LAT + PATHS_LAT;
 
   typedef logic [LANES-1:0][B_MAX-1:0][PAM_IDX_W-1:0] sym_table_t;
 
-  if (STAGE < 1 || STAGE > LAYERS_MAX || PATHS_LAT != 1 || SORTER_LAT < 2) begin : g_bad_config
+  if (STAGE < 1 || STAGE > 2 * N_ANT || PATHS_LAT != 1 || SORT_LAT < 3) begin : g_bad_config
     $error("ank_layer: unsupported STAGE or latency split");
   end
 
   // R slice read
-  if (FIRST_OF_PAIR && PAIR <= N_ANT) begin : g_r_read
+  if (FIRST_OF_PAIR) begin : g_r_read
     assign o_r_rd.re   = i_valid && !i_half;
     assign o_r_rd.bank = i_sb.bank;
     assign o_r_rd.tone = i_sb.tone;
@@ -54,9 +57,10 @@ module ank_layer
   lane_exp_t [LANES-1:0] mcu_exp;
 
   ank_mcu #(
-      .STAGE(STAGE),
-      .N_ANT(N_ANT),
-      .KMAX (KMAX)
+      .STAGE  (STAGE),
+      .N_ANT  (N_ANT),
+      .QAM_MAX(QAM_MAX),
+      .KMAX   (KMAX)
   ) u_mcu (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -124,8 +128,10 @@ module ank_layer
   end
 
   ank_paths #(
-      .STAGE(STAGE),
-      .KMAX (KMAX)
+      .STAGE  (STAGE),
+      .N_ANT  (N_ANT),
+      .QAM_MAX(QAM_MAX),
+      .KMAX   (KMAX)
   ) u_paths (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -154,23 +160,23 @@ module ank_layer
   assign o_sb = sb_r[SB_DELAY-1];
 
 `ifndef SYNTHESIS
-  // Input tags LAYER_LAT clocks back, to check the total latency
-  logic [LAYER_LAT-1:0] in_valid_r;
-  logic [LAYER_LAT-1:0] in_half_r;
+  // Input tags STAGE_LAT clocks back, to check the total latency
+  logic [STAGE_LAT-1:0] in_valid_r;
+  logic [STAGE_LAT-1:0] in_half_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= '0;
       in_half_r  <= '0;
     end else begin
-      in_valid_r <= {in_valid_r[LAYER_LAT-2:0], i_valid};
-      in_half_r  <= {in_half_r[LAYER_LAT-2:0], i_half};
+      in_valid_r <= {in_valid_r[STAGE_LAT-2:0], i_valid};
+      in_half_r  <= {in_half_r[STAGE_LAT-2:0], i_half};
     end
   end
 
   a_layer_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid == in_valid_r[LAYER_LAT-1] && (o_valid -> o_half == in_half_r[LAYER_LAT-1]));
+    o_valid == in_valid_r[STAGE_LAT-1] && (o_valid -> o_half == in_half_r[STAGE_LAT-1]));
 
   a_mcu_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mcu_valid == in_valid_r[MCU_LAT-1]);

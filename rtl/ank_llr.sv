@@ -9,7 +9,9 @@
 module ank_llr
   import ank_pkg::*;
 #(
-    parameter int unsigned N_ANT = 4
+    parameter int unsigned N_ANT   = 4,
+    parameter int unsigned QAM_MAX = 3,
+    parameter int unsigned KMAX    = 16
 ) (
     input  logic           i_clk,
     input  logic           i_rst_n,
@@ -26,12 +28,16 @@ module ank_llr
     output llr_sb_t        o_sb
 );
 
-  localparam int unsigned PAIRS = ANT_MAX;
+  localparam int unsigned PAIRS = N_ANT;
   localparam int unsigned DIMS = 2;
-  localparam int unsigned BITS = BITS_PER_DIM_MAX;
+  localparam int unsigned BITS = QAM_MAX + 1;
   localparam int unsigned LLR_BITS = PAIRS * DIMS * BITS;
-  localparam int unsigned LIST_LANES = 2 * LANES;
-  localparam int unsigned QAM_CODES = 4;
+  localparam bit TWO_HALVES = KMAX > LANES;
+  localparam int unsigned USED_LANES = list_lanes(KMAX);
+  localparam int unsigned LIST_LANES = TWO_HALVES ? 2 * LANES : USED_LANES;
+  localparam int unsigned QAM_CODES = QAM_MAX + 1;
+  localparam int unsigned PAIR_W = perm_bits(N_ANT);
+  localparam int unsigned CODE_W = (QAM_CODES > 2) ? $clog2(QAM_CODES) : 1;
 
   // Noise term widths
   localparam int unsigned NOISE_W = N0_W + 16;
@@ -56,25 +62,25 @@ module ank_llr
   localparam int signed SCALE_SHIFT_BASE = 11 - 1 + SCALE_PRE_SHIFT;
 
   typedef struct packed {
-    logic                     bank;
-    logic [TONE_W-1:0]        tone;
-    logic [SYMBOL_W-1:0]      symbol;
-    logic                     last;
-    kmode_e                   kmode;
-    logic [2:0]               nstreams;
-    qam_e [ANT_MAX-1:0]       qam;
-    llr_std_e                 llr_std;
-    logic [CLIP_W-1:0]        clip;
-    logic                     n0_zero;
-    logic [INV_MANT_W-1:0]    inv_mant;
-    logic [SCALE_SHIFT_W-1:0] scale_shift;
-    logic [ANT_MAX-1:0][1:0]  stream_pair;
-    logic [ANT_MAX-1:0]       stream_active;
-    logic [LLR_BITS-1:0]      bit_used;
-    logic                     zsat;
-    logic                     rank_def;
-    logic                     perr;
-    logic                     ped_sat;
+    logic                         bank;
+    logic [TONE_W-1:0]            tone;
+    logic [SYMBOL_W-1:0]          symbol;
+    logic                         last;
+    kmode_e                       kmode;
+    logic [2:0]                   nstreams;
+    qam_e [ANT_MAX-1:0]           qam;
+    llr_std_e                     llr_std;
+    logic [CLIP_W-1:0]            clip;
+    logic                         n0_zero;
+    logic [INV_MANT_W-1:0]        inv_mant;
+    logic [SCALE_SHIFT_W-1:0]     scale_shift;
+    logic [N_ANT-1:0][PAIR_W-1:0] stream_pair;
+    logic [N_ANT-1:0]             stream_active;
+    logic [LLR_BITS-1:0]          bit_used;
+    logic                         zsat;
+    logic                         rank_def;
+    logic                         perr;
+    logic                         ped_sat;
   } vec_info_t;
 
   typedef logic [PAIRS-1:0][SSQ_W-1:0] lane_ssq_t;
@@ -107,25 +113,19 @@ module ank_llr
   endfunction
 
   // Pipeline registers
-  logic        [      7:1]                          valid_r;
-  logic        [      4:1]                          half_r;
-  logic                                             prev_valid_r;
-  logic                                             prev_half_r;
-  vec_info_t                                        info_r            [7:1];
-  logic                                             prev_ped_sat_r;
-  logic        [PAIRS-1:0][X2_KEEP-1:0]             x2_low_r;
-  logic        [PAIRS-1:0]                          x2_sticky_r;
-  logic        [      2:0]                          x2_fine_r;
-  logic        [PAIRS-1:0][REG_X_W-1:0]             x2_r;
-  logic        [LANES-1:0]                          lane_valid_r      [4:1];
-  logic        [LANES-1:0][  PED_W-1:0]             lane_ped_r        [3:1];
-  lane_ssq_t   [LANES-1:0]                          ssq_r             [2:1];
-  lane_label_t [LANES-1:0]                          label_r           [4:1];
-  logic        [LANES-1:0][  PAIRS-1:0][TERM_W-1:0] term_r;
-  logic        [LANES-1:0][ PEDC_W-1:0]             pedc_r;
-  logic        [LANES-1:0][ PEDC_W-1:0]             prev_pedc_r;
-  lane_label_t [LANES-1:0]                          prev_label_r;
-  logic        [LANES-1:0]                          prev_lane_valid_r;
+  logic        [           7:1]                          valid_r;
+  logic        [           4:1]                          half_r;
+  vec_info_t                                             info_r      [7:1];
+  logic        [     PAIRS-1:0][X2_KEEP-1:0]             x2_low_r;
+  logic        [     PAIRS-1:0]                          x2_sticky_r;
+  logic        [           2:0]                          x2_fine_r;
+  logic        [     PAIRS-1:0][REG_X_W-1:0]             x2_r;
+  logic        [USED_LANES-1:0]                          lane_valid_r[4:1];
+  logic        [USED_LANES-1:0][  PED_W-1:0]             lane_ped_r  [3:1];
+  lane_ssq_t   [USED_LANES-1:0]                          ssq_r       [2:1];
+  lane_label_t [USED_LANES-1:0]                          label_r     [4:1];
+  logic        [USED_LANES-1:0][  PAIRS-1:0][TERM_W-1:0] term_r;
+  logic        [USED_LANES-1:0][ PEDC_W-1:0]             pedc_r;
 
   // Per-bank noise products
   // We compute N0 x COL_SCALE_SQ for every code of both banks from the bank
@@ -151,6 +151,17 @@ module ank_llr
     end
   end
 
+  // Inputs cut to the build
+  /* verilator lint_off UNUSEDSIGNAL */
+  vec_sb_t sb_in;
+  list_t   list_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    half_in;
+
+  assign sb_in   = sb_limit(i_sb, N_ANT, QAM_MAX, KMAX);
+  assign list_in = list_limit(i_list, N_ANT, QAM_MAX, KMAX);
+  assign half_in = TWO_HALVES && i_half;
+
   // Stage 1: context, pair map, coarse noise shift, lane labels
   /* verilator lint_off UNUSEDSIGNAL */
   // Sizes, thresholds and the square root of N0 are for the front end
@@ -167,26 +178,26 @@ module ank_llr
   vec_info_t                                    info_nxt;
   logic        [        PAIRS-1:0][X2_KEEP-1:0] x2_low_nxt;
   logic        [        PAIRS-1:0]              x2_sticky_nxt;
-  lane_ssq_t   [        LANES-1:0]              ssq_nxt;
-  lane_label_t [        LANES-1:0]              label_nxt;
+  lane_ssq_t   [   USED_LANES-1:0]              ssq_nxt;
+  lane_label_t [   USED_LANES-1:0]              label_nxt;
 
   always_comb begin
-    ctx      = i_bank_ctx[i_sb.bank];
+    ctx      = i_bank_ctx[sb_in.bank];
     info_nxt = '0;
 
     for (int pair = 0; pair < PAIRS; pair++) begin
       logic [1:0] row;
-      row               = 2'(i_sb.nstreams - 3'(pair + 1));
-      pair_active[pair] = (pair < int'(i_sb.nstreams)) && (pair < N_ANT);
-      pair_stream[pair] = pair_active[pair] ? i_sb.meta.perm[row] : 2'd0;
-      pair_qam[pair]    = ctx.cfg.qam[pair_stream[pair]];
+      row               = 2'(sb_in.nstreams - 3'(pair + 1));
+      pair_active[pair] = (pair < int'(sb_in.nstreams)) && (pair < N_ANT);
+      pair_stream[pair] = pair_active[pair] ? sb_in.meta.perm[row] : 2'd0;
+      pair_qam[pair]    = qam_limit(ctx.cfg.qam[pair_stream[pair]], QAM_MAX);
     end
 
-    for (int stream = 0; stream < ANT_MAX; stream++) begin
+    for (int stream = 0; stream < N_ANT; stream++) begin
       for (int pair = 0; pair < PAIRS; pair++) begin
         if (pair_active[pair] && (pair_stream[pair] == 2'(stream))) begin
           info_nxt.stream_active[stream] = 1'b1;
-          info_nxt.stream_pair[stream]   = 2'(pair);
+          info_nxt.stream_pair[stream]   = PAIR_W'(pair);
         end
       end
     end
@@ -201,10 +212,10 @@ module ank_llr
     end
 
     // Noise shift 26 - 2 e_t, coarse part
-    x2_shift = (X2_SHIFT_W + 2)'(X2_SHIFT_BASE) - (X2_SHIFT_W + 2)'(2 * i_sb.meta.e_t);
+    x2_shift = (X2_SHIFT_W + 2)'(X2_SHIFT_BASE) - (X2_SHIFT_W + 2)'(2 * sb_in.meta.e_t);
     x2_shift_clamped = (x2_shift < 0) ? '0 : X2_SHIFT_W'(x2_shift);
     for (int pair = 0; pair < PAIRS; pair++) begin
-      x2_coarse = {noise_prod_r[i_sb.bank][pair_qam[pair]], {X2_BIAS{1'b0}}} >>
+      x2_coarse = {noise_prod_r[sb_in.bank][CODE_W'(pair_qam[pair])], {X2_BIAS{1'b0}}} >>
                   {x2_shift_clamped[X2_SHIFT_W-1:3], 3'b000};
       x2_low_nxt[pair] = x2_coarse[X2_KEEP-1:0];
       x2_sticky_nxt[pair] = |x2_coarse[X2_SPAN-1:X2_KEEP];
@@ -213,7 +224,7 @@ module ank_llr
     // LLR shift 11 + INV_EXP + 2 e_t, biased so that it is never negative
     scale_shift = (SCALE_SHIFT_W + 4)'(SCALE_SHIFT_BASE) +
                   (SCALE_SHIFT_W + 4)'(ctx.inv_exp) +
-                  (SCALE_SHIFT_W + 4)'(2 * i_sb.meta.e_t);
+                  (SCALE_SHIFT_W + 4)'(2 * sb_in.meta.e_t);
     if (scale_shift < 0) begin
       info_nxt.scale_shift = '0;
     end else if (scale_shift > 2 ** SCALE_SHIFT_W - 1) begin
@@ -224,15 +235,15 @@ module ank_llr
 
     // Lanes
     lane_ped_sat = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_ped_sat = lane_ped_sat || (i_list[lane].valid && (i_list[lane].ped == PED_MAX));
+    for (int lane = 0; lane < USED_LANES; lane++) begin
+      lane_ped_sat = lane_ped_sat || (list_in[lane].valid && (list_in[lane].ped == PED_MAX));
       for (int pair = 0; pair < PAIRS; pair++) begin
         logic [PAM_IDX_W-1:0] idx_i;
         logic [PAM_IDX_W-1:0] idx_q;
         logic [BITS-1:0] bits_i;
         logic [BITS-1:0] bits_q;
-        idx_i = i_list[lane].hist[2*pair];
-        idx_q = i_list[lane].hist[2*pair+1];
+        idx_i = list_in[lane].hist[2*pair];
+        idx_q = list_in[lane].hist[2*pair+1];
         ssq_nxt[lane][pair] = pair_active[pair] ?
             level_square(idx_i, pair_qam[pair]) + level_square(idx_q, pair_qam[pair]) : '0;
         bits_i = label_bits(idx_i, pair_qam[pair], ctx.cfg.llr_std);
@@ -244,48 +255,46 @@ module ank_llr
       end
     end
 
-    info_nxt.bank     = i_sb.bank;
-    info_nxt.tone     = i_sb.tone;
-    info_nxt.symbol   = i_sb.symbol;
-    info_nxt.last     = i_sb.last;
-    info_nxt.kmode    = i_sb.kmode;
-    info_nxt.nstreams = i_sb.nstreams;
-    info_nxt.qam      = ctx.cfg.qam;
+    for (int stream = 0; stream < N_ANT; stream++) begin
+      info_nxt.qam[stream] = qam_limit(ctx.cfg.qam[stream], QAM_MAX);
+    end
+
+    info_nxt.bank     = sb_in.bank;
+    info_nxt.tone     = sb_in.tone;
+    info_nxt.symbol   = sb_in.symbol;
+    info_nxt.last     = sb_in.last;
+    info_nxt.kmode    = sb_in.kmode;
+    info_nxt.nstreams = sb_in.nstreams;
     info_nxt.llr_std  = ctx.cfg.llr_std;
     info_nxt.clip     = ctx.cfg.clip;
     info_nxt.n0_zero  = ctx.n0_zero;
     info_nxt.inv_mant = ctx.inv_mant;
-    info_nxt.zsat     = i_sb.zsat;
-    info_nxt.rank_def = i_sb.meta.rank_def;
-    info_nxt.perr     = i_sb.perr;
+    info_nxt.zsat     = sb_in.zsat;
+    info_nxt.rank_def = sb_in.meta.rank_def;
+    info_nxt.perr     = sb_in.perr;
     info_nxt.ped_sat  = lane_ped_sat;
   end
 
   // Pipeline control
   logic use_prev;
-
-  assign use_prev = half_r[4] && prev_valid_r && !prev_half_r;
+  logic prev_ped_sat;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r      <= '0;
-      half_r       <= '0;
-      prev_valid_r <= 1'b0;
-      prev_half_r  <= 1'b0;
+      valid_r <= '0;
+      half_r  <= '0;
     end else begin
-      valid_r[1]   <= i_valid;
-      valid_r[2]   <= valid_r[1];
-      valid_r[3]   <= valid_r[2];
-      valid_r[4]   <= valid_r[3];
-      valid_r[5]   <= valid_r[4] && (half_r[4] || (info_r[4].kmode != KMODE_16));
-      valid_r[6]   <= valid_r[5];
-      valid_r[7]   <= valid_r[6];
-      half_r[1]    <= i_half;
-      half_r[2]    <= half_r[1];
-      half_r[3]    <= half_r[2];
-      half_r[4]    <= half_r[3];
-      prev_valid_r <= valid_r[4];
-      prev_half_r  <= half_r[4];
+      valid_r[1] <= i_valid;
+      valid_r[2] <= valid_r[1];
+      valid_r[3] <= valid_r[2];
+      valid_r[4] <= valid_r[3];
+      valid_r[5] <= valid_r[4] && (half_r[4] || (info_r[4].kmode != KMODE_16));
+      valid_r[6] <= valid_r[5];
+      valid_r[7] <= valid_r[6];
+      half_r[1]  <= half_in;
+      half_r[2]  <= half_r[1];
+      half_r[3]  <= half_r[2];
+      half_r[4]  <= half_r[3];
     end
   end
 
@@ -294,7 +303,7 @@ module ank_llr
 
   always_comb begin
     info_s5         = info_r[4];
-    info_s5.ped_sat = info_r[4].ped_sat || (use_prev && prev_ped_sat_r);
+    info_s5.ped_sat = info_r[4].ped_sat || (use_prev && prev_ped_sat);
   end
 
   always_ff @(posedge i_clk) begin
@@ -305,7 +314,6 @@ module ank_llr
     info_r[5] <= info_s5;
     info_r[6] <= info_r[5];
     info_r[7] <= info_r[6];
-    prev_ped_sat_r <= info_r[4].ped_sat;
   end
 
   // Stage 1 registers
@@ -315,9 +323,9 @@ module ank_llr
     x2_fine_r   <= x2_shift_clamped[2:0];
     ssq_r[1]    <= ssq_nxt;
     label_r[1]  <= label_nxt;
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_valid_r[1][lane] <= i_list[lane].valid;
-      lane_ped_r[1][lane]   <= i_list[lane].ped;
+    for (int lane = 0; lane < USED_LANES; lane++) begin
+      lane_valid_r[1][lane] <= list_in[lane].valid;
+      lane_ped_r[1][lane]   <= list_in[lane].ped;
     end
   end
 
@@ -338,7 +346,7 @@ module ank_llr
 
   // Stage 3: MMSE term per pair
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < USED_LANES; lane++) begin
       for (int pair = 0; pair < PAIRS; pair++) begin
         term_r[lane][pair] <= TERM_W'(x2_r[pair]) * TERM_W'(ssq_r[2][lane][pair]);
       end
@@ -352,7 +360,7 @@ module ank_llr
   // PED - rnd(T, 8) is computed as ((PED << 8) + 127 - T) >>> 8, which is the
   // same integer and needs one subtraction instead of a rounding add.
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < USED_LANES; lane++) begin
       logic        [    MMSE_W-1:0] mmse;
       logic signed [PEDC_SUM_W-1:0] corrected;
       logic signed [PEDC_SUM_W-9:0] scaled;
@@ -369,11 +377,8 @@ module ank_llr
         pedc_r[lane] <= PEDC_W'(scaled);
       end
     end
-    lane_valid_r[4]   <= lane_valid_r[3];
-    label_r[4]        <= label_r[3];
-    prev_pedc_r       <= pedc_r;
-    prev_label_r      <= label_r[4];
-    prev_lane_valid_r <= lane_valid_r[4];
+    lane_valid_r[4] <= lane_valid_r[3];
+    label_r[4]      <= label_r[3];
   end
 
   // Stage 5: least metric per bit and hypothesis over up to sixteen paths
@@ -384,15 +389,43 @@ module ank_llr
   logic        [  LLR_BITS-1:0]             present1;
   logic        [  LLR_BITS-1:0][DIFF_W-1:0] diff;
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      min_pedc[lane]             = pedc_r[lane];
-      min_label[lane]            = label_r[4][lane];
-      min_lane_valid[lane]       = lane_valid_r[4][lane];
-      min_pedc[LANES+lane]       = prev_pedc_r[lane];
-      min_label[LANES+lane]      = prev_label_r[lane];
-      min_lane_valid[LANES+lane] = use_prev && prev_lane_valid_r[lane];
+  if (TWO_HALVES) begin : g_halves
+    // The first half of a K=16 list waits one clock for the second
+    logic                                prev_valid_r;
+    logic                                prev_half_r;
+    logic                                prev_ped_sat_r;
+    logic        [LANES-1:0][PEDC_W-1:0] prev_pedc_r;
+    lane_label_t [LANES-1:0]             prev_label_r;
+    logic        [LANES-1:0]             prev_lane_valid_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        prev_valid_r <= 1'b0;
+        prev_half_r  <= 1'b0;
+      end else begin
+        prev_valid_r <= valid_r[4];
+        prev_half_r  <= half_r[4];
+      end
     end
+
+    always_ff @(posedge i_clk) begin
+      prev_ped_sat_r    <= info_r[4].ped_sat;
+      prev_pedc_r       <= pedc_r;
+      prev_label_r      <= label_r[4];
+      prev_lane_valid_r <= lane_valid_r[4];
+    end
+
+    assign use_prev       = half_r[4] && prev_valid_r && !prev_half_r;
+    assign prev_ped_sat   = prev_ped_sat_r;
+    assign min_pedc       = {prev_pedc_r, pedc_r};
+    assign min_label      = {prev_label_r, label_r[4]};
+    assign min_lane_valid = {prev_lane_valid_r & {LANES{use_prev}}, lane_valid_r[4]};
+  end else begin : g_one_half
+    assign use_prev       = 1'b0;
+    assign prev_ped_sat   = 1'b0;
+    assign min_pedc       = pedc_r;
+    assign min_label      = label_r[4];
+    assign min_lane_valid = lane_valid_r[4];
   end
 
   ank_llr_min #(
@@ -447,7 +480,7 @@ module ank_llr
 
   always_comb begin
     llr_nxt = '0;
-    for (int stream = 0; stream < ANT_MAX; stream++) begin
+    for (int stream = 0; stream < N_ANT; stream++) begin
       if (info_r[7].stream_active[stream]) begin
         for (int b = 0; b < BITS; b++) begin
           llr_nxt.llr_i[stream][b] = bit_llr[bit_index(int'(info_r[7].stream_pair[stream]), 0, b)];

@@ -9,9 +9,10 @@
 module ank_mcu
   import ank_pkg::*;
 #(
-    parameter int unsigned STAGE = 1,
-    parameter int unsigned N_ANT = 4,
-    parameter int unsigned KMAX  = 16
+    parameter int unsigned STAGE   = 1,
+    parameter int unsigned N_ANT   = 4,
+    parameter int unsigned QAM_MAX = 3,
+    parameter int unsigned KMAX    = 16
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -30,16 +31,28 @@ module ank_mcu
   localparam int unsigned PAIR = (STAGE + 1) / 2;
   localparam bit FIRST = (STAGE % 2) == 1;
   localparam bit ROOT = STAGE == 1;
-  localparam bit ALWAYS_PASS = PAIR > N_ANT;
   localparam int unsigned LAT = MCU_LAT;
   localparam int unsigned MULT_W = IQ_W + 4;
+  localparam int unsigned USED_LANES = list_lanes(KMAX);
+  localparam int unsigned LEVELS = 2 << QAM_MAX;
+  localparam int unsigned MULTS = LEVELS - 1;
+  localparam int unsigned ODDS = LEVELS / 2;
+  localparam int unsigned MAG_W = (QAM_MAX > 1) ? QAM_MAX : 1;
+  // Rows of this stage pair are 0 .. N_ANT - PAIR
+  localparam int unsigned ROW_TOP = N_ANT - PAIR;
 
-  // Branch slots per lane, one for the root and pass-through stages
+  if (STAGE < 1 || STAGE > 2 * N_ANT || N_ANT > ANT_MAX || QAM_MAX < 1 || QAM_MAX > 3 ||
+      !(KMAX inside {4, 8, 16})) begin : g_bad_config
+    $error("ank_mcu: unsupported STAGE, N_ANT, QAM_MAX or KMAX");
+  end
+
+  // Branch slots per lane, one for the root, never more than the levels
   function automatic int unsigned lane_slots(int unsigned lane);
-    if (lane >= KMAX) return 0;
-    if (ROOT || ALWAYS_PASS) return 1;
-    if (KMAX <= 4) return BRANCHES_K4[lane];
-    return BRANCHES_SLOT[lane];
+    int unsigned slots;
+    if (lane >= USED_LANES) return 0;
+    if (ROOT) return 1;
+    slots = (KMAX <= 4) ? BRANCHES_K4[lane] : BRANCHES_SLOT[lane];
+    return (slots < LEVELS) ? slots : LEVELS;
   endfunction
 
   function automatic int unsigned branch_count(logic [2:0] lane, kmode_e kmode, logic half);
@@ -51,59 +64,72 @@ module ank_mcu
     endcase
   endfunction
 
+  // Inputs cut to the build
+  vec_sb_t sb_in;
+  list_t   list_in;
+
+  assign sb_in   = sb_limit(i_sb, N_ANT, QAM_MAX, KMAX);
+  assign list_in = list_limit(i_list, N_ANT, QAM_MAX, KMAX);
+
   // Vector pipeline
-  logic                                 valid_r      [1:LAT];
-  logic                                 half_r       [1:LAT];
-  vec_sb_t                              sb_r         [1:LAT];
-  list_t                                list_r       [1:LAT];
-  logic                                 pass_r       [  1:4];
-  qam_e                                 qam_r        [  1:3];
-  logic        [  LANES-1:0][B_MAX-1:0] want_r       [  1:4];
+  logic                                    valid_r      [1:LAT];
+  logic                                    half_r       [1:LAT];
+  vec_sb_t                                 sb_r         [1:LAT];
+  list_t                                   list_r       [1:LAT];
+  logic                                    pass_r       [  1:4];
+  qam_e                                    qam_r        [  1:3];
+  logic        [     LANES-1:0][B_MAX-1:0] want_r       [  1:4];
 
   // R of the row
-  r_slice_t                             slice_hold_r;
+  r_slice_t                                slice_hold_r;
   // Second stages and the root read no off-diagonal entries
   /* verilator lint_off UNUSEDSIGNAL */
-  r_slice_t                             slice;
+  r_slice_t                                slice;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [   IQ_W-1:0]            r_value;
-  logic        [   IQ_W-1:0]            rmm_out;
-  logic        [   IQ_W-1:0]            r_mag_r;
-  logic                                 r_neg_r2;
-  logic                                 r_neg_r3;
-  logic        [ MULT_W-1:0]            mult_r       [   15];
-  logic        [ MULT_W-1:0]            mult_odd_r   [    8];
-  logic        [ MULT_W-1:0]            mult_all     [   15];
+  logic signed [      IQ_W-1:0]            r_value;
+  logic        [      IQ_W-1:0]            rmm_out;
+  logic        [      IQ_W-1:0]            r_mag_r;
+  logic                                    r_neg_r2;
+  logic                                    r_neg_r3;
+  logic        [    MULT_W-1:0]            mult_r       [MULTS];
+  logic        [    MULT_W-1:0]            mult_odd_r   [ ODDS];
+  logic        [    MULT_W-1:0]            mult_all     [MULTS];
 
   // u, region and sign per lane
-  logic        [  LANES-1:0][  U_W-1:0] mag_u;
-  logic        [  LANES-1:0]            neg_u;
-  logic signed [  LANES-1:0][  U_W-1:0] im_u;
-  // Lanes past KMAX hold no branch slots in the small build
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [  LANES-1:0][  U_W-1:0] mag_u_r;
-  logic        [  LANES-1:0]            flip_r;
-  logic        [  LANES-1:0][      3:0] region_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [  LANES-1:0][  U_W-1:0] pend_r       [4:LAT];
-  qam_e                                 qam_r4;
+  logic        [USED_LANES-1:0][  U_W-1:0] mag_u;
+  logic        [USED_LANES-1:0]            neg_u;
+  logic signed [     LANES-1:0][  U_W-1:0] im_u;
+  logic        [USED_LANES-1:0][  U_W-1:0] mag_u_r;
+  logic        [USED_LANES-1:0]            flip_r;
+  logic        [USED_LANES-1:0][      3:0] region_r;
+  logic signed [     LANES-1:0][  U_W-1:0] pend_r       [4:LAT];
+  qam_e                                    qam_r4;
 
   // Row decode
-  logic                                 pass;
-  logic        [        1:0]            row;
-  // Only first stages past the root multiply by decided symbols
+  logic                                    pass;
+  logic        [           1:0]            row;
+  // Only first stages read z, and only those past the root multiply by
+  // decided symbols
   /* verilator lint_off UNUSEDSIGNAL */
-  qam_e        [ANT_MAX-1:0]            qam_below;
+  cplx_z_t                                 z_row;
+  qam_e        [   ANT_MAX-1:0]            qam_below;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [  LANES-1:0][B_MAX-1:0] want;
+  logic        [     LANES-1:0][B_MAX-1:0] want;
 
   always_comb begin
-    pass = ALWAYS_PASS || (i_sb.nstreams < 3'(PAIR));
-    row = 2'(i_sb.nstreams - 3'(PAIR));
+    pass  = sb_in.nstreams < 3'(PAIR);
+    row   = 2'(sb_in.nstreams - 3'(PAIR));
+    // A row above ROW_TOP would need more streams than the build has
+    z_row = '0;
+    for (int m = 0; m <= ROW_TOP; m++) begin
+      if (!pass && (row == 2'(m))) begin
+        z_row = sb_in.z[m];
+      end
+    end
     qam_below = '0;
     for (int k = 1; k < ANT_MAX; k++) begin
       if (PAIR > k) begin
-        qam_below[k-1] = i_sb.row_qam[2'(row+2'(k))];
+        qam_below[k-1] = sb_in.row_qam[2'(row+2'(k))];
       end
     end
   end
@@ -115,13 +141,13 @@ module ank_mcu
       for (int b = 0; b < B_MAX; b++) begin
         if (b < lane_slots(l)) begin
           if (ROOT && !pass) begin
-            want[l][b] = (b == 0) && ((8 * int'(i_half) + l) < k_value(i_sb.kmode)) &&
-                ((8 * int'(i_half) + l) < pam_levels(i_sb.row_qam[row]));
+            want[l][b] = (b == 0) && ((8 * int'(i_half) + l) < k_value(sb_in.kmode)) &&
+                ((8 * int'(i_half) + l) < pam_levels(sb_in.row_qam[row]));
           end else if (pass) begin
-            want[l][b] = (b == 0) && i_list[l].valid;
+            want[l][b] = (b == 0) && list_in[l].valid;
           end else begin
-            want[l][b] = i_list[l].valid && (b < branch_count(3'(l), i_sb.kmode, i_half)) &&
-                (b < pam_levels(i_sb.row_qam[row]));
+            want[l][b] = list_in[l].valid && (b < branch_count(3'(l), sb_in.kmode, i_half)) &&
+                (b < pam_levels(sb_in.row_qam[row]));
           end
         end
       end
@@ -145,10 +171,10 @@ module ank_mcu
   end
 
   always_ff @(posedge i_clk) begin
-    sb_r[1]   <= i_sb;
-    list_r[1] <= i_list;
+    sb_r[1]   <= sb_in;
+    list_r[1] <= list_in;
     pass_r[1] <= pass;
-    qam_r[1]  <= i_sb.row_qam[row];
+    qam_r[1]  <= sb_in.row_qam[row];
     want_r[1] <= want;
     for (int s = 2; s <= LAT; s++) begin
       sb_r[s]   <= sb_r[s-1];
@@ -173,7 +199,7 @@ module ank_mcu
 
   always_comb begin
     slice = half_r[1] ? slice_hold_r : i_r_rdata;
-    if (ALWAYS_PASS || !FIRST) begin
+    if (!FIRST) begin
       slice = '0;
     end
     rmm_out = (FIRST && !pass_r[1]) ? slice.rmm : sb_r[1].rmm;
@@ -188,7 +214,8 @@ module ank_mcu
 
   ank_mcu_scale #(
       .MAG_W (IQ_W),
-      .MULT_W(MULT_W)
+      .MULT_W(MULT_W),
+      .COUNT (MULTS)
   ) u_scale (
       .i_mag (r_mag_r),
       .o_mult(mult_all)
@@ -196,26 +223,26 @@ module ank_mcu
 
   always_ff @(posedge i_clk) begin
     mult_r <= mult_all;
-    for (int j = 0; j < 8; j++) begin
+    for (int j = 0; j < ODDS; j++) begin
       mult_odd_r[j] <= mult_r[2*j];
     end
   end
 
   // u of every lane, three clocks after the inputs
   for (genvar l = 0; l < LANES; l++) begin : g_u
-    if (FIRST && !ALWAYS_PASS) begin : g_first
-      cplx_z_t z_row;
+    if (l >= USED_LANES) begin : g_absent
+      assign im_u[l] = '0;
+    end else if (FIRST) begin : g_first
       logic [U_W-1:0] mag;
       logic neg;
       logic signed [U_W-1:0] im;
 
-      assign z_row = pass ? '0 : i_sb.z[row];
-
       ank_mcu_u #(
-          .PAIR(PAIR)
+          .PAIR   (PAIR),
+          .QAM_MAX(QAM_MAX)
       ) u_u (
           .i_clk      (i_clk),
-          .i_hist     (i_list[l].hist),
+          .i_hist     (list_in[l].hist),
           .i_qam_below(qam_below),
           .i_z        (z_row),
           .i_off      (slice.off),
@@ -227,7 +254,7 @@ module ank_mcu
       assign mag_u[l] = mag;
       assign neg_u[l] = neg;
       assign im_u[l]  = im;
-    end else if (!ALWAYS_PASS) begin : g_second
+    end else begin : g_second
       logic signed [U_W-1:0] u_r2;
       logic [U_W-1:0] mag_r3;
       logic neg_r3;
@@ -241,20 +268,17 @@ module ank_mcu
       assign mag_u[l] = mag_r3;
       assign neg_u[l] = neg_r3;
       assign im_u[l]  = '0;
-    end else begin : g_pass
-      assign mag_u[l] = '0;
-      assign neg_u[l] = 1'b0;
-      assign im_u[l]  = '0;
     end
   end
 
   // Region and sign of every lane
-  for (genvar l = 0; l < LANES; l++) begin : g_region
+  for (genvar l = 0; l < USED_LANES; l++) begin : g_region
     logic [3:0] region;
 
     ank_mcu_region #(
-        .MAG_W (U_W),
-        .MULT_W(MULT_W)
+        .MAG_W  (U_W),
+        .MULT_W (MULT_W),
+        .QAM_MAX(QAM_MAX)
     ) u_region (
         .i_mag_u (mag_u[l]),
         .i_mult  (mult_r),
@@ -287,14 +311,15 @@ module ank_mcu
 
     if (SLOTS > 0) begin : g_slots
       logic [SLOTS-1:0][PAM_IDX_W-1:0] idx;
-      logic [SLOTS-1:0][2:0] mag;
+      logic [SLOTS-1:0][MAG_W-1:0] mag;
       logic [SLOTS-1:0] far;
       logic [3:0] rank_base;
 
       assign rank_base = ROOT ? {half_r[4], 3'(l)} : 4'd0;
 
       ank_mcu_order #(
-          .SLOTS(SLOTS)
+          .SLOTS  (SLOTS),
+          .QAM_MAX(QAM_MAX)
       ) u_order (
           .i_qam      (qam_r4),
           .i_region   (region_r[l]),
@@ -311,7 +336,8 @@ module ank_mcu
         logic [PAM_IDX_W-1:0] sym;
 
         ank_mcu_branch #(
-            .MULT_W(MULT_W)
+            .MULT_W (MULT_W),
+            .QAM_MAX(QAM_MAX)
         ) u_branch (
             .i_clk       (i_clk),
             .i_rst_n     (i_rst_n),
@@ -375,6 +401,18 @@ module ank_mcu
   assign kmode_ok = kmode_legal && (k_value(i_sb.kmode) <= KMAX);
   assign nstreams_ok = (i_sb.nstreams >= 3'd1) && (i_sb.nstreams <= 3'(N_ANT));
 
+  // The input cut relies on every row in use holding a constellation of the build
+  logic qam_ok;
+
+  always_comb begin
+    qam_ok = 1'b1;
+    for (int m = 0; m < ANT_MAX; m++) begin
+      if ((m < int'(i_sb.nstreams)) && (int'(i_sb.row_qam[m]) > int'(QAM_MAX))) begin
+        qam_ok = 1'b0;
+      end
+    end
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_half |-> i_sb.kmode == KMODE_16)
   else $error("half 1 outside K=16");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_half |-> half0_seen_r)
@@ -383,6 +421,8 @@ module ank_mcu
   else $error("K mode not supported by this build");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> nstreams_ok)
   else $error("stream count out of range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> qam_ok)
+  else $error("constellation above the build's largest");
 
   // Valid branches first and in ascending PED
   for (genvar l = 0; l < LANES; l++) begin : g_check

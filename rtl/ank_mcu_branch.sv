@@ -2,14 +2,16 @@
 module ank_mcu_branch
   import ank_pkg::*;
 #(
-    parameter int unsigned MULT_W = IQ_W + 4
+    parameter  int unsigned MULT_W    = IQ_W + 4,
+    parameter  int unsigned QAM_MAX   = 3,
+    localparam int unsigned ODD_IDX_W = (QAM_MAX > 1) ? QAM_MAX : 1
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic                 i_valid,
     input  logic [      U_W-1:0] i_mag_u,
-    input  logic [   MULT_W-1:0] i_mult_odd  [8],
-    input  logic [          2:0] i_mag,
+    input  logic [   MULT_W-1:0] i_mult_odd  [(1 << QAM_MAX)],
+    input  logic [ODD_IDX_W-1:0] i_mag,
     input  logic                 i_far,
     input  logic [PAM_IDX_W-1:0] i_idx,
     input  logic [    PED_W-1:0] i_parent_ped,
@@ -36,9 +38,11 @@ module ank_mcu_branch
   logic                          valid_r2;
   logic        [  PAM_IDX_W-1:0] idx_r2;
   logic        [        PED_W:0] ped_sum;
+  logic        [     MULT_W-1:0] mult_odd;
 
   // |e| = ||u| - |R| t|, the sign of u and R taken out by the table
-  assign e = i_far ? E_W'(i_mag_u) + E_W'(i_mult_odd[i_mag]) : E_W'(i_mag_u) - E_W'(i_mult_odd[i_mag]);
+  assign mult_odd = i_mult_odd[i_mag];
+  assign e = i_far ? E_W'(i_mag_u) + E_W'(mult_odd) : E_W'(i_mag_u) - E_W'(mult_odd);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

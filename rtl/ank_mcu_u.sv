@@ -9,7 +9,8 @@
 module ank_mcu_u
   import ank_pkg::*;
 #(
-    parameter int unsigned PAIR = 1
+    parameter int unsigned PAIR    = 1,
+    parameter int unsigned QAM_MAX = 3
 ) (
     input  logic                                        i_clk,
     input  logic        [LAYERS_MAX-1:0][PAM_IDX_W-1:0] i_hist,
@@ -23,6 +24,8 @@ module ank_mcu_u
 
   localparam int unsigned TERMS = (PAIR > 1) ? PAIR - 1 : 1;
   localparam int unsigned PROD_W = IQ_W + 5;
+  // Level magnitudes go up to L - 1 of the build's largest constellation
+  localparam int unsigned MAG_BITS = pam_idx_bits(QAM_MAX);
 
   // Level magnitude bits and sign of one decided symbol component
   typedef struct packed {
@@ -41,7 +44,7 @@ module ank_mcu_u
                                                            level_t level);
     logic signed [PROD_W-1:0] sum;
     sum = '0;
-    for (int bit_pos = 0; bit_pos < 4; bit_pos++) begin
+    for (int bit_pos = 0; bit_pos < MAG_BITS; bit_pos++) begin
       if (level.mag[bit_pos]) begin
         sum = sum + (PROD_W'(value) <<< bit_pos);
       end

@@ -9,6 +9,8 @@
 module ank_out
   import ank_pkg::*;
 #(
+    parameter int unsigned N_ANT      = 4,
+    parameter int unsigned QAM_MAX    = 3,
     parameter int unsigned FIFO_DEPTH = OUT_FIFO_DEPTH
 ) (
     input  logic                     i_clk,
@@ -34,6 +36,9 @@ module ank_out
 );
 
   localparam int unsigned STREAM_BYTES = O_TDATA_W / 8 / ANT_MAX;
+  // Bytes of a stream that the build can fill, the only ones the FIFO holds
+  localparam int unsigned USED_BYTES = llr_bytes(QAM_MAX);
+  localparam int unsigned KEPT_BYTES = N_ANT * USED_BYTES;
   localparam int unsigned FLAGS_W = $bits(vec_flags_t);
   localparam int unsigned TUSER_USED_W = SYMBOL_W + TONE_W + FLAGS_W;
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 3);
@@ -45,19 +50,54 @@ module ank_out
     logic                    tlast;
   } beat_t;
 
-  localparam int unsigned BEAT_W = $bits(beat_t);
+  typedef struct packed {
+    logic [8*KEPT_BYTES-1:0] tdata;
+    logic [KEPT_BYTES-1:0]   tkeep;
+    logic [TUSER_USED_W-1:0] tuser;
+    logic                    tlast;
+  } fifo_word_t;
+
+  localparam int unsigned WORD_W = $bits(fifo_word_t);
+
+  function automatic fifo_word_t pack_beat(beat_t beat);
+    fifo_word_t word;
+    for (int stream = 0; stream < N_ANT; stream++) begin
+      for (int n = 0; n < USED_BYTES; n++) begin
+        word.tdata[(stream*USED_BYTES+n)*8+:8] = beat.tdata[(stream*STREAM_BYTES+n)*8+:8];
+        word.tkeep[stream*USED_BYTES+n]        = beat.tkeep[stream*STREAM_BYTES+n];
+      end
+    end
+    word.tuser = beat.tuser;
+    word.tlast = beat.tlast;
+    return word;
+  endfunction
+
+  // Port bytes that the build cannot fill stay zero
+  function automatic beat_t unpack_word(fifo_word_t word);
+    beat_t beat;
+    beat = '0;
+    for (int stream = 0; stream < N_ANT; stream++) begin
+      for (int n = 0; n < USED_BYTES; n++) begin
+        beat.tdata[(stream*STREAM_BYTES+n)*8+:8] = word.tdata[(stream*USED_BYTES+n)*8+:8];
+        beat.tkeep[stream*STREAM_BYTES+n]        = word.tkeep[stream*USED_BYTES+n];
+      end
+    end
+    beat.tuser = word.tuser;
+    beat.tlast = word.tlast;
+    return beat;
+  endfunction
 
   // Byte order
   beat_t beat_in;
 
   always_comb begin
     beat_in = '0;
-    for (int stream = 0; stream < ANT_MAX; stream++) begin
+    for (int stream = 0; stream < N_ANT; stream++) begin
       int unsigned q;
       logic        active;
-      q      = bits_per_dim(i_sb.qam[stream]);
+      q      = bits_per_dim(qam_limit(i_sb.qam[stream], QAM_MAX));
       active = stream < int'(i_sb.nstreams);
-      for (int n = 0; n < STREAM_BYTES; n++) begin
+      for (int n = 0; n < USED_BYTES; n++) begin
         logic [LLR_W-1:0] value;
         if (i_sb.llr_std == LLR_STD_80211) begin
           value = (n < q) ? i_llr.llr_i[stream][n%BITS_PER_DIM_MAX] :
@@ -85,25 +125,25 @@ module ank_out
 
   // FIFO
   beat_t               beat_out;
-  logic  [ BEAT_W-1:0] fifo_data;
+  logic  [ WORD_W-1:0] fifo_data;
   logic  [LEVEL_W-1:0] level;
   logic                pop;
 
   ank_out_fifo #(
       .DEPTH(FIFO_DEPTH),
-      .WIDTH(BEAT_W)
+      .WIDTH(WORD_W)
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_valid),
-      .i_data (beat_in),
+      .i_data (pack_beat(beat_in)),
       .o_valid(o_llr_tvalid),
       .i_ready(i_llr_tready),
       .o_data (fifo_data),
       .o_level(level)
   );
 
-  assign beat_out    = fifo_data;
+  assign beat_out    = unpack_word(fifo_data);
   assign o_llr_tdata = beat_out.tdata;
   assign o_llr_tkeep = beat_out.tkeep;
   assign o_llr_tuser = O_TUSER_W'(beat_out.tuser);

@@ -8,8 +8,10 @@
 module ank_paths
   import ank_pkg::*;
 #(
-    parameter int unsigned STAGE = 1,
-    parameter int unsigned KMAX  = 16
+    parameter int unsigned STAGE   = 1,
+    parameter int unsigned N_ANT   = 4,
+    parameter int unsigned QAM_MAX = 3,
+    parameter int unsigned KMAX    = 16
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
@@ -26,6 +28,10 @@ module ank_paths
 );
 
   typedef logic [LANES-1:0][B_MAX-1:0][PAM_IDX_W-1:0] sym_table_t;
+
+  if (STAGE < 1 || STAGE > 2 * N_ANT) begin : g_bad_config
+    $error("ank_paths: STAGE beyond the build's layers");
+  end
 
   // Parent table, ranks 0..7 and 8..15
   list_t      lower_list_r;
@@ -69,7 +75,7 @@ module ank_paths
       logic        [LAYERS_MAX-1:0][PAM_IDX_W-1:0] hist;
       logic signed [       U_W-1:0]                u_pend;
       logic        [ PAM_IDX_W-1:0]                sym;
-      lane   = i_win[l].parent[2:0];
+      lane   = i_win[l].parent[2:0] & 3'(list_lanes(KMAX) - 1);
       branch = i_win[l].branch;
       if (KMAX > LANES && i_win[l].parent[3]) begin
         hist   = upper_list[lane].hist;
@@ -103,7 +109,7 @@ module ank_paths
   end
 
   always_ff @(posedge i_clk) begin
-    o_list <= list_nxt;
+    o_list <= list_limit(list_nxt, N_ANT, QAM_MAX, KMAX);
   end
 
 `ifndef SYNTHESIS

@@ -8,7 +8,9 @@
 module ank_rotate
   import ank_pkg::*;
 #(
-    parameter int unsigned N_ANT = 4
+    parameter int unsigned N_ANT   = 4,
+    parameter int unsigned QAM_MAX = 3,
+    parameter int unsigned KMAX    = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -44,6 +46,8 @@ module ank_rotate
   localparam int unsigned SHIFT_W = 5;
   localparam logic signed [Z_W-1:0] Z_POS = {1'b0, {(Z_W - 1) {1'b1}}};
   localparam logic signed [Z_W-1:0] Z_NEG = {1'b1, {(Z_W - 1) {1'b0}}};
+  // Antennas 2h and 2h + 1 are summed first
+  localparam int unsigned PAIRS = (N_ANT + 1) / 2;
 
   // Products of one output row: Re*Re, Im*Im, Re*Im and Im*Re per antenna
   typedef struct packed {
@@ -70,6 +74,7 @@ module ank_rotate
   logic                    pace_r;
   logic                    bank_ok;
   logic                    admit;
+  kmode_e                  kmode;
 
   // The rotator takes only the stream settings from the context
   /* verilator lint_off UNUSEDSIGNAL */
@@ -77,6 +82,7 @@ module ank_rotate
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ctx       = i_bank_ctx[bank_r];
+  assign kmode     = kmode_limit(ctx.cfg.kmode, KMAX);
   assign bank_ok   = hold_r || (i_bank_state[bank_r] == BANK_READY);
   assign o_y_ready = i_rst_n && bank_ok && (credits_r != '0) && !pace_r;
   assign admit     = i_y_valid && o_y_ready;
@@ -95,7 +101,7 @@ module ank_rotate
         end
       end
       credits_r <= credits_r - CREDIT_W'(admit) + CREDIT_W'(i_credit_return);
-      pace_r    <= admit && (ctx.cfg.kmode == KMODE_16);
+      pace_r    <= admit && (kmode == KMODE_16);
     end
   end
 
@@ -129,7 +135,7 @@ module ank_rotate
       sb1_r.last     <= i_y.last;
       sb1_r.perr     <= i_y.perr;
       sb1_r.nstreams <= ctx.cfg.nstreams;
-      sb1_r.kmode    <= ctx.cfg.kmode;
+      sb1_r.kmode    <= kmode;
       qam1_r         <= ctx.cfg.qam;
       y1_r           <= i_y.y;
     end
@@ -154,14 +160,14 @@ module ank_rotate
       sb2_r      <= sb1_r;
       sb2_r.meta <= i_meta_rdata;
       for (int m = 0; m < N_ANT; m++) begin
-        sb2_r.row_qam[m] <= qam1_r[i_meta_rdata.perm[m]];
+        sb2_r.row_qam[m] <= qam_limit(qam1_r[i_meta_rdata.perm[m]], QAM_MAX);
       end
       y2_r  <= y1_r;
       qh2_r <= i_qh_rdata;
     end
   end
 
-  // Stage 3: the 16 complex products, and the shift from e_t
+  // Stage 3: the complex products, and the shift from e_t
   logic                                   valid3_r;
   vec_sb_t                                sb3_r;
   prod_t       [ANT_MAX-1:0][ANT_MAX-1:0] prod3_r;
@@ -227,8 +233,9 @@ module ank_rotate
       right4_r <= right3_r;
       shift4_r <= shift3_r;
       round4_r <= round3_r;
-      for (int i = 0; i < ANT_MAX; i++) begin
-        for (int h = 0; h < 2; h++) begin
+      pair4_r  <= '0;
+      for (int i = 0; i < N_ANT; i++) begin
+        for (int h = 0; h < PAIRS; h++) begin
           pair4_r[i][h].re <=
               (PAIR_W'(prod3_r[i][2*h].rr) - PAIR_W'(prod3_r[i][2*h].ii)) +
               (PAIR_W'(prod3_r[i][2*h+1].rr) - PAIR_W'(prod3_r[i][2*h+1].ii));
@@ -260,7 +267,8 @@ module ank_rotate
       sb5_r    <= sb4_r;
       right5_r <= right4_r;
       shift5_r <= shift4_r;
-      for (int i = 0; i < ANT_MAX; i++) begin
+      acc5_r   <= '0;
+      for (int i = 0; i < N_ANT; i++) begin
         acc5_r[i].re <= ACC_W'(pair4_r[i][0].re) + ACC_W'(pair4_r[i][1].re) + round4_r;
         acc5_r[i].im <= ACC_W'(pair4_r[i][0].im) + ACC_W'(pair4_r[i][1].im) + round4_r;
       end

@@ -94,7 +94,7 @@ module ank_rstore
 
   // Read bank of the data now on the RAM outputs
   logic qh_bank_r;
-  logic [ANT_MAX-1:0] r_bank_r;
+  logic [N_ANT-1:0] r_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -104,7 +104,7 @@ module ank_rstore
       if (i_qh_rd.re) begin
         qh_bank_r <= i_qh_rd.bank;
       end
-      for (int p = 0; p < ANT_MAX; p++) begin
+      for (int p = 0; p < N_ANT; p++) begin
         if (i_r_rd[p].re) begin
           r_bank_r[p] <= i_r_rd[p].bank;
         end

@@ -5,6 +5,8 @@
 // merge, and every merge keeps min(KEEP, inputs) so that none of the K best can
 // be lost. The halves node joins the two tree lists of a K=16 vector and cuts
 // K=4 and K=8 lists to K, so every mode leaves after exactly SORTER_LAT clocks.
+// A build without K=16 has no halves node, cuts the tree's list itself and
+// takes the shorter sorter_lat(KMAX).
 module ank_sorter
   import ank_pkg::*;
 #(
@@ -22,15 +24,23 @@ module ank_sorter
 );
 
   localparam int unsigned KEEP = (KMAX > 8) ? 16 : ((KMAX > 4) ? 8 : 4);
+  localparam int unsigned USED_LANES = list_lanes(KMAX);
+  localparam int unsigned GROUPS = USED_LANES / 2;
+  localparam bit HALVES = KMAX > LANES;
   localparam int unsigned GROUP_LAT = 2;
   localparam int unsigned PAIR_LAT = 3;
-  localparam int unsigned FINAL_LAT = 3;
-  localparam int unsigned TREE_LAT = GROUP_LAT + PAIR_LAT + FINAL_LAT;
+  localparam int unsigned FINAL_LAT = (GROUPS > 2) ? 3 : 2;
+  localparam int unsigned TREE_LAT = GROUP_LAT + ((GROUPS > 2) ? PAIR_LAT : 0) + FINAL_LAT;
   localparam int unsigned HALVES_MERGE_LAT = 3;
+  localparam int unsigned LAT = TREE_LAT + (HALVES ? 1 + HALVES_MERGE_LAT : 0);
 
 
-  if (TREE_LAT + 1 + HALVES_MERGE_LAT != SORTER_LAT) begin : g_bad_latency
-    $error("ank_sorter: pipeline does not add up to SORTER_LAT");
+  if (LAT != sorter_lat(KMAX)) begin : g_bad_latency
+    $error("ank_sorter: pipeline does not add up to the build's sorter latency");
+  end
+
+  if (!(KMAX inside {4, 8, 16})) begin : g_bad_kmax
+    $error("ank_sorter: KMAX must be 4, 8 or 16");
   end
 
   // Branch slots of each lane; a lane without slots still takes one empty entry
@@ -58,12 +68,15 @@ module ank_sorter
     return keep_of(group_size(2 * pair) + group_size(2 * pair + 1));
   endfunction
 
-  localparam int unsigned FINAL_SIZE = keep_of(pair_size(0) + pair_size(1));
+  // With four lanes the two groups go straight into the final merge
+  localparam int unsigned FINAL_A = (GROUPS > 2) ? pair_size(0) : group_size(0);
+  localparam int unsigned FINAL_B = (GROUPS > 2) ? pair_size(1) : group_size(1);
+  localparam int unsigned FINAL_SIZE = keep_of(FINAL_A + FINAL_B);
 
   // Invalid entries and entries past the lane's slots become the largest key
-  cand_t [LANES-1:0][B_MAX-1:0] lane_list;
+  cand_t [USED_LANES-1:0][B_MAX-1:0] lane_list;
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
+  for (genvar l = 0; l < USED_LANES; l++) begin : g_lane
     for (genvar b = 0; b < B_MAX; b++) begin : g_branch
       if (b < slot_count(l)) begin : g_slot
         assign lane_list[l][b] = i_cand[l][b].valid ? i_cand[l][b] : CAND_NONE;
@@ -74,9 +87,9 @@ module ank_sorter
   end
 
   // Lanes in pairs
-  cand_t [KEEP-1:0] group_list[4];
+  cand_t [KEEP-1:0] group_list[GROUPS];
 
-  for (genvar g = 0; g < 4; g++) begin : g_group
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
     localparam int unsigned NA = lane_size(2 * g);
     localparam int unsigned NB = lane_size(2 * g + 1);
     localparam int unsigned NO = group_size(g);
@@ -103,51 +116,64 @@ module ank_sorter
     end
   end
 
-  // Pairs of groups
-  cand_t [KEEP-1:0] pair_list[2];
-
-  for (genvar p = 0; p < 2; p++) begin : g_pair
-    localparam int unsigned NA = group_size(2 * p);
-    localparam int unsigned NB = group_size(2 * p + 1);
-    localparam int unsigned NO = pair_size(p);
-    cand_t [NO-1:0] merged;
-
-    ank_merge #(
-        .NA (NA),
-        .NB (NB),
-        .NO (NO),
-        .LAT(PAIR_LAT)
-    ) u_merge (
-        .i_clk (i_clk),
-        .i_a   (group_list[2*p][NA-1:0]),
-        .i_b   (group_list[2*p+1][NB-1:0]),
-        .o_list(merged)
-    );
-
-    for (genvar r = 0; r < KEEP; r++) begin : g_rank
-      if (r < NO) begin : g_used
-        assign pair_list[p][r] = merged[r];
-      end else begin : g_pad
-        assign pair_list[p][r] = CAND_NONE;
-      end
-    end
-  end
-
-  // Final merge
+  // Pairs of groups, then the final merge
   cand_t [FINAL_SIZE-1:0] final_merged;
   cand_t [      KEEP-1:0] tree_list;
 
-  ank_merge #(
-      .NA (pair_size(0)),
-      .NB (pair_size(1)),
-      .NO (FINAL_SIZE),
-      .LAT(FINAL_LAT)
-  ) u_final (
-      .i_clk (i_clk),
-      .i_a   (pair_list[0][pair_size(0)-1:0]),
-      .i_b   (pair_list[1][pair_size(1)-1:0]),
-      .o_list(final_merged)
-  );
+  if (GROUPS > 2) begin : g_pairs
+    cand_t [KEEP-1:0] pair_list[2];
+
+    for (genvar p = 0; p < 2; p++) begin : g_pair
+      localparam int unsigned NA = group_size(2 * p);
+      localparam int unsigned NB = group_size(2 * p + 1);
+      localparam int unsigned NO = pair_size(p);
+      cand_t [NO-1:0] merged;
+
+      ank_merge #(
+          .NA (NA),
+          .NB (NB),
+          .NO (NO),
+          .LAT(PAIR_LAT)
+      ) u_merge (
+          .i_clk (i_clk),
+          .i_a   (group_list[2*p][NA-1:0]),
+          .i_b   (group_list[2*p+1][NB-1:0]),
+          .o_list(merged)
+      );
+
+      for (genvar r = 0; r < KEEP; r++) begin : g_rank
+        if (r < NO) begin : g_used
+          assign pair_list[p][r] = merged[r];
+        end else begin : g_pad
+          assign pair_list[p][r] = CAND_NONE;
+        end
+      end
+    end
+
+    ank_merge #(
+        .NA (FINAL_A),
+        .NB (FINAL_B),
+        .NO (FINAL_SIZE),
+        .LAT(FINAL_LAT)
+    ) u_final (
+        .i_clk (i_clk),
+        .i_a   (pair_list[0][FINAL_A-1:0]),
+        .i_b   (pair_list[1][FINAL_B-1:0]),
+        .o_list(final_merged)
+    );
+  end else begin : g_no_pairs
+    ank_merge #(
+        .NA (FINAL_A),
+        .NB (FINAL_B),
+        .NO (FINAL_SIZE),
+        .LAT(FINAL_LAT)
+    ) u_final (
+        .i_clk (i_clk),
+        .i_a   (group_list[0][FINAL_A-1:0]),
+        .i_b   (group_list[1][FINAL_B-1:0]),
+        .o_list(final_merged)
+    );
+  end
 
   for (genvar r = 0; r < KEEP; r++) begin : g_tree_rank
     if (r < FINAL_SIZE) begin : g_used
@@ -179,20 +205,34 @@ module ank_sorter
     end
   end
 
-  ank_sort_halves #(
-      .KEEP     (KEEP),
-      .MERGE_LAT(HALVES_MERGE_LAT)
-  ) u_halves (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(tree_valid_r[TREE_LAT-1]),
-      .i_half (tree_half_r[TREE_LAT-1]),
-      .i_kmode(tree_kmode_r[TREE_LAT-1]),
-      .i_list (tree_list),
-      .o_valid(o_valid),
-      .o_half (o_half),
-      .o_cand (o_cand)
-  );
+  if (HALVES) begin : g_halves
+    ank_sort_halves #(
+        .KEEP     (KEEP),
+        .MERGE_LAT(HALVES_MERGE_LAT)
+    ) u_halves (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(tree_valid_r[TREE_LAT-1]),
+        .i_half (tree_half_r[TREE_LAT-1]),
+        .i_kmode(tree_kmode_r[TREE_LAT-1]),
+        .i_list (tree_list),
+        .o_valid(o_valid),
+        .o_half (o_half),
+        .o_cand (o_cand)
+    );
+  end else begin : g_cut
+    // Every vector is one clock, so the tree's list only needs its cut to K
+    assign o_valid = tree_valid_r[TREE_LAT-1];
+    assign o_half  = tree_half_r[TREE_LAT-1];
+
+    for (genvar r = 0; r < LANES; r++) begin : g_rank
+      if (r < KEEP) begin : g_used
+        assign o_cand[r] = (r < k_value(tree_kmode_r[TREE_LAT-1])) ? tree_list[r] : CAND_NONE;
+      end else begin : g_unused
+        assign o_cand[r] = CAND_NONE;
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   function automatic logic key_gt(cand_t x, cand_t y);

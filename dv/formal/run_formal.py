@@ -36,9 +36,18 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--only", default="",
+                        help="comma-separated proof files, as sorter/sorter01.sby")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
     jobs = sorted(HERE.glob("*/*.sby"))
+    if args.only:
+        wanted = {name for name in args.only.split(",") if name}
+        unknown = wanted - {str(job.relative_to(HERE)) for job in jobs}
+        if unknown:
+            print(f"no such proof: {', '.join(sorted(unknown))}")
+            return 1
+        jobs = [job for job in jobs if str(job.relative_to(HERE)) in wanted]
     known = {}
     listing = HERE / "known_issues.txt"
     if listing.exists():

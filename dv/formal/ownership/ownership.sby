@@ -1,6 +1,7 @@
 # Store bank ownership, unbounded. The one-port RAM wrapper is replaced by
 # ank_ram_sp.sv of this folder, a behavioural model of two words per RAM, and
-# every tone is kept below 2 to match it. The store is built for two antennas.
+# every tone is kept below 2 to match it. The store is built for two antennas,
+# as in the small build.
 # The cover task shows that the checked cases are reached.
 [tasks]
 prove

@@ -34,7 +34,9 @@ module fv_sorter
       .o_cand (out_cand)
   );
 
-  sorter_check u_check (
+  sorter_check #(
+      .LAT(sorter_lat(KMAX))
+  ) u_check (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_valid    (i_valid),
@@ -152,7 +154,7 @@ module fv_sorter
         .i_clk    (i_clk),
         .i_a      (u_dut.group_list[0][11:0]),
         .i_b      (u_dut.group_list[1][7:0]),
-        .i_merged (u_dut.pair_list[0]),
+        .i_merged (u_dut.g_pairs.pair_list[0]),
         .i_settled(age_r > 4)
     );
 
@@ -166,7 +168,7 @@ module fv_sorter
         .i_clk    (i_clk),
         .i_a      (u_dut.group_list[2][5:0]),
         .i_b      (u_dut.group_list[3][3:0]),
-        .i_merged (u_dut.pair_list[1][9:0]),
+        .i_merged (u_dut.g_pairs.pair_list[1][9:0]),
         .i_settled(age_r > 4)
     );
 
@@ -178,8 +180,8 @@ module fv_sorter
         .ASSUME(1'b1)
     ) u_final (
         .i_clk    (i_clk),
-        .i_a      (u_dut.pair_list[0]),
-        .i_b      (u_dut.pair_list[1][9:0]),
+        .i_a      (u_dut.g_pairs.pair_list[0]),
+        .i_b      (u_dut.g_pairs.pair_list[1][9:0]),
         .i_merged (u_dut.tree_list),
         .i_settled(age_r > 7)
     );
@@ -192,10 +194,52 @@ module fv_sorter
         .ASSUME(1'b1)
     ) u_halves (
         .i_clk    (i_clk),
-        .i_a      (u_dut.u_halves.g_merge.hold_r),
-        .i_b      (u_dut.u_halves.g_merge.other),
-        .i_merged (u_dut.u_halves.g_merge.merged),
+        .i_a      (u_dut.g_halves.u_halves.hold_r),
+        .i_b      (u_dut.g_halves.u_halves.other),
+        .i_merged (u_dut.g_halves.u_halves.merged),
         .i_settled(age_r > 11)
+    );
+  end else if (KMAX == 4 && CUT) begin : g_nodes_k4
+    merge_check #(
+        .NA(3),
+        .NB(3),
+        .NO(4),
+        .LAT(2),
+        .ASSUME(1'b1)
+    ) u_group0 (
+        .i_clk    (i_clk),
+        .i_a      (u_dut.lane_list[0][2:0]),
+        .i_b      (u_dut.lane_list[1][2:0]),
+        .i_merged (u_dut.group_list[0][3:0]),
+        .i_settled(1'b1)
+    );
+
+    merge_check #(
+        .NA(2),
+        .NB(2),
+        .NO(4),
+        .LAT(2),
+        .ASSUME(1'b1)
+    ) u_group1 (
+        .i_clk    (i_clk),
+        .i_a      (u_dut.lane_list[2][1:0]),
+        .i_b      (u_dut.lane_list[3][1:0]),
+        .i_merged (u_dut.group_list[1][3:0]),
+        .i_settled(1'b1)
+    );
+
+    merge_check #(
+        .NA(4),
+        .NB(4),
+        .NO(4),
+        .LAT(2),
+        .ASSUME(1'b1)
+    ) u_final (
+        .i_clk    (i_clk),
+        .i_a      (u_dut.group_list[0][3:0]),
+        .i_b      (u_dut.group_list[1][3:0]),
+        .i_merged (u_dut.tree_list),
+        .i_settled(age_r > 4)
     );
   end
 

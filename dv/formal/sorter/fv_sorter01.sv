@@ -15,16 +15,16 @@ module fv_sorter01
     parameter int unsigned KMAX  = 16,
     parameter int unsigned KMODE = 1
 ) (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
-    input logic                                i_valid,
-    input logic [LANES-1:0][B_MAX-1:0]         i_present,
-    input logic [LANES-1:0][B_MAX-1:0]         i_high
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_valid,
+    input logic [LANES-1:0][B_MAX-1:0] i_present,
+    input logic [LANES-1:0][B_MAX-1:0] i_high
 );
 
   localparam int unsigned K = 4 << KMODE;
   localparam int unsigned COUNT_W = 6;
-  localparam int unsigned LAT = SORTER_LAT;
+  localparam int unsigned LAT = sorter_lat(KMAX);
 
   // Reset in the first clock
   logic started_r = 1'b0;
@@ -138,9 +138,9 @@ module fv_sorter01
 
   localparam int unsigned WAIT = LAT;
 
-  logic [WAIT-1:0]               done_pipe_r = '0;
-  logic [WAIT-1:0][COUNT_W-1:0]  low_pipe_r;
-  logic [WAIT-1:0][COUNT_W-1:0]  present_pipe_r;
+  logic [WAIT-1:0]              done_pipe_r = '0;
+  logic [WAIT-1:0][COUNT_W-1:0] low_pipe_r;
+  logic [WAIT-1:0][COUNT_W-1:0] present_pipe_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,8 +153,8 @@ module fv_sorter01
   end
 
   // Output ranks of one vector, over two clocks at K=16
-  cand_t [K-1:0] ranks;
-  logic          ranks_ready;
+  cand_t [    K-1:0] ranks;
+  logic              ranks_ready;
   cand_t [LANES-1:0] first_half_r;
 
   always_ff @(posedge i_clk) begin

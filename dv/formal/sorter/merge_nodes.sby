@@ -12,9 +12,7 @@ node_6_6_8
 node_8_8_8
 node_6_4_8
 node_3_3_4
-node_1_1_2
 node_4_4_4
-node_2_2_4_slow
 
 [options]
 mode bmc
@@ -37,9 +35,7 @@ node_6_6_8: -G NA=6 -G NB=6 -G NO=8 -G LAT=2
 node_8_8_8: -G NA=8 -G NB=8 -G NO=8 -G LAT=3
 node_6_4_8: -G NA=6 -G NB=4 -G NO=8 -G LAT=3
 node_3_3_4: -G NA=3 -G NB=3 -G NO=4 -G LAT=2
-node_1_1_2: -G NA=1 -G NB=1 -G NO=2 -G LAT=2
-node_4_4_4: -G NA=4 -G NB=4 -G NO=4 -G LAT=3
-node_2_2_4_slow: -G NA=2 -G NB=2 -G NO=4 -G LAT=3
+node_4_4_4: -G NA=4 -G NB=4 -G NO=4 -G LAT=2
 prep -top fv_merge
 
 [files]

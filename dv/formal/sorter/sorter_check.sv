@@ -1,7 +1,9 @@
 // K-best property of ank_sorter, shared by the proof and the unit testbench
 module sorter_check
   import ank_pkg::*;
-(
+#(
+    parameter int unsigned LAT = SORTER_LAT
+) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_valid,
@@ -16,7 +18,7 @@ module sorter_check
 
   localparam int unsigned KEY_W = $bits(cand_t);
   localparam int unsigned SET = 2 * LANES * B_MAX;
-  localparam int unsigned DEPTH = SORTER_LAT + 1;
+  localparam int unsigned DEPTH = LAT + 1;
 
   typedef logic [KEY_W-1:0] key_t;
 
@@ -54,20 +56,20 @@ module sorter_check
   kmode_e           due_kmode;
   key_t   [SET-1:0] vector_keys;
 
-  assign due_valid = tap_valid_r[SORTER_LAT];
-  assign due_half  = tap_half_r[SORTER_LAT];
-  assign due_kmode = tap_kmode_r[SORTER_LAT];
+  assign due_valid = tap_valid_r[LAT];
+  assign due_half  = tap_half_r[LAT];
+  assign due_kmode = tap_kmode_r[LAT];
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned b = 0; b < B_MAX; b++) begin
         if (due_half) begin
-          vector_keys[l*B_MAX+b]         = key_of(tap_cand_r[SORTER_LAT+1][l][b]);
-          vector_keys[(LANES+l)*B_MAX+b] = key_of(tap_cand_r[SORTER_LAT][l][b]);
+          vector_keys[l*B_MAX+b]         = key_of(tap_cand_r[LAT+1][l][b]);
+          vector_keys[(LANES+l)*B_MAX+b] = key_of(tap_cand_r[LAT][l][b]);
         end else begin
-          vector_keys[l*B_MAX+b] = key_of(tap_cand_r[SORTER_LAT][l][b]);
+          vector_keys[l*B_MAX+b] = key_of(tap_cand_r[LAT][l][b]);
           vector_keys[(LANES+l)*B_MAX+b] = (due_kmode == KMODE_16) ?
-              key_of(tap_cand_r[SORTER_LAT-1][l][b]) : '1;
+              key_of(tap_cand_r[LAT-1][l][b]) : '1;
         end
       end
     end

@@ -1,11 +1,16 @@
-// Unit testbench of ank_mcu against a reference written from the specification
-module tb_mcu;
+// Unit testbench of ank_mcu against a reference written from the specification,
+// one unit per stage of the build that the parameters give
+module tb_mcu #(
+    parameter int N_ANT   = 4,
+    parameter int QAM_MAX = 3,
+    parameter int KMAX    = 16
+);
   import ank_pkg::*;
 
-  localparam int DUT_COUNT = 11;
-  localparam int DUT_STAGE[DUT_COUNT] = '{1, 2, 3, 4, 5, 6, 7, 8, 1, 3, 5};
-  localparam int DUT_ANT[DUT_COUNT] = '{4, 4, 4, 4, 4, 4, 4, 4, 2, 2, 2};
-  localparam int DUT_KMAX[DUT_COUNT] = '{16, 16, 16, 16, 16, 16, 16, 16, 4, 4, 4};
+  localparam int DUT_COUNT = 2 * N_ANT;
+  localparam int KMODE_TOP = (KMAX >= 16) ? 2 : ((KMAX >= 8) ? 1 : 0);
+  localparam int LIST_LANES = (KMAX < LANES) ? KMAX : LANES;
+  localparam int LEVELS_MAX = 2 << QAM_MAX;
   localparam int LATENCY = 7;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam longint PED_LIMIT = (64'd1 << PED_W) - 1;
@@ -61,14 +66,15 @@ module tb_mcu;
   end
 
   always_comb begin
-    for (int d = 0; d < DUT_COUNT; d++) dut_valid[d] = in_valid && takes_vector(d, in_sb);
+    for (int d = 0; d < DUT_COUNT; d++) dut_valid[d] = in_valid;
   end
 
   for (genvar d = 0; d < DUT_COUNT; d++) begin : g_dut
     ank_mcu #(
-        .STAGE(DUT_STAGE[d]),
-        .N_ANT(DUT_ANT[d]),
-        .KMAX (DUT_KMAX[d])
+        .STAGE  (d + 1),
+        .N_ANT  (N_ANT),
+        .QAM_MAX(QAM_MAX),
+        .KMAX   (KMAX)
     ) u_dut (
         .i_clk    (clk),
         .i_rst_n  (rst_n),
@@ -284,8 +290,8 @@ module tb_mcu;
   endfunction
 
   function automatic void report_mismatch(int d, expect_t want);
-    $error("stage %0d (N_ANT %0d, KMAX %0d) cycle %0d: output differs from the reference",
-           DUT_STAGE[d], DUT_ANT[d], DUT_KMAX[d], cycle);
+    $error("stage %0d (N_ANT %0d, KMAX %0d) cycle %0d: output differs from the reference", d + 1,
+           N_ANT, KMAX, cycle);
     for (int l = 0; l < LANES; l++) begin
       for (int b = 0; b < B_MAX; b++) begin
         if ((out_exp[d][l].cand[b].valid !== want.exp[l].cand[b].valid) ||
@@ -305,9 +311,29 @@ module tb_mcu;
     if (out_list[d] !== want.list) $display("  parent list differs");
   endfunction
 
-  // Small builds see only K=4 vectors of at most two streams
-  function automatic bit takes_vector(int d, vec_sb_t sb);
-    return (DUT_KMAX[d] >= 16) || ((sb.kmode == KMODE_4) && (sb.nstreams <= 3'(DUT_ANT[d])));
+  // A smaller build drives every field beyond its antennas, list size and
+  // constellations with zero, both what it takes in and what it gives out
+  function automatic vec_sb_t build_sb(vec_sb_t sb);
+    for (int m = N_ANT; m < ANT_MAX; m++) begin
+      sb.z[m]         = '0;
+      sb.row_qam[m]   = QAM4;
+      sb.meta.perm[m] = '0;
+    end
+    if (N_ANT <= 2) begin
+      for (int m = 0; m < N_ANT; m++) sb.meta.perm[m][1] = 1'b0;
+    end
+    return sb;
+  endfunction
+
+  function automatic list_t build_list(list_t list);
+    for (int l = 0; l < LANES; l++) begin
+      if (l >= LIST_LANES) list[l] = '0;
+      for (int s = 0; s < LAYERS_MAX; s++) begin
+        if (s >= 2 * N_ANT) list[l].hist[s] = '0;
+        else list[l].hist[s] = list[l].hist[s] & PAM_IDX_W'(LEVELS_MAX - 1);
+      end
+    end
+    return list;
   endfunction
 
   // Output check, each clock before new inputs are driven
@@ -319,8 +345,8 @@ module tb_mcu;
         vector_checks++;
         if (out_valid[d] !== 1'b1) begin
           failed++;
-          $error("stage %0d (N_ANT %0d): no output %0d clocks after the input, cycle %0d",
-                 DUT_STAGE[d], DUT_ANT[d], LATENCY, cycle);
+          $error("stage %0d (N_ANT %0d): no output %0d clocks after the input, cycle %0d", d + 1,
+                 N_ANT, LATENCY, cycle);
         end else if (!same_output(d, want)) begin
           failed++;
           report_mismatch(d, want);
@@ -330,7 +356,7 @@ module tb_mcu;
       end else if (out_valid[d] !== 1'b0) begin
         failed++;
         $error("stage %0d (N_ANT %0d): output valid with no input %0d clocks before, cycle %0d",
-               DUT_STAGE[d], DUT_ANT[d], LATENCY, cycle);
+               d + 1, N_ANT, LATENCY, cycle);
       end
     end
   end
@@ -341,14 +367,12 @@ module tb_mcu;
       for (int d = 0; d < DUT_COUNT; d++) expect_q[d].delete();
     end else if (in_valid) begin
       for (int d = 0; d < DUT_COUNT; d++) begin
-        if (takes_vector(d, in_sb)) begin
-          expect_t want;
-          want.due  = cycle + LATENCY;
-          want.half = in_half;
-          model_stage(DUT_STAGE[d], in_half, in_sb, in_list, pending_slice, want.sb, want.list,
-                      want.exp);
-          expect_q[d].push_back(want);
-        end
+        expect_t want;
+        want.due  = cycle + LATENCY;
+        want.half = in_half;
+        model_stage(d + 1, in_half, in_sb, in_list, pending_slice, want.sb, want.list, want.exp);
+        want.list = build_list(want.list);
+        expect_q[d].push_back(want);
       end
     end
   end
@@ -376,6 +400,9 @@ module tb_mcu;
   // A vector is one clock, or two at K=16 with a second list
   // A list holds at most K paths, so lanes past K are empty
   task automatic send(vec_sb_t sb, list_t list0, list_t list1, r_slice_t slice);
+    sb    = build_sb(sb);
+    list0 = build_list(list0);
+    list1 = build_list(list1);
     for (int l = 0; l < LANES; l++) begin
       if (l >= (4 << int'(sb.kmode))) list0[l].valid = 1'b0;
     end
@@ -427,10 +454,10 @@ module tb_mcu;
   function automatic vec_sb_t random_sb();
     vec_sb_t sb;
     for (int n = 0; n < $bits(vec_sb_t); n += 32) sb[n+:32] = $urandom;
-    sb.nstreams = 3'($urandom_range(1, 4));
-    sb.kmode = kmode_e'($urandom_range(0, 2));
+    sb.nstreams = 3'($urandom_range(1, N_ANT));
+    sb.kmode = kmode_e'($urandom_range(0, KMODE_TOP));
     for (int m = 0; m < ANT_MAX; m++) begin
-      sb.row_qam[m] = qam_e'($urandom_range(0, 3));
+      sb.row_qam[m] = qam_e'($urandom_range(0, QAM_MAX));
       sb.z[m].re = Z_W'(pick_signed(Z_W));
       sb.z[m].im = Z_W'(pick_signed(Z_W));
     end
@@ -498,7 +525,7 @@ module tb_mcu;
     longint magnitudes[$] = '{1, 2, 3, 7, 1000, 4097, 25905, 32767, 32768};
     longint cases_u[$];
     longint cases_r[$];
-    for (int q = 0; q < 4; q++) begin
+    for (int q = 0; q <= QAM_MAX; q++) begin
       int levels;
       levels = levels_of(qam_e'(q));
       cases_u.delete();
@@ -541,8 +568,8 @@ module tb_mcu;
         r_slice_t slice;
         int pick;
         sb = random_sb();
-        sb.nstreams = 3'(4);
-        sb.kmode = kmode_e'((first / LANES) % 3);
+        sb.nstreams = 3'(N_ANT);
+        sb.kmode = kmode_e'((first / LANES) % (KMODE_TOP + 1));
         for (int m = 0; m < ANT_MAX; m++) sb.row_qam[m] = qam_e'(q);
         list = full_list(random_list(sb));
         slice = random_slice();
@@ -582,8 +609,8 @@ module tb_mcu;
       list_t list;
       r_slice_t slice;
       sb = random_sb();
-      sb.nstreams = 3'(4);
-      sb.kmode = KMODE_8;
+      sb.nstreams = 3'(N_ANT);
+      sb.kmode = (KMAX >= 8) ? KMODE_8 : KMODE_4;
       list = full_list(random_list(sb));
       slice = random_slice();
       for (int l = 0; l < LANES; l++) begin
@@ -613,9 +640,9 @@ module tb_mcu;
       vec_sb_t sb;
       list_t   list;
       sb = random_sb();
-      sb.nstreams = 3'(1 + n % 4);
-      sb.kmode = kmode_e'((n / 4) % 3);
-      for (int m = 0; m < ANT_MAX; m++) sb.row_qam[m] = qam_e'((n / 12 + m) % 4);
+      sb.nstreams = 3'(1 + n % N_ANT);
+      sb.kmode = kmode_e'((n / 4) % (KMODE_TOP + 1));
+      for (int m = 0; m < ANT_MAX; m++) sb.row_qam[m] = qam_e'((n / 12 + m) % (QAM_MAX + 1));
       list = full_list(random_list(sb));
       send(sb, list, full_list(random_list(sb)), random_slice());
     end
@@ -639,7 +666,7 @@ module tb_mcu;
     vec_sb_t sb;
     for (int n = 0; n < 4; n++) begin
       sb = random_sb();
-      sb.kmode = KMODE_8;
+      sb.kmode = (KMAX >= 8) ? KMODE_8 : KMODE_4;
       send(sb, random_list(sb), random_list(sb), random_slice());
     end
     @(negedge clk);
@@ -673,7 +700,7 @@ module tb_mcu;
     for (int d = 0; d < DUT_COUNT; d++) begin
       if (expect_q[d].size() != 0) begin
         failed++;
-        $error("stage %0d: %0d expected outputs never seen", DUT_STAGE[d], expect_q[d].size());
+        $error("stage %0d: %0d expected outputs never seen", d + 1, expect_q[d].size());
       end
     end
     $display("%0d output vectors and %0d order cases checked", vector_checks, order_checks);

@@ -5,7 +5,10 @@
 // Bench state starts from its declared value and the reset task sets it again
 /* verilator lint_off UNUSEDSIGNAL */
 // The reference formatter ignores the bank, which only the release uses
-module tb_out;
+module tb_out #(
+    parameter int N_ANT   = 4,
+    parameter int QAM_MAX = 3
+);
   import ank_pkg::*;
 
   // Admission-to-FIFO delay of the modelled pipeline, shortened from the real one
@@ -36,7 +39,10 @@ module tb_out;
   logic                     ev_stall;
   logic                     empty;
 
-  ank_out dut (
+  ank_out #(
+      .N_ANT  (N_ANT),
+      .QAM_MAX(QAM_MAX)
+  ) dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_valid         (in_valid),
@@ -167,19 +173,39 @@ module tb_out;
   longint      last_out = -1;
   int          out_in_window = 0;
 
+  // A smaller build has no LLRs and no constellation beyond its own, which
+  // the LLR unit drives with zero
+  function automatic vec_t build_vector(vec_t v);
+    if (int'(v.sb.nstreams) > N_ANT) v.sb.nstreams = 3'(N_ANT);
+    for (int j = 0; j < ANT_MAX; j++) begin
+      if (j >= N_ANT) begin
+        v.sb.qam[j]    = QAM4;
+        v.llr.llr_i[j] = '0;
+        v.llr.llr_q[j] = '0;
+      end else begin
+        if (int'(v.sb.qam[j]) > QAM_MAX) v.sb.qam[j] = qam_e'(QAM_MAX);
+        for (int b = QAM_MAX + 1; b < BITS_PER_DIM_MAX; b++) begin
+          v.llr.llr_i[j][b] = '0;
+          v.llr.llr_q[j][b] = '0;
+        end
+      end
+    end
+    return v;
+  endfunction
+
   function automatic vec_t random_vector();
     vec_t v;
     v.llr = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     v.sb.bank = bank_next;
     v.sb.tone = 10'(tone_next);
     v.sb.symbol = 12'($urandom);
-    v.sb.nstreams = 3'($urandom_range(ANT_MAX, 1));
+    v.sb.nstreams = 3'($urandom_range(N_ANT, 1));
     v.sb.qam = 8'($urandom);
     v.sb.llr_std = llr_std_e'($urandom_range(1));
     v.sb.flags = 5'($urandom);
     v.sb.last = 1'b0;
     if (pattern) begin
-      v.sb.nstreams = 3'(ANT_MAX);
+      v.sb.nstreams = 3'(N_ANT);
       v.sb.qam      = {4{qam_e'(pattern_qam)}};
       v.sb.llr_std  = llr_std_e'(pattern_std);
       for (int j = 0; j < ANT_MAX; j++) begin
@@ -189,6 +215,7 @@ module tb_out;
         end
       end
     end
+    v = build_vector(v);
     tone_next++;
     packet_left--;
     if (packet_left == 0) begin
@@ -415,7 +442,7 @@ module tb_out;
     // Byte order and tkeep of every constellation in both standards
     pattern = 1'b1;
     for (int standard = 0; standard < 2; standard++) begin
-      for (int qam = 0; qam < 4; qam++) begin
+      for (int qam = 0; qam <= QAM_MAX; qam++) begin
         pattern_std = standard;
         pattern_qam = qam;
         phase(4, 100, READY_RANDOM, 70);

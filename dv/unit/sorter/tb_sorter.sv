@@ -1,10 +1,13 @@
-// Unit testbench of ank_sorter
+// Unit testbench of ank_sorter, at the full build's KMAX unless a wrapper sets it
 
-module tb_sorter;
+module tb_sorter #(
+    parameter int unsigned KMAX = 16
+);
   import ank_pkg::*;
 
-  localparam int unsigned KMAX = 16;
   localparam int unsigned RANDOM_VECTORS = 3000;
+  localparam int unsigned KMODE_TOP = (KMAX >= 16) ? 2 : ((KMAX >= 8) ? 1 : 0);
+  localparam int unsigned LAT = sorter_lat(KMAX);
   localparam int unsigned WATCHDOG_CYCLES = 40000;
 
   typedef cand_t [LANES-1:0][B_MAX-1:0] lanes_t;
@@ -60,7 +63,9 @@ module tb_sorter;
       .o_cand (out_cand)
   );
 
-  sorter_check u_check (
+  sorter_check #(
+      .LAT(LAT)
+  ) u_check (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_valid    (in_valid),
@@ -76,7 +81,7 @@ module tb_sorter;
   // Merge property of every node of the tree, once the pipeline holds defined data
   logic settled;
 
-  assign settled = cycle > 2 * SORTER_LAT;
+  assign settled = cycle > 2 * LAT;
 
   if (KMAX == 16) begin : g_nodes
     localparam int unsigned GROUP_A[4] = '{6, 4, 3, 2};
@@ -106,7 +111,7 @@ module tb_sorter;
         .i_clk    (clk),
         .i_a      (u_dut.group_list[0][11:0]),
         .i_b      (u_dut.group_list[1][7:0]),
-        .i_merged (u_dut.pair_list[0]),
+        .i_merged (u_dut.g_pairs.pair_list[0]),
         .i_settled(settled)
     );
 
@@ -119,7 +124,7 @@ module tb_sorter;
         .i_clk    (clk),
         .i_a      (u_dut.group_list[2][5:0]),
         .i_b      (u_dut.group_list[3][3:0]),
-        .i_merged (u_dut.pair_list[1][9:0]),
+        .i_merged (u_dut.g_pairs.pair_list[1][9:0]),
         .i_settled(settled)
     );
 
@@ -130,8 +135,8 @@ module tb_sorter;
         .LAT(3)
     ) u_final (
         .i_clk    (clk),
-        .i_a      (u_dut.pair_list[0]),
-        .i_b      (u_dut.pair_list[1][9:0]),
+        .i_a      (u_dut.g_pairs.pair_list[0]),
+        .i_b      (u_dut.g_pairs.pair_list[1][9:0]),
         .i_merged (u_dut.tree_list),
         .i_settled(settled)
     );
@@ -143,9 +148,49 @@ module tb_sorter;
         .LAT(3)
     ) u_halves (
         .i_clk    (clk),
-        .i_a      (u_dut.u_halves.g_merge.hold_r),
-        .i_b      (u_dut.u_halves.g_merge.other),
-        .i_merged (u_dut.u_halves.g_merge.merged),
+        .i_a      (u_dut.g_halves.u_halves.hold_r),
+        .i_b      (u_dut.g_halves.u_halves.other),
+        .i_merged (u_dut.g_halves.u_halves.merged),
+        .i_settled(settled)
+    );
+  end else if (KMAX == 4) begin : g_nodes_k4
+    // Four lanes of 3, 3, 2 and 2 slots, and two groups into the final merge
+    merge_check #(
+        .NA (3),
+        .NB (3),
+        .NO (4),
+        .LAT(2)
+    ) u_group0 (
+        .i_clk    (clk),
+        .i_a      (u_dut.lane_list[0][2:0]),
+        .i_b      (u_dut.lane_list[1][2:0]),
+        .i_merged (u_dut.group_list[0][3:0]),
+        .i_settled(settled)
+    );
+
+    merge_check #(
+        .NA (2),
+        .NB (2),
+        .NO (4),
+        .LAT(2)
+    ) u_group1 (
+        .i_clk    (clk),
+        .i_a      (u_dut.lane_list[2][1:0]),
+        .i_b      (u_dut.lane_list[3][1:0]),
+        .i_merged (u_dut.group_list[1][3:0]),
+        .i_settled(settled)
+    );
+
+    merge_check #(
+        .NA (4),
+        .NB (4),
+        .NO (4),
+        .LAT(2)
+    ) u_final (
+        .i_clk    (clk),
+        .i_a      (u_dut.group_list[0][3:0]),
+        .i_b      (u_dut.group_list[1][3:0]),
+        .i_merged (u_dut.tree_list),
         .i_settled(settled)
     );
   end
@@ -257,9 +302,13 @@ module tb_sorter;
     end
   endtask
 
+  // A build takes only the K modes up to its KMAX, so larger ones are not sent
   task automatic drive_vector(kmode_e kmode, vector_t vec, bit release_reset = 1'b0);
     cand_t [2*LANES-1:0] best;
     beat_t               beat;
+    if (k_value(kmode) > KMAX) begin
+      return;
+    end
     reference(kmode, vec, best);
 
     step();
@@ -270,7 +319,7 @@ module tb_sorter;
     in_half   = 1'b0;
     in_kmode  = kmode;
     in_cand   = vec[0];
-    beat.due  = cycle + SORTER_LAT;
+    beat.due  = cycle + LAT;
     beat.half = 1'b0;
     beat.cand = best[LANES-1:0];
     expected.push_back(beat);
@@ -279,7 +328,7 @@ module tb_sorter;
       step();
       in_half   = 1'b1;
       in_cand   = vec[1];
-      beat.due  = cycle + SORTER_LAT;
+      beat.due  = cycle + LAT;
       beat.half = 1'b1;
       beat.cand = best[2*LANES-1:LANES];
       expected.push_back(beat);
@@ -346,7 +395,7 @@ module tb_sorter;
 
   function automatic kmode_e random_kmode();
     case ($urandom_range(
-        2, 0
+        KMODE_TOP, 0
     ))
       0:       return KMODE_4;
       1:       return KMODE_8;
@@ -458,16 +507,19 @@ module tb_sorter;
       end
     end
 
-    // Reset in mid-traffic, between the halves of a K=16 vector
+    // Reset in mid-traffic, between the halves of a K=16 vector, or after a
+    // K=4 vector in a build without K=16
     drive_vector(KMODE_8, random_vector(KMODE_8, SHAPE_NARROW, 1'b0));
     drive_vector(KMODE_16, random_vector(KMODE_16, SHAPE_NARROW, 1'b0));
     begin
       vector_t vec;
-      vec = random_vector(KMODE_16, SHAPE_NARROW, 1'b0);
+      kmode_e  kmode;
+      kmode = kmode_e'(KMODE_TOP);
+      vec   = random_vector(kmode, SHAPE_NARROW, 1'b0);
       step();
       in_valid = 1'b1;
       in_half  = 1'b0;
-      in_kmode = KMODE_16;
+      in_kmode = kmode;
       in_cand  = vec[0];
     end
     step();
@@ -477,11 +529,16 @@ module tb_sorter;
     step();
 
     // A vector in the first clock after reset
-    drive_vector(KMODE_16, dr3_vector(), 1'b1);
-    drive_vector(KMODE_8, random_vector(KMODE_8, SHAPE_WIDE, 1'b0));
+    if (KMAX >= 16) begin
+      drive_vector(KMODE_16, dr3_vector(), 1'b1);
+      drive_vector(KMODE_8, random_vector(KMODE_8, SHAPE_WIDE, 1'b0));
+    end else begin
+      drive_vector(KMODE_4, random_vector(KMODE_4, SHAPE_WIDE, 1'b0), 1'b1);
+      drive_vector(KMODE_4, random_vector(KMODE_4, SHAPE_NARROW, 1'b0));
+    end
 
     // Drain
-    drive_idle(SORTER_LAT + 4);
+    drive_idle(LAT + 4);
     if (expected.size() != 0) begin
       failed++;
       $error("%0d beats never left the sorter", expected.size());
