@@ -46,7 +46,19 @@ module ank_core
   output logic [O_TUSER_W-1:0]   o_llr_tuser,
   output logic                   o_llr_tlast,
 
-  output logic                   o_irq
+  output logic                   o_irq,
+
+  // Build J: context push of the DMA, ring registers, job events and drain.
+  // Build S ties these inputs off and leaves the outputs open.
+  input  logic                   i_ctx_push,
+  input  ctx_t                   i_ctx,
+  output logic [1:0]             o_ctx_level,
+  input  logic [APB_DATA_W-1:0]  i_ext_rdata,
+  input  logic                   i_ext_err,
+  input  logic [2:0]             i_job_events,
+  input  logic                   i_dma_drained,
+  output logic                   o_soft_req,
+  output logic                   o_soft_rst
 );
 
   // Data path reset
@@ -69,10 +81,12 @@ module ank_core
   assign dp_rst_n = i_rst_n && dp_rst_n_r;
   assign o_llr_tvalid = out_tvalid && dp_rst_n;
 
-  // Context queue
+  // Context queue, filled by commits in build S and by the DMA in build J
   logic                         ctx_push;
   ctx_t                         ctx_push_data;
   logic [1:0]                   ctx_level;
+  logic                         commit_push;
+  ctx_t                         commit_ctx;
 
   // Ingest to QRD and rotator
   logic                         qrd_in_valid;
@@ -108,16 +122,21 @@ module ank_core
   cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] qh_rdata;
   meta_t                        meta_rdata;
   store_rd_t [ANT_MAX-1:0]      r_rd;
+  // A build with fewer antennas has no stage pair for the upper slices
+  /* verilator lint_off UNUSEDSIGNAL */
   r_slice_t [ANT_MAX-1:0]       r_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Detection chain
-  logic [LAYERS_MAX:0]          chain_valid;
-  logic [LAYERS_MAX:0]          chain_half;
-  vec_sb_t [LAYERS_MAX:0]       chain_sb;
-  list_t [LAYERS_MAX:0]         chain_list;
+  // Detection chain, two real layers per antenna
+  localparam int unsigned LAYERS = 2 * N_ANT;
+
+  logic [LAYERS:0]              chain_valid;
+  logic [LAYERS:0]              chain_half;
+  vec_sb_t [LAYERS:0]           chain_sb;
+  list_t [LAYERS:0]             chain_list;
   // Second stages of a pair issue no R read, so half of these stay unread
   /* verilator lint_off UNUSEDSIGNAL */
-  store_rd_t [LAYERS_MAX-1:0]   layer_r_rd;
+  store_rd_t [LAYERS-1:0]       layer_r_rd;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Back end
@@ -129,7 +148,7 @@ module ank_core
 
   // Events
   events_t                      events;
-  logic                         ev_proto_err;
+  logic [PROTO_ERR_W-1:0]       ev_proto_err;
   logic                         ev_ctx_taken;
   logic                         ev_rank_def;
   logic                         ev_zsat;
@@ -157,15 +176,25 @@ module ank_core
     .o_prdata     (o_prdata),
     .o_pready     (o_pready),
     .o_pslverr    (o_pslverr),
-    .o_ctx_push   (ctx_push),
-    .o_ctx        (ctx_push_data),
+    .o_ctx_push   (commit_push),
+    .o_ctx        (commit_ctx),
     .i_ctx_level  (ctx_level),
     .o_soft_rst   (soft_rst),
     .i_bank_state (bank_state),
     .i_idle       (idle),
     .i_events     (events),
-    .o_irq        (o_irq)
+    .o_irq        (o_irq),
+    .i_ext_rdata  (i_ext_rdata),
+    .i_ext_err    (i_ext_err),
+    .i_job_events (i_job_events),
+    .i_dma_drained(i_dma_drained),
+    .o_soft_req   (o_soft_req)
   );
+
+  assign ctx_push      = BUILD_J ? i_ctx_push : commit_push;
+  assign ctx_push_data = BUILD_J ? i_ctx : commit_ctx;
+  assign o_ctx_level   = ctx_level;
+  assign o_soft_rst    = soft_rst;
 
   ank_ingest #(
     .N_ANT (N_ANT)
@@ -250,7 +279,9 @@ module ank_core
   );
 
   ank_rotate #(
-    .N_ANT (N_ANT)
+    .N_ANT   (N_ANT),
+    .QAM_MAX (QAM_MAX),
+    .KMAX    (KMAX)
   ) u_rotate (
     .i_clk           (i_clk),
     .i_rst_n         (dp_rst_n),
@@ -274,12 +305,13 @@ module ank_core
 
   assign chain_list[0] = '0;
 
-  // Eight real layers; the first stage of each pair reads its R slice
-  for (genvar s = 0; s < LAYERS_MAX; s++) begin : g_layer
+  // Real layers; the first stage of each pair reads its R slice
+  for (genvar s = 0; s < LAYERS; s++) begin : g_layer
     ank_layer #(
-      .STAGE (s + 1),
-      .N_ANT (N_ANT),
-      .KMAX  (KMAX)
+      .STAGE   (s + 1),
+      .N_ANT   (N_ANT),
+      .QAM_MAX (QAM_MAX),
+      .KMAX    (KMAX)
     ) u_layer (
       .i_clk     (i_clk),
       .i_rst_n   (dp_rst_n),
@@ -297,25 +329,34 @@ module ank_core
   end
 
   for (genvar p = 0; p < ANT_MAX; p++) begin : g_r_rd
-    assign r_rd[p] = layer_r_rd[2*p];
+    if (p < N_ANT) begin : g_pair
+      assign r_rd[p] = layer_r_rd[2*p];
+    end else begin : g_absent
+      assign r_rd[p] = '0;
+    end
   end
 
   ank_llr #(
-    .N_ANT (N_ANT)
+    .N_ANT   (N_ANT),
+    .QAM_MAX (QAM_MAX),
+    .KMAX    (KMAX)
   ) u_llr (
     .i_clk          (i_clk),
     .i_rst_n        (dp_rst_n),
-    .i_valid        (chain_valid[LAYERS_MAX]),
-    .i_half         (chain_half[LAYERS_MAX]),
-    .i_sb           (chain_sb[LAYERS_MAX]),
-    .i_list         (chain_list[LAYERS_MAX]),
+    .i_valid        (chain_valid[LAYERS]),
+    .i_half         (chain_half[LAYERS]),
+    .i_sb           (chain_sb[LAYERS]),
+    .i_list         (chain_list[LAYERS]),
     .i_bank_ctx     (bank_ctx),
     .o_valid        (llr_valid),
     .o_llr          (llr),
     .o_sb           (llr_sb)
   );
 
-  ank_out u_out (
+  ank_out #(
+    .N_ANT   (N_ANT),
+    .QAM_MAX (QAM_MAX)
+  ) u_out (
     .i_clk             (i_clk),
     .i_rst_n           (dp_rst_n),
     .i_valid           (llr_valid),

@@ -44,6 +44,11 @@ module ank_mimo_s
   output logic                   o_irq
 );
 
+  // Hooks of build J, unused here
+  logic [1:0] ctx_level;
+  logic       soft_req;
+  logic       soft_rst;
+
   ank_core #(
     .N_ANT   (N_ANT),
     .QAM_MAX (QAM_MAX),
@@ -76,7 +81,16 @@ module ank_mimo_s
     .o_llr_tkeep  (o_llr_tkeep),
     .o_llr_tuser  (o_llr_tuser),
     .o_llr_tlast  (o_llr_tlast),
-    .o_irq        (o_irq)
+    .o_irq        (o_irq),
+    .i_ctx_push   (1'b0),
+    .i_ctx        ('0),
+    .o_ctx_level  (ctx_level),
+    .i_ext_rdata  ('0),
+    .i_ext_err    (1'b1),
+    .i_job_events ('0),
+    .i_dma_drained(1'b1),
+    .o_soft_req   (soft_req),
+    .o_soft_rst   (soft_rst)
   );
 
 endmodule

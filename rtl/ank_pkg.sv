@@ -3,6 +3,7 @@ package ank_pkg;
 
   // Build limits
   localparam int unsigned ANT_MAX = 4;
+  localparam int unsigned ANT_IDX_W = $clog2(ANT_MAX);
   localparam int unsigned LAYERS_MAX = 2 * ANT_MAX;
   localparam int unsigned TONES_MAX = 1024;
   localparam int unsigned TONE_W = 10;
@@ -160,6 +161,16 @@ package ank_pkg;
     cplx16_t [ANT_MAX-2:0][ANT_MAX-1:0] rrow;
   } qrd_sb_t;
 
+  // Per-matrix tag through the QRD stages, the same for every antenna count
+  typedef struct packed {
+    logic [TONE_W-1:0]       tone;
+    logic                    bank;
+    logic                    last;
+    logic signed [EXP_W-1:0] e_t;
+    logic [2:0]              nstreams;
+    logic [15:0]             rank_thresh;
+  } qrd_tag_t;
+
   // Received vector, ingest to rotator
   typedef struct packed {
     cplx16_t [ANT_MAX-1:0] y;
@@ -272,17 +283,20 @@ package ank_pkg;
     vec_flags_t          flags;
   } llr_sb_t;
 
-  // Statistics and interrupt events, one pulse each
+  // Statistics and interrupt events. Each is at most one a clock, except the
+  // protocol errors, where both streams can fault in the same clock.
+  localparam int unsigned PROTO_ERR_W = 2;
+
   typedef struct packed {
-    logic vector_out;
-    logic packet_done;
-    logic rank_def_tone;
-    logic ped_sat;
-    logic llr_clip;
-    logic zsat;
-    logic proto_err;
-    logic ctx_taken;
-    logic stall_cycle;
+    logic                   vector_out;
+    logic                   packet_done;
+    logic                   rank_def_tone;
+    logic                   ped_sat;
+    logic                   llr_clip;
+    logic                   zsat;
+    logic [PROTO_ERR_W-1:0] proto_err;
+    logic                   ctx_taken;
+    logic                   stall_cycle;
   } events_t;
 
   // Branch counts per list rank: K=4, K=8, and the second K=16 half
@@ -301,6 +315,87 @@ package ank_pkg;
 
   function automatic int unsigned k_value(kmode_e k);
     return 4 << int'(k);
+  endfunction
+
+  // Sizes of a build below the limits. The types above stay at the limits,
+  // and a smaller build drives every field beyond these sizes with zero.
+  function automatic int unsigned list_lanes(int unsigned kmax);
+    return (kmax < LANES) ? kmax : LANES;
+  endfunction
+
+  function automatic int unsigned pam_idx_bits(int unsigned qam_max);
+    return qam_max + 1;
+  endfunction
+
+  function automatic int unsigned perm_bits(int unsigned n_ant);
+    return (n_ant > 2) ? $clog2(n_ant) : 1;
+  endfunction
+
+  function automatic int unsigned llr_bytes(int unsigned qam_max);
+    return 2 * (qam_max + 1);
+  endfunction
+
+  // Sorter and stage latency of a build. Only K=16 needs the halves node
+  // (SORTER_LAT), the tree alone takes 8 clocks with eight lanes and 4 with
+  // four, where the two lane groups go straight into the final merge.
+  function automatic int unsigned sorter_lat(int unsigned kmax);
+    if (kmax > LANES) return SORTER_LAT;
+    return (kmax > 4) ? 8 : 4;
+  endfunction
+
+  function automatic int unsigned layer_lat(int unsigned kmax);
+    return MCU_LAT + sorter_lat(kmax) + PATHS_LAT;
+  endfunction
+
+  // Settings above the build's largest never arrive, because a commit with
+  // them is refused, so the limits only tell synthesis what can occur
+  function automatic qam_e qam_limit(qam_e qam, int unsigned qam_max);
+    return (32'(qam) > qam_max) ? qam_e'(qam_max) : qam;
+  endfunction
+
+  function automatic kmode_e kmode_limit(kmode_e kmode, int unsigned kmax);
+    if (kmax <= 4) return KMODE_4;
+    if (kmax <= 8) return (kmode == KMODE_8) ? KMODE_8 : KMODE_4;
+    return kmode;
+  endfunction
+
+  // A list with only the lanes, history slots and level bits of a build
+  function automatic list_t list_limit(list_t list, int unsigned n_ant, int unsigned qam_max,
+                                       int unsigned kmax);
+    list_t cut;
+    cut = '0;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      if (l < list_lanes(kmax)) begin
+        cut[l].valid  = list[l].valid;
+        cut[l].ped    = list[l].ped;
+        cut[l].u_pend = list[l].u_pend;
+        for (int unsigned s = 0; s < LAYERS_MAX; s++) begin
+          if (s < 2 * n_ant) begin
+            cut[l].hist[s] = list[l].hist[s] & PAM_IDX_W'((1 << pam_idx_bits(qam_max)) - 1);
+          end
+        end
+      end
+    end
+    return cut;
+  endfunction
+
+  // A vector sideband with only the rows, K modes and constellations of a build
+  function automatic vec_sb_t sb_limit(vec_sb_t sb, int unsigned n_ant, int unsigned qam_max,
+                                       int unsigned kmax);
+    vec_sb_t cut;
+    cut       = sb;
+    cut.kmode = kmode_limit(sb.kmode, kmax);
+    for (int unsigned m = 0; m < ANT_MAX; m++) begin
+      if (m < n_ant) begin
+        cut.row_qam[m]   = qam_limit(sb.row_qam[m], qam_max);
+        cut.meta.perm[m] = sb.meta.perm[m] & 2'((1 << perm_bits(n_ant)) - 1);
+      end else begin
+        cut.row_qam[m]   = QAM4;
+        cut.meta.perm[m] = '0;
+        cut.z[m]         = '0;
+      end
+    end
+    return cut;
   endfunction
 
   // Build J memory port and job formats
@@ -369,5 +464,36 @@ package ank_pkg;
     end
     return bad;
   endfunction
+
+  // Build J job table and bursts
+  localparam int unsigned BEAT_ADDR_W = AXI_ADDR_W - BEAT_LOG2;
+  localparam int unsigned PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
+  localparam int unsigned PAGE_OFF_W = $clog2(PAGE_BEATS);
+  localparam int unsigned BURST_LEN_W = $clog2(BURST_BEATS_MAX + 1);
+  localparam int unsigned SLOT_W = $clog2(JOB_SLOTS);
+  localparam int unsigned JOB_PTR_W = SLOT_W + 1;
+  localparam int unsigned JOB_BEATS_W = VEC_COUNT_W;
+  localparam int unsigned LLR_FLAGS_LSB = TONE_W + SYMBOL_W;
+
+  // One read or write burst: beat address and beat count, 1 to BURST_BEATS_MAX
+  typedef struct packed {
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [BURST_LEN_W-1:0] len;
+  } burst_t;
+
+  // A job as its descriptor gave it; beat counts are those of the three buffers
+  typedef struct packed {
+    logic [RING_IDX_W-1:0]  ring_idx;
+    logic                   desc_err;
+    logic                   illegal;
+    ctx_t                   ctx;
+    logic [BEAT_ADDR_W-1:0] h_addr;
+    logic [BEAT_ADDR_W-1:0] y_addr;
+    logic [BEAT_ADDR_W-1:0] llr_addr;
+    logic [JOB_BEATS_W-1:0] h_beats;
+    logic [JOB_BEATS_W-1:0] y_beats;
+    logic [JOB_BEATS_W-1:0] llr_beats;
+    logic [VEC_COUNT_W-1:0] vectors;
+  } job_t;
 
 endpackage

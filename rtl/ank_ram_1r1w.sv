@@ -76,12 +76,13 @@ module ank_ram_1r1w #(
   end else begin : g_macros
     logic [ROW_W-1:0] wrow;
     logic [ROW_W-1:0] rrow;
-    logic [ROW_W-1:0] rrow_r;
     logic [COLS*TILE_WIDTH-1:0] wdata_wide;
     logic [ROWS-1:0][COLS*TILE_WIDTH-1:0] rdata_wide;
 
     // Address split
     if (ROWS > 1) begin : g_rows
+      logic [ROW_W-1:0] rrow_r;
+
       assign wrow = ROW_W'(i_waddr >> TILE_ADDR_W);
       assign rrow = ROW_W'(i_raddr >> TILE_ADDR_W);
 
@@ -90,10 +91,12 @@ module ank_ram_1r1w #(
           rrow_r <= rrow;
         end
       end
+
+      assign o_rdata = WIDTH'(rdata_wide[rrow_r]);
     end else begin : g_one_row
-      assign wrow   = '0;
-      assign rrow   = '0;
-      assign rrow_r = '0;
+      assign wrow = '0;
+      assign rrow = '0;
+      assign o_rdata = WIDTH'(rdata_wide[0]);
     end
     assign wdata_wide = (COLS * TILE_WIDTH)'(i_wdata);
 
@@ -113,8 +116,6 @@ module ank_ram_1r1w #(
         );
       end
     end
-
-    assign o_rdata = WIDTH'(rdata_wide[rrow_r]);
   end
 
 `ifndef SYNTHESIS
