@@ -1,0 +1,782 @@
+// Tests of tb_jobdma, one task each, chosen with +test=NAME[,NAME]
+
+int unsigned mem_errors_mark = 0;
+int errors_mark = 0;
+int bus_mark = 0;
+int empty_mark = 0;
+int soft_mark = 0;
+
+task automatic soft_reset();
+  wr_expect(A_CTRL, 32'h1, 1'b0, "CTRL.SOFT_RESET");
+endtask
+
+// Returns in the first clock after the soft reset
+task automatic wait_soft_end();
+  while (soft_req) @(negedge clk);
+endtask
+
+task automatic finish_test();
+  $display(
+      "%0d: %s done: %0d jobs, peak %0d reads and %0d writes outstanding, %0d error responses, %0d bus-error and %0d ring-empty events, %0d soft resets",
+      cycle, test_name, jobs.size(), u_mem.reads_outstanding_max, u_mem.writes_outstanding_max,
+      error_handshakes - errors_mark, bus_err_events - bus_mark, ring_empty_events - empty_mark,
+      soft_resets - soft_mark);
+  soft_mark = soft_resets;
+  errors_mark = error_handshakes;
+  bus_mark = bus_err_events;
+  empty_mark = ring_empty_events;
+  u_mem.reads_outstanding_max = 0;
+  u_mem.writes_outstanding_max = 0;
+  check(u_mem.errors == mem_errors_mark, $sformatf(
+        "memory model found %0d protocol errors", u_mem.errors - mem_errors_mark));
+  mem_errors_mark = u_mem.errors;
+  end_test();
+endtask
+
+// Forgets every job, as a block reset does
+function automatic void forget_jobs();
+  live.delete();
+  slot_job.delete();
+  push_q.delete();
+  hread_q.delete();
+  yread_q.delete();
+  llrwr_q.delete();
+  hread_off = 0;
+  yread_off = 0;
+  llrwr_off = 0;
+  ring_base = '0;
+  ring_n = 1;
+  head_reg = 0;
+  tail_model = 0;
+  fetch_model = 0;
+  enable_model = 1'b0;
+  refresh_regions();
+endfunction
+
+function automatic settings_t sized(input int tones, input int symbols);
+  return legal_settings(1 + $urandom % N_ANT, $urandom % KCODES, tones, symbols);
+endfunction
+
+// One illegal job of a chosen kind
+function automatic settings_t illegal_settings(input int kind);
+  settings_t s = sized(1 + $urandom % 8, 1 + $urandom % 4);
+  case (kind)
+    0: s.mode[2:0] = 3'd0;
+    1: s.mode[2:0] = 3'(N_ANT + 1 + $urandom % (7 - N_ANT));
+    2: s.mode[5:4] = 2'd3;
+    3: s.mode[22:16] = 7'd0;
+    4: s.h_bad = 64'h20;
+    5: s.y_bad = 64'h1 << (AXI_ADDR_W + $urandom % (64 - AXI_ADDR_W));
+    6: s.llr_bad = 64'(1 + $urandom % 63);
+    7: s.mode[5:4] = (KCODES < 3) ? 2'(KCODES) : 2'd3;
+    default: begin
+      if (QAM_MAX < 3) s.qam[4*(s.mode[2:0]-1)+:2] = 2'(QAM_MAX + 1);
+      else s.mode[2:0] = 3'd0;
+    end
+  endcase
+  return s;
+endfunction
+
+task automatic rd_reset_values(input string what);
+  rd_expect(A_BASE_LO, 32'h0, what);
+  rd_expect(A_BASE_HI, 32'h0, what);
+  rd_expect(A_SIZE, 32'h0, what);
+  rd_expect(A_HEAD, 32'h0, what);
+  rd_expect(A_TAIL, 32'h0, what);
+  rd_expect(A_RING_CTRL, 32'h0, what);
+  rd_expect(A_FETCH, 32'h0, what);
+  rd_expect(A_JOB_STATUS, 32'h0, what);
+endtask
+
+// Register map, refusals and the soft reset's register effects
+task automatic test_regs();
+  logic [31:0] data;
+  logic        err;
+  int          id;
+  int          id2;
+  logic [11:0] addr;
+  logic [11:0] unaligned[5] = '{12'h081, 12'h082, 12'h083, 12'h08D, 12'h09F};
+  logic [11:0] outside  [6] = '{12'h000, 12'h004, 12'h00C, 12'h07C, 12'h0C0, 12'h100};
+
+  begin_test("regs");
+  rd_expect(A_RING_CTRL, 32'h0, "first access after reset");
+  rd_reset_values("reset value");
+
+  // Writable fields
+  wr_expect(A_BASE_LO, 32'hFFFF_FFFF, 1'b0, "RING_BASE_LO ones");
+  rd_expect(A_BASE_LO, 32'hFFFF_FFC0, "RING_BASE_LO bits 5:0 read zero");
+  wr_expect(A_BASE_HI, 32'hFFFF_FFFF, 1'b0, "RING_BASE_HI ones");
+  rd_expect(A_BASE_HI, 32'h0000_00FF, "RING_BASE_HI");
+  wr_expect(A_SIZE, 32'hFFFF_FFFF, 1'b0, "RING_SIZE ones");
+  rd_expect(A_SIZE, 32'h0000_0FFF, "RING_SIZE");
+  wr_expect(A_HEAD, 32'h0000_0FFF, 1'b0, "RING_HEAD at RING_SIZE");
+  rd_expect(A_HEAD, 32'h0000_0FFF, "RING_HEAD");
+  wr_expect(A_HEAD, 32'h0, 1'b0, "RING_HEAD back");
+  wr_expect(A_RING_CTRL, 32'hFFFF_FFFF, 1'b0, "RING_CTRL ones");
+  rd_expect(A_RING_CTRL, 32'h1, "RING_CTRL holds ENABLE only");
+  wr_expect(A_RING_CTRL, 32'h0, 1'b0, "RING_CTRL off");
+
+  // Read-only registers ignore writes
+  wr_expect(A_TAIL, 32'h5, 1'b0, "RING_TAIL write");
+  wr_expect(A_FETCH, 32'h5, 1'b0, "RING_FETCH write");
+  wr_expect(A_JOB_STATUS, 32'h105, 1'b0, "JOB_STATUS write");
+  rd_expect(A_TAIL, 32'h0, "RING_TAIL ignores writes");
+  rd_expect(A_FETCH, 32'h0, "RING_FETCH ignores writes");
+  rd_expect(A_JOB_STATUS, 32'h0, "JOB_STATUS ignores writes");
+
+  // Unlisted and unaligned ring addresses are refused
+  for (int a = 'h0A0; a <= 'h0BC; a += 4) begin
+    addr = 12'(a);
+    apb(1'b0, addr, '0, data, err);
+    check(err === 1'b1, $sformatf("read of unlisted 0x%03h not refused", addr));
+    apb(1'b1, addr, 32'hFFFF_FFFF, data, err);
+    check(err === 1'b1, $sformatf("write of unlisted 0x%03h not refused", addr));
+  end
+  foreach (unaligned[i]) begin
+    apb(1'b0, unaligned[i], '0, data, err);
+    check(err === 1'b1, $sformatf("read of unaligned 0x%03h not refused", unaligned[i]));
+    apb(1'b1, unaligned[i], 32'h0000_0123, data, err);
+    check(err === 1'b1, $sformatf("write of unaligned 0x%03h not refused", unaligned[i]));
+  end
+  rd_expect(A_HEAD, 32'h0, "unaligned write left RING_HEAD alone");
+  rd_expect(A_SIZE, 32'h0000_0FFF, "unaligned write left RING_SIZE alone");
+
+  // Outside the ring range the block stays silent
+  foreach (outside[i]) begin
+    apb(1'b0, outside[i], '0, data, err);
+    check(err === 1'b0, $sformatf("read of 0x%03h outside the ring range flagged", outside[i]));
+  end
+  apb(1'b1, 12'h0C0, 32'hFFFF_FFFF, data, err);
+  check(err === 1'b0, "write of 0x0C0 outside the ring range flagged");
+
+  // RING_HEAD above RING_SIZE
+  setup_ring(heap_base + addr_t'(PAGE_BYTES * 64), 4);
+  wr_expect(A_HEAD, 32'h4, 1'b1, "RING_HEAD above RING_SIZE");
+  rd_expect(A_HEAD, 32'h0, "refused RING_HEAD write has no effect");
+  wr_expect(A_HEAD, 32'h3, 1'b0, "RING_HEAD at RING_SIZE");
+  rd_expect(A_HEAD, 32'h3, "RING_HEAD");
+  wr_expect(A_HEAD, 32'h0, 1'b0, "RING_HEAD back");
+
+  // Base and size refused while enabled
+  set_enable(1'b1);
+  wr_expect(A_BASE_LO, 32'h0000_1000, 1'b1, "RING_BASE_LO while enabled");
+  wr_expect(A_BASE_HI, 32'h0000_0007, 1'b1, "RING_BASE_HI while enabled");
+  wr_expect(A_SIZE, 32'h0000_0007, 1'b1, "RING_SIZE while enabled");
+  rd_expect(A_BASE_LO, ring_base[31:0], "RING_BASE_LO kept");
+  rd_expect(A_BASE_HI, 32'(ring_base[AXI_ADDR_W-1:32]), "RING_BASE_HI kept");
+  rd_expect(A_SIZE, 32'(ring_n - 1), "RING_SIZE kept");
+
+  // Base and size refused while busy with the ring disabled; fetched jobs
+  // still retire and an unfetched one waits for ENABLE
+  u_mem.extra_latency = 0;
+  id = post(sized(64, 8), 0);
+  set_head(1);
+  while (!jobs[id].fetched) @(negedge clk);
+  set_enable(1'b0);
+  id2 = post(sized(4, 2), 1);
+  set_head(2);
+  rd_expect(A_JOB_STATUS, 32'h0000_0101, "JOB_STATUS with one job fetched");
+  wr_expect(A_SIZE, 32'h0000_0007, 1'b1, "RING_SIZE while busy");
+  wr_expect(A_BASE_LO, 32'h0000_2000, 1'b1, "RING_BASE_LO while busy");
+  wait_for(1, "fetched job with the ring disabled");
+  clocks(600);
+  check(!jobs[id2].fetched, "job fetched while the ring was disabled");
+  rd_expect(A_JOB_STATUS, 32'h0, "JOB_STATUS with nothing fetched");
+  rd_expect(A_TAIL, 32'h1, "RING_TAIL after one job");
+  set_enable(1'b1);
+  wait_for(2, "job posted while disabled");
+  check_rest("regs, disabled ring");
+
+  // Soft reset: ENABLE cleared and refused, RING_HEAD taken by RING_TAIL
+  soft_reset();
+  wr_expect(A_RING_CTRL, 32'h1, 1'b1, "ENABLE during soft reset");
+  wr_expect(A_HEAD, 32'h3, 1'b0, "RING_HEAD during soft reset");
+  check(soft_req, "soft reset over before the RING_HEAD write");
+  wait_soft_end();
+  rd_expect(A_TAIL, 32'h3, "RING_TAIL takes RING_HEAD at the end of the soft reset");
+  rd_expect(A_FETCH, 32'h3, "RING_FETCH takes RING_HEAD at the end of the soft reset");
+  rd_expect(A_RING_CTRL, 32'h0, "ENABLE stays off after the soft reset");
+  wr_expect(A_SIZE, 32'h0000_0007, 1'b0, "RING_SIZE when idle and disabled");
+  rd_expect(A_SIZE, 32'h0000_0007, "RING_SIZE");
+  finish_test();
+endtask
+
+// Every stream count, constellation and K, sizes changing job to job
+task automatic test_streams();
+  settings_t list   [ $];
+  settings_t first  [ $];
+  int        ids    [ $];
+  int        tones  [12] = '{1, 3, 16, 17, 64, 5, 100, 2, 33, 7, 12, 40};
+  int        symbols[12] = '{1, 5, 4, 3, 2, 33, 1, 64, 3, 9, 1, 2};
+  settings_t s;
+  int        n;
+
+  begin_test("streams");
+  setup_ring(addr_t'(40'hA5_0000_0000) + addr_t'(PAGE_BYTES * ($urandom % 16)), 16);
+  n = 0;
+  for (int streams = 1; streams <= N_ANT; streams++) begin
+    for (int k = 0; k < 3; k++) begin
+      s = legal_settings(streams, k % KCODES, tones[n], symbols[n]);
+      s.qam = '0;
+      for (int j = 0; j < ANT_MAX; j++) s.qam |= 32'((j + streams + k) % (QAM_MAX + 1)) << (4 * j);
+      if (n < 6) first.push_back(s);
+      else list.push_back(s);
+      n++;
+    end
+  end
+  post_jobs(first, ids);
+  set_enable(1'b1);
+  clocks(300);
+  post_jobs(list, ids);
+  wait_for(n, "streams");
+
+  // Largest tone count, and a symbol count past 1,024
+  list.delete();
+  list.push_back(legal_settings(N_ANT, KCODES - 1, TONES_MAX, 2));
+  list.push_back(legal_settings(1, 0, 1, 4096));
+  post_jobs(list, ids);
+  wait_for(n + 2, "streams, large jobs");
+  check_rest("streams");
+  finish_test();
+endtask
+
+// A ring of four slots used many times over
+task automatic test_wrap();
+  settings_t list         [$];
+  int        ids          [$];
+  int        posted = 0;
+  int        free;
+  int        batch;
+  int        empty_before;
+
+  begin_test("wrap");
+  setup_ring(addr_t'(40'h00_FFFF_FF00), 4);
+  empty_before = ring_empty_events;
+  set_enable(1'b1);
+  while (posted < 11) begin
+    free = ring_n - 1 - live.size();
+    if (free > 0) begin
+      batch = 1 + $urandom % free;
+      if (batch > 11 - posted) batch = 11 - posted;
+      list.delete();
+      repeat (batch) list.push_back(random_settings(8, 4));
+      post_jobs(list, ids);
+      posted += batch;
+    end
+    clocks(50 + $urandom % 400);
+  end
+  wait_for(11, "wrap");
+  check(ring_empty_events > empty_before, "no ring-empty event in the wrap test");
+  check_rest("wrap");
+
+  // Largest ring, wrapping from slot 4094 to 1; the soft reset moves the
+  // tail to the head written during it
+  set_enable(1'b0);
+  wr_expect(A_SIZE, 32'h0000_0FFF, 1'b0, "RING_SIZE largest");
+  soft_reset();
+  wr_expect(A_HEAD, 32'd4094, 1'b0, "RING_HEAD during the soft reset");
+  wait_soft_end();
+  rd_expect(A_TAIL, 32'd4094, "RING_TAIL after the soft reset");
+  list.delete();
+  repeat (4) list.push_back(random_settings(6, 3));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(15, "wrap at slot 4095");
+  rd_expect(A_TAIL, 32'd2, "RING_TAIL after wrapping the largest ring");
+  check_rest("wrap, largest ring");
+  finish_test();
+endtask
+
+// A full ring, the fetch limit of eight jobs, and refilling while busy
+task automatic test_full();
+  settings_t        list     [$];
+  int               ids      [$];
+  logic      [31:0] data;
+  logic             err;
+  int               most = 0;
+
+  begin_test("full");
+  pct_y = 30;
+  setup_ring(addr_t'(40'h12_3456_0000), 12);
+  repeat (11) list.push_back(random_settings(12, 4));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  clocks(100);
+  while (retired_count < 4) begin
+    apb(1'b0, A_JOB_STATUS, '0, data, err);
+    check(err === 1'b0 && data[3:0] <= JOB_SLOTS && data[31:9] == '0 && data[7:4] == '0, $sformatf(
+          "JOB_STATUS 0x%08h with the ring full", data));
+    check(data[8] === 1'b1, "JOB_STATUS.BUSY low with jobs live");
+    if (int'(data[3:0]) > most) most = int'(data[3:0]);
+    clocks(40);
+  end
+  list.delete();
+  repeat (4) list.push_back(random_settings(12, 4));
+  post_jobs(list, ids);
+  wait_for(15, "full ring");
+  $display("%0d: most jobs fetched at once: %0d", cycle, most);
+  check_rest("full");
+  finish_test();
+endtask
+
+// DR5: illegal descriptors behind a long job retire after it
+task automatic test_dr5();
+  settings_t list[$];
+  int        ids [$];
+
+  begin_test("dr5");
+  setup_ring(addr_t'(40'h20_0000_0000), 8);
+  list.push_back(legal_settings(N_ANT, KCODES - 1, 128, 16));
+  for (int kind = 0; kind < 6; kind++) list.push_back(illegal_settings(kind));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(7, "dr5 first seven jobs");
+  list.delete();
+  list.push_back(illegal_settings(6));
+  list.push_back(sized(3, 3));
+  post_jobs(list, ids);
+  wait_for(9, "dr5");
+  for (int i = 1; i < 7; i++) begin
+    check(jobs[i].status_b && jobs[i].status_b_cycle > jobs[0].status_b_cycle, $sformatf(
+          "illegal job %0d answered before the long job", i));
+  end
+  check_rest("dr5");
+  finish_test();
+endtask
+
+// Descriptor read errors
+task automatic test_desc_err();
+  int ids[4];
+
+  begin_test("desc_err");
+  setup_ring(addr_t'(40'h30_0000_0040) & ~addr_t'(63), 8);
+  ids[0] = post(sized(8, 4), 0);
+  ids[1] = post(sized(8, 4), 1, 1'b1);
+  ids[2] = post(sized(20, 2), 2);
+  ids[3] = post(sized(8, 4), 3, 1'b1);
+  u_mem.clear_errors();
+  u_mem.error_range(CH_READ, jobs[ids[1]].desc_addr, jobs[ids[1]].desc_addr + BEAT_BYTES,
+                    RESP_SLVERR);
+  u_mem.error_range(CH_READ, jobs[ids[3]].desc_addr, jobs[ids[3]].desc_addr + BEAT_BYTES,
+                    RESP_DECERR);
+  set_head(4);
+  set_enable(1'b1);
+  wait_for(4, "descriptor errors");
+  check_rest("desc_err");
+  finish_test();
+endtask
+
+// H and y read errors: zeros in their place and every vector still out
+task automatic test_read_err();
+  int    ids[3];
+  addr_t h;
+  addr_t y;
+
+  begin_test("read_err");
+  setup_ring(addr_t'(40'h40_0000_0000), 8);
+  ids[0] = post(sized(40, 8), 0);
+  ids[1] = post(sized(40, 8), 1);
+  ids[2] = post(sized(40, 8), 2);
+  h = addr_t'(jobs[ids[0]].h_addr);
+  y = addr_t'(jobs[ids[0]].y_addr);
+  u_mem.error_range(CH_READ, h, h + BEAT_BYTES, RESP_SLVERR);
+  u_mem.error_range(CH_READ, y + 17 * BEAT_BYTES, y + 21 * BEAT_BYTES, RESP_DECERR);
+  h = addr_t'(jobs[ids[2]].h_addr);
+  y = addr_t'(jobs[ids[2]].y_addr);
+  u_mem.error_range(CH_READ, h + 16 * BEAT_BYTES, h + 32 * BEAT_BYTES, RESP_DECERR);
+  u_mem.error_range(CH_READ, y + addr_t'((jobs[ids[2]].y_beats - 1) * BEAT_BYTES),
+                    y + addr_t'(jobs[ids[2]].y_beats * BEAT_BYTES), RESP_SLVERR);
+  set_head(3);
+  set_enable(1'b1);
+  wait_for(3, "read errors");
+  check(
+      jobs[ids[0]].h_err && jobs[ids[0]].y_err && !jobs[ids[1]].h_err && !jobs[ids[1]].y_err &&
+            jobs[ids[2]].h_err && jobs[ids[2]].y_err,
+      "read errors not returned where injected");
+  check_rest("read_err");
+  finish_test();
+endtask
+
+// LLR write errors, one in a full burst and one on an odd last beat
+task automatic test_llr_err();
+  int    ids[3];
+  addr_t llr;
+
+  begin_test("llr_err");
+  setup_ring(addr_t'(40'h50_0000_0000), 8);
+  ids[0] = post(sized(25, 4), 0);
+  ids[1] = post(sized(16, 2), 1);
+  ids[2] = post(sized(11, 3), 2);
+  llr = addr_t'(jobs[ids[0]].llr_addr);
+  u_mem.error_range(CH_WRITE, llr + 20 * BEAT_BYTES, llr + 21 * BEAT_BYTES, RESP_SLVERR);
+  llr = addr_t'(jobs[ids[2]].llr_addr);
+  u_mem.error_range(CH_WRITE, llr + addr_t'((jobs[ids[2]].llr_beats - 1) * BEAT_BYTES),
+                    llr + addr_t'(jobs[ids[2]].llr_beats * BEAT_BYTES), RESP_DECERR);
+  set_head(3);
+  set_enable(1'b1);
+  wait_for(3, "LLR write errors");
+  check(jobs[ids[0]].llr_err && !jobs[ids[1]].llr_err && jobs[ids[2]].llr_err,
+        "LLR write errors not returned where injected");
+  check_rest("llr_err");
+  finish_test();
+endtask
+
+// A status write error still retires the job
+task automatic test_status_err();
+  int ids[3];
+
+  begin_test("status_err");
+  setup_ring(addr_t'(40'h60_0000_0000), 8);
+  ids[0] = post(sized(6, 2), 0);
+  ids[1] = post(sized(6, 2), 1);
+  ids[2] = post(illegal_settings(0), 2);
+  u_mem.error_range(CH_WRITE, jobs[ids[1]].desc_addr, jobs[ids[1]].desc_addr + BEAT_BYTES,
+                    RESP_SLVERR);
+  u_mem.error_range(CH_WRITE, jobs[ids[2]].desc_addr, jobs[ids[2]].desc_addr + BEAT_BYTES,
+                    RESP_DECERR);
+  set_head(3);
+  set_enable(1'b1);
+  wait_for(3, "status write errors");
+  check(!jobs[ids[0]].status_err && jobs[ids[1]].status_err && jobs[ids[2]].status_err,
+        "status write errors not returned where injected");
+  check_rest("status_err");
+  finish_test();
+endtask
+
+// DR4: soft reset during an LLR write burst, a job in the first clock after
+task automatic test_dr4_write();
+  settings_t list      [$];
+  int        ids       [$];
+  int        guard = 0;
+  int        done_mark;
+
+  begin_test("dr4_write");
+  setup_ring(addr_t'(40'h70_0000_0000), 8);
+  u_mem.pct_w = 5;
+  list.push_back(sized(64, 8));
+  list.push_back(sized(64, 8));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  while (!(w_owed.size() != 0 && w_owed[0].kind == KIND_LLR && w_owed[0].done > 0) &&
+         guard < 60000) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(w_owed.size() != 0 && w_owed[0].kind == KIND_LLR, "no LLR burst in progress to cut");
+  soft_reset();
+  u_mem.pct_w = 80;
+  wait_soft_end();
+  list.delete();
+  list.push_back(sized(9, 3));
+  done_mark = retired_count;
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(done_mark + 1, "job after the soft reset");
+  check(jobs[ids[0]].retired, "job posted after the soft reset did not run");
+  check_rest("dr4_write");
+  finish_test();
+endtask
+
+// DR4: soft reset while reads wait at the longest latency, with ring
+// register writes during the drain and a job in the first clock after
+task automatic test_dr4_read();
+  settings_t list      [$];
+  int        ids       [$];
+  int        guard = 0;
+  int        done_mark;
+  addr_t     new_base;
+
+  begin_test("dr4_read");
+  setup_ring(addr_t'(40'h80_0000_0000), 8);
+  u_mem.extra_latency = 300;
+  u_mem.extra_fixed   = 1'b1;
+  list.push_back(sized(128, 8));
+  list.push_back(sized(128, 8));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  while (reads_out < 8 && guard < 20000) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(reads_out >= 8, $sformatf("only %0d reads outstanding before the soft reset", reads_out));
+  soft_reset();
+  new_base = addr_t'(40'h81_0000_0000);
+  wr_expect(A_HEAD, 32'h5, 1'b0, "RING_HEAD during the drain");
+  wr_expect(A_BASE_LO, new_base[31:0], 1'b0, "RING_BASE_LO during the drain");
+  wr_expect(A_BASE_HI, 32'(new_base[AXI_ADDR_W-1:32]), 1'b0, "RING_BASE_HI during the drain");
+  check(soft_req && reads_out > 0, "drain over before the ring register writes");
+  wait_soft_end();
+  u_mem.extra_fixed = 1'b0;
+  list.delete();
+  list.push_back(sized(10, 2));
+  done_mark = retired_count;
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  rd_expect(A_BASE_LO, new_base[31:0], "RING_BASE_LO written during the drain");
+  wait_for(done_mark + 1, "job after the soft reset");
+  check(jobs[ids[0]].slot == 5 && jobs[ids[0]].retired, "job after the soft reset did not run");
+  check_rest("dr4_read");
+  finish_test();
+endtask
+
+// R3: soft reset with RING_TAIL 2, RING_HEAD 5 and job 2 half done; nothing
+// runs again until software enables the ring, then only new jobs run
+task automatic test_r3();
+  settings_t list        [$];
+  int        ids         [$];
+  int        mid         [$];
+  int        guard = 0;
+  int        reads_mark;
+  int        writes_mark;
+  int        pushes_mark;
+  int        llr_mark;
+
+  begin_test("r3");
+  setup_ring(addr_t'(40'h90_0000_0000), 8);
+  list.push_back(sized(4, 2));
+  list.push_back(sized(5, 1));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(2, "r3 first jobs");
+  list.delete();
+  list.push_back(legal_settings(N_ANT, KCODES - 1, 128, 8));
+  list.push_back(sized(16, 4));
+  list.push_back(sized(16, 4));
+  post_jobs(list, mid);
+  while (jobs[mid[0]].llr_aw_beats < jobs[mid[0]].llr_beats / 2 && guard < 100000) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(jobs[mid[0]].llr_aw_beats >= jobs[mid[0]].llr_beats / 2 && !jobs[mid[0]].status_aw,
+        "R3: job 2 not half done before the soft reset");
+  rd_tail("R3 before the soft reset");
+  check(tail_model == 2 && head_reg == 5, $sformatf(
+        "R3 set-up: tail %0d, head %0d", tail_model, head_reg));
+  soft_reset();
+  wait_soft_end();
+  rd_expect(A_TAIL, 32'h5, "R3: RING_TAIL after the soft reset");
+  rd_expect(A_FETCH, 32'h5, "R3: RING_FETCH after the soft reset");
+  rd_expect(A_RING_CTRL, 32'h0, "R3: ENABLE after the soft reset");
+  rd_expect(A_JOB_STATUS, 32'h0, "R3: JOB_STATUS after the soft reset");
+
+  // Nothing moves while the ring is disabled
+  reads_mark = desc_reads + data_reads;
+  writes_mark = llr_bursts + status_writes;
+  pushes_mark = pushes_total;
+  llr_mark = u_mem.w_beats;
+  clocks(2000);
+  check(desc_reads + data_reads == reads_mark, "reads after the soft reset with the ring disabled");
+  check(llr_bursts + status_writes == writes_mark && u_mem.w_beats == llr_mark,
+        "writes after the soft reset with the ring disabled");
+  check(pushes_total == pushes_mark, "context pushed after the soft reset");
+  foreach (mid[i]) begin
+    check(u_mem.peek_u64(jobs[mid[i]].desc_addr + DESC_STATUS) == (STATUS_SENTINEL | 64'(mid[i])),
+          $sformatf("R3: status of cancelled job in slot %0d written", jobs[mid[i]].slot));
+  end
+
+  // Enabling runs the newly posted jobs only
+  list.delete();
+  list.push_back(sized(7, 3));
+  list.push_back(sized(3, 5));
+  reads_mark = desc_reads;
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(4, "R3 new jobs");
+  check(desc_reads - reads_mark == 2, $sformatf(
+        "R3: %0d descriptors read after enabling", desc_reads - reads_mark));
+  check(jobs[ids[0]].slot == 5 && jobs[ids[1]].slot == 6, "R3: new jobs not in slots 5 and 6");
+  check_rest("r3");
+  finish_test();
+endtask
+
+// Block reset in mid-traffic, an access in its first clock, then traffic
+task automatic test_block_reset();
+  settings_t list      [$];
+  int        ids       [$];
+  int        guard = 0;
+
+  begin_test("block_reset");
+  setup_ring(addr_t'(40'hA0_0000_0000), 8);
+  repeat (3) list.push_back(sized(64, 8));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  while (!(reads_out >= 4 && llr_bursts > 0) && guard < 60000) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(reads_out >= 4 && llr_bursts > 0, "no traffic to cut with the block reset");
+  rst_n = 1'b0;
+  #1;
+  check({arvalid, awvalid, wvalid, rready, bready} === 5'b0,
+        "AXI valid or ready high as soon as reset is asserted");
+  clocks(3);
+  forget_jobs();
+  rst_n = 1'b1;
+  rd_expect(A_RING_CTRL, 32'h0, "first access after the block reset");
+  rd_reset_values("after the block reset");
+
+  setup_ring(addr_t'(40'hA1_0000_0000), 8);
+  list.delete();
+  list.push_back(sized(20, 4));
+  list.push_back(sized(9, 9));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(2, "traffic after the block reset");
+  check_rest("block_reset");
+  finish_test();
+endtask
+
+// Same-clock outcomes: RING_TAIL read back to back while jobs retire, and
+// RING_HEAD read right after its write
+task automatic test_same_clock();
+  settings_t list[$];
+  int        ids [$];
+
+  begin_test("same_clock");
+  setup_ring(addr_t'(40'hB0_0000_0000), 16);
+  repeat (8) list.push_back(random_settings(4, 4));
+  post_jobs(list, ids);
+  rd_expect(A_HEAD, 32'h8, "RING_HEAD in the clock after its write");
+  set_enable(1'b1);
+  while (retired_count < 8 && cycle - test_start < longint'(test_clocks) - 100) begin
+    rd_tail("back-to-back RING_TAIL");
+  end
+  list.delete();
+  list.push_back(random_settings(4, 4));
+  post_jobs(list, ids);
+  repeat (40) rd_tail("RING_TAIL around a single job");
+  wait_for(9, "same_clock");
+  check_rest("same_clock");
+  finish_test();
+endtask
+
+// Random rings, sizes, latencies and errors on fixed seeds
+task automatic test_random(input int round);
+  settings_t list       [$];
+  int        ids        [$];
+  int        total;
+  int        posted = 0;
+  int        free;
+  int        batch;
+  int        slot;
+  int        j;
+  int        roll;
+  addr_t     a;
+
+  begin_test($sformatf("random%0d", round));
+  u_mem.base_latency = 50 + $urandom % 200;
+  u_mem.extra_latency = $urandom % 300;
+  u_mem.pct_ar = 30 + $urandom % 71;
+  u_mem.pct_r = 30 + $urandom % 71;
+  u_mem.pct_aw = 30 + $urandom % 71;
+  u_mem.pct_w = 30 + $urandom % 71;
+  u_mem.pct_b = 30 + $urandom % 71;
+  u_mem.interleave = $urandom % 4 != 0;
+  u_mem.reorder = $urandom % 4 != 0;
+  pct_h = 30 + $urandom % 71;
+  pct_y = 30 + $urandom % 71;
+  pct_llr = 30 + $urandom % 71;
+  setup_ring(addr_t'({8'($urandom % 255 + 1), 32'($urandom)}) & ~addr_t'(PAGE_BYTES - 1),
+             2 + $urandom % 15);
+  total = 6 + $urandom % 8;
+  set_enable(1'b1);
+  while (posted < total) begin
+    free = ring_n - 1 - live.size();
+    if (free > 0) begin
+      batch = 1 + $urandom % free;
+      if (batch > total - posted) batch = total - posted;
+      slot = head_reg;
+      for (int i = 0; i < batch; i++) begin
+        roll = $urandom % 100;
+        if (roll < 15) begin
+          j = post(illegal_settings($urandom % 9), slot);
+        end else begin
+          j = post(random_settings(40, 12), slot, roll < 25);
+          if (jobs[j].has_data) begin
+            roll = $urandom % 100;
+            if (roll < 15) begin
+              a = addr_t'(jobs[j].h_addr) + addr_t'(BEAT_BYTES * ($urandom % jobs[j].h_beats));
+              u_mem.error_range(CH_READ, a, a + BEAT_BYTES, RESP_SLVERR);
+            end else if (roll < 30) begin
+              a = addr_t'(jobs[j].y_addr) + addr_t'(BEAT_BYTES * ($urandom % jobs[j].y_beats));
+              u_mem.error_range(CH_READ, a, a + 2 * BEAT_BYTES, RESP_DECERR);
+            end else if (roll < 40) begin
+              a = addr_t'(jobs[j].llr_addr) + addr_t'(BEAT_BYTES * ($urandom % jobs[j].llr_beats));
+              u_mem.error_range(CH_WRITE, a, a + BEAT_BYTES, RESP_SLVERR);
+            end
+          end
+        end
+        slot = (slot + 1) % ring_n;
+      end
+      set_head(slot);
+      posted += batch;
+    end
+    if ($urandom % 10 == 0) begin
+      set_enable(1'b0);
+      clocks($urandom % 500);
+      set_enable(1'b1);
+    end
+    clocks(50 + $urandom % 600);
+
+    // Now and then a soft reset cancels what is live, and software
+    // enables the ring again in the first clock after
+    if ($urandom % 8 == 0 && live.size() != 0) begin
+      soft_reset();
+      wait_soft_end();
+      set_enable(1'b1);
+    end
+  end
+  while (live.size() != 0 && cycle - test_start < longint'(test_clocks) - 10) @(negedge clk);
+  check(live.size() == 0, $sformatf("random: %0d jobs never retired", live.size()));
+  check_rest($sformatf("random%0d", round));
+  u_mem.interleave = 1'b1;
+  u_mem.reorder = 1'b1;
+  finish_test();
+endtask
+
+function automatic bit selected(input string name);
+  string item = "";
+  if (test_list == "") return 1'b1;
+  for (int i = 0; i <= test_list.len(); i++) begin
+    if (i == test_list.len() || test_list[i] == ",") begin
+      if (item == name) return 1'b1;
+      item = "";
+    end else begin
+      item = {item, test_list.substr(i, i)};
+    end
+  end
+  return 1'b0;
+endfunction
+
+initial begin
+  void'($value$plusargs("seed=%d", seed));
+  void'($value$plusargs("test=%s", test_list));
+  void'($value$plusargs("random_rounds=%d", random_rounds));
+  void'($value$plusargs("test_clocks=%d", test_clocks));
+  trace = $test$plusargs("trace");
+  void'($urandom(seed));
+  rst_n = 1'b0;
+  clocks(4);
+
+  if (selected("regs")) test_regs();
+  if (selected("streams")) test_streams();
+  if (selected("wrap")) test_wrap();
+  if (selected("full")) test_full();
+  if (selected("dr5")) test_dr5();
+  if (selected("desc_err")) test_desc_err();
+  if (selected("read_err")) test_read_err();
+  if (selected("llr_err")) test_llr_err();
+  if (selected("status_err")) test_status_err();
+  if (selected("dr4_write")) test_dr4_write();
+  if (selected("dr4_read")) test_dr4_read();
+  if (selected("r3")) test_r3();
+  if (selected("block_reset")) test_block_reset();
+  if (selected("same_clock")) test_same_clock();
+  if (selected("random")) begin
+    for (int r = 0; r < int'(random_rounds); r++) test_random(r);
+  end
+
+  check(u_h_rules.failures == 0 && u_y_rules.failures == 0, "stream rule assertions failed");
+  $display("RESULT: %0d passed, %0d failed", passed, failed);
+  $finish;
+end
