@@ -1,0 +1,401 @@
+#!/usr/bin/env python3
+"""Writes the memory image, descriptors and expected results of one build J case."""
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import gen_top  # noqa: E402
+from ankmodel import framing, top  # noqa: E402
+from ankmodel.consts import K_CODES  # noqa: E402
+
+BEAT = 64
+RECORD = 32
+PAGE = 4096
+BURST_BEATS = 16
+ADDR_LIMIT = 1 << 40
+
+# Descriptor byte offsets
+DESC_H_ADDR = 0
+DESC_Y_ADDR = 8
+DESC_LLR_ADDR = 16
+DESC_MODE = 24
+DESC_QAM = 28
+DESC_N0 = 32
+DESC_SIZE = 36
+DESC_RANK_THRESH = 40
+DESC_STATUS = 48
+
+# Job status bits
+STATUS_DONE = 1 << 0
+STATUS_ILLEGAL = 1 << 1
+STATUS_DESC_ERR = 1 << 2
+STATUS_H_ERR = 1 << 3
+STATUS_Y_ERR = 1 << 4
+STATUS_LLR_ERR = 1 << 5
+FLAG_BITS = {"rank_def": 8, "zsat": 9, "ped_sat": 10, "llr_clip": 11, "perr": 12}
+
+# Job kinds for the bench
+KIND_DATA = 1 << 0
+KIND_DESC_ERR = 1 << 1
+KIND_STATUS_ERR = 1 << 2
+
+CASE_KEYS = {"name", "seed", "build", "comment", "ring", "layout", "jobs", "random"}
+RING_KEYS = {"base", "slots", "start"}
+LAYOUT_KEYS = {"data", "llr", "idle", "spread"}
+JOB_KEYS = (gen_top.PACKET_KEYS - {"faults"}) | {"descriptor", "errors", "place", "repeat"}
+DESCRIPTOR_KEYS = {"h_addr", "y_addr", "llr_addr", "mode", "qam", "n0", "size", "rank_thresh"}
+ERROR_KEYS = {"on", "beat", "count"}
+ERROR_PLACES = {"desc", "h", "y", "llr", "status"}
+RANDOM_KEYS = {"jobs", "tones", "symbols", "illegal_pct", "error_pct"}
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+def check_keys(case):
+    # Unknown keys are refused so that a misspelt setting cannot pass silently
+    unknown = set(case) - CASE_KEYS
+    unknown |= set(case.get("ring", {})) - RING_KEYS
+    unknown |= set(case.get("layout", {})) - LAYOUT_KEYS
+    unknown |= set(case.get("random", {})) - RANDOM_KEYS
+    for spec in case.get("jobs", []):
+        unknown |= set(spec) - JOB_KEYS
+        unknown |= set(spec.get("descriptor", {})) - DESCRIPTOR_KEYS
+        for error in spec.get("errors", []):
+            unknown |= set(error) - ERROR_KEYS
+            if error.get("on") not in ERROR_PLACES:
+                raise ValueError(f"unknown error place {error.get('on')}")
+    if unknown:
+        raise ValueError(f"unknown case keys {sorted(unknown)}")
+
+
+def bursts(addr, beats):
+    """(first beat, beat count) of each burst of a buffer, by the interface's length rule."""
+    out = []
+    beat = 0
+    while beat < beats:
+        start = addr + BEAT * beat
+        count = min(BURST_BEATS, beats - beat, (PAGE - start % PAGE) // BEAT)
+        out.append((beat, count))
+        beat += count
+    return out
+
+
+def illegal(regs, addrs, limits):
+    """The interface's legality rule for a descriptor: the commit check and the address rule."""
+    antennas, qam_max, k_max = limits
+    mode, qam = regs[0], regs[1]
+    nstreams = mode & 7
+    k_code = (mode >> 4) & 3
+    clip = (mode >> 16) & 0x7F
+    bad = nstreams == 0 or nstreams > antennas
+    bad |= k_code == 3 or K_CODES.get(k_code, 0) > k_max
+    bad |= clip == 0
+    bad |= any(((qam >> (4 * j)) & 3) > qam_max for j in range(min(nstreams, 4)))
+    bad |= any(a % BEAT != 0 or a >= ADDR_LIMIT for a in addrs)
+    return bad
+
+
+class Allocator:
+    """Buffers one after another with random page gaps and offsets, so bursts cross 4 KB."""
+
+    def __init__(self, base, rng, spread):
+        self.next = base
+        self.rng = rng
+        self.spread = spread
+
+    def take(self, size, offset=None):
+        start = (self.next + PAGE - 1) // PAGE * PAGE
+        start += PAGE * int(self.rng.integers(0, self.spread + 1))
+        start += BEAT * int(self.rng.integers(0, PAGE // BEAT)) if offset is None else offset
+        self.next = start + max(size, BEAT)
+        if start % BEAT or start + size > ADDR_LIMIT:
+            raise ValueError(f"buffer at 0x{start:x} of {size} bytes is not placeable")
+        return start
+
+
+def random_jobs(rules, rng, limits):
+    """Job specs drawn for a random case: settings, sizes, illegal descriptors and bus errors."""
+    antennas, qam_max, k_max = limits
+    tones = rules.get("tones", [1, 48])
+    symbols = rules.get("symbols", [1, 3])
+    jobs = []
+    for _ in range(rules["jobs"]):
+        streams = int(rng.integers(1, antennas + 1))
+        spec = {
+            "streams": streams,
+            "qam": [int(rng.integers(0, qam_max + 1)) for _ in range(streams)],
+            "k": int(rng.choice([k for k in (4, 8, 16) if k <= k_max])),
+            "std": str(rng.choice(["802.11", "38.211"])),
+            "clip": int(rng.choice([127, int(rng.integers(1, 128))])),
+            "tones": int(rng.integers(tones[0], tones[1] + 1)),
+            "symbols": int(rng.integers(symbols[0], symbols[1] + 1)),
+            "snr_db": float(rng.uniform(8, 32)),
+        }
+        if rng.integers(0, 100) < rules.get("illegal_pct", 0):
+            how = int(rng.integers(0, 5))
+            k_code = {4: 0, 8: 1, 16: 2}[spec["k"]]
+            base = streams | (k_code << 4) | (spec["clip"] << 16)
+            if how == 0:
+                spec["descriptor"] = {"mode": base & ~7}
+            elif how == 1:
+                spec["descriptor"] = {"mode": (base & ~7) | int(rng.integers(antennas + 1, 8))}
+            elif how == 2:
+                spec["descriptor"] = {"mode": base | (3 << 4)}
+            elif how == 3:
+                spec["descriptor"] = {"mode": base & ~(0x7F << 16)}
+            else:
+                field = str(rng.choice(["h_addr", "y_addr", "llr_addr"]))
+                spec["descriptor"] = {field: "misaligned" if rng.integers(0, 2) else "high"}
+        elif rng.integers(0, 100) < rules.get("error_pct", 0):
+            place = str(rng.choice(sorted(ERROR_PLACES)))
+            spec["errors"] = [{"on": place, "beat": 0}] if place in ("h", "y", "llr") else [{"on": place}]
+        jobs.append(spec)
+    return jobs
+
+
+def expand_jobs(case, rng, limits):
+    jobs = []
+    for spec in case.get("jobs", []):
+        for _ in range(spec.get("repeat", 1)):
+            jobs.append(spec)
+    if "random" in case:
+        jobs += random_jobs(case["random"], rng, limits)
+    if not jobs:
+        raise ValueError("the case has no jobs")
+    return jobs
+
+
+def put(desc, offset, value, size):
+    desc[offset:offset + size] = int(value % (1 << (8 * size))).to_bytes(size, "little")
+
+
+def errors_of(spec, place):
+    return [e for e in spec.get("errors", []) if e["on"] == place]
+
+
+def beat_errors(spec, place, beats):
+    failed = set()
+    for error in errors_of(spec, place):
+        first = error.get("beat", 0)
+        count = error.get("count", 1)
+        if not 0 <= first < beats or first + count > beats:
+            raise ValueError(f"{place} error beats {first}+{count} outside the buffer's {beats}")
+        failed |= set(range(first, first + count))
+    return sorted(failed)
+
+
+def ranges(addr, beats):
+    """[lo, hi) byte ranges of runs of consecutive beat indices."""
+    out = []
+    for b in beats:
+        lo = addr + BEAT * b
+        if out and out[-1][1] == lo:
+            out[-1][1] = lo + BEAT
+        else:
+            out.append([lo, lo + BEAT])
+    return out
+
+
+def job_of(spec, index, rng, junk, alloc, idle, limits):
+    settings = gen_top.settings_of(spec)
+    settings.n0reg = gen_top.noise_power(spec, settings)[1]
+    regs = list(settings.registers())
+    tones, symbols = settings.tones, settings.symbols
+    vectors = tones * symbols
+    h_beats = tones
+    y_beats = (vectors + 3) // 4
+    llr_beats = (vectors + 1) // 2
+
+    place = spec.get("place", {})
+    desc_err = bool(errors_of(spec, "desc"))
+    status_err = bool(errors_of(spec, "status"))
+
+    # Buffers; a job that must not move data points into an area the bench never serves
+    data_area = alloc["data"] if not desc_err else idle
+    addrs = [
+        data_area.take(BEAT * h_beats, place.get("h")),
+        data_area.take(BEAT * y_beats, place.get("y")),
+        (alloc["llr"] if not desc_err else idle).take(RECORD * vectors, place.get("llr")),
+    ]
+
+    # Descriptor overrides, settings first and then addresses
+    overrides = spec.get("descriptor", {})
+    names = ["mode", "qam", "n0", "size", "rank_thresh"]
+    for n, name in enumerate(names):
+        if name in overrides:
+            regs[n] = number(overrides[name]) & 0xFFFFFFFF
+    for n, name in enumerate(["h_addr", "y_addr", "llr_addr"]):
+        if name in overrides:
+            value = overrides[name]
+            if value == "misaligned":
+                addrs[n] += 32
+            elif value == "high":
+                addrs[n] |= 1 << (40 + int(junk.integers(0, 24)))
+            else:
+                addrs[n] = number(value)
+    bad = illegal(regs, addrs, limits)
+
+    desc = bytearray(junk.bytes(64))
+    for offset, value in zip((DESC_H_ADDR, DESC_Y_ADDR, DESC_LLR_ADDR), addrs):
+        put(desc, offset, value, 8)
+    for offset, value in zip((DESC_MODE, DESC_QAM, DESC_N0, DESC_SIZE, DESC_RANK_THRESH), regs):
+        put(desc, offset, value, 4)
+
+    job = {
+        "index": index, "desc": desc, "kind": 0, "status": STATUS_DONE, "records": [],
+        "h": (addrs[0], h_beats), "y": (addrs[1], y_beats), "llr": addrs[2],
+        "memory": [], "errors": [], "counts": None, "legal": not bad,
+        "tones": tones, "symbols": symbols,
+    }
+    if desc_err:
+        job["kind"] |= KIND_DESC_ERR
+        job["status"] |= STATUS_DESC_ERR
+    if status_err:
+        job["kind"] |= KIND_STATUS_ERR
+    if desc_err:
+        return job
+    if bad:
+        job["status"] |= STATUS_ILLEGAL
+        return job
+    if top.Settings.from_registers(*regs) != settings:
+        raise ValueError(f"job {index}: descriptor overrides change the settings of a legal job")
+
+    # Channels and received vectors of a legal job, drawn as build S draws them
+    settings, h_stream, y_stream = gen_top.build_packet(spec, rng, limits)[:3]
+    job["kind"] |= KIND_DATA
+
+    h_mem = [h_stream[2 * t].tdata | (h_stream[2 * t + 1].tdata << 256) for t in range(tones)]
+    y_vec = [b.tdata for b in y_stream]
+    y_vec += [int.from_bytes(junk.bytes(16), "little") for _ in range(4 * y_beats - vectors)]
+    y_mem = [sum(y_vec[4 * b + i] << (128 * i) for i in range(4)) for b in range(y_beats)]
+    job["memory"] = [(addrs[0] + BEAT * t, h_mem[t]) for t in range(tones)]
+    job["memory"] += [(addrs[1] + BEAT * b, y_mem[b]) for b in range(y_beats)]
+
+    # Failed read beats reach the core as zeros
+    h_failed = beat_errors(spec, "h", h_beats)
+    y_failed = beat_errors(spec, "y", y_beats)
+    for t in h_failed:
+        h_mem[t] = 0
+    for b in y_failed:
+        y_mem[b] = 0
+    for lo, hi in ranges(addrs[0], h_failed) + ranges(addrs[1], y_failed):
+        job["errors"].append(("r", lo, hi))
+    if h_failed:
+        job["status"] |= STATUS_H_ERR
+    if y_failed:
+        job["status"] |= STATUS_Y_ERR
+
+    mask256 = (1 << 256) - 1
+    mask128 = (1 << 128) - 1
+    h_in = []
+    for t in range(tones):
+        h_in.append(framing.Beat(h_mem[t] & mask256, t, 0))
+        h_in.append(framing.Beat(h_mem[t] >> 256, t, int(t == tones - 1)))
+    y_in = []
+    for v in range(vectors):
+        word = (y_mem[v // 4] >> (128 * (v % 4))) & mask128
+        y_in.append(framing.Beat(word, framing.y_index(tones, v), int(v == vectors - 1)))
+    result = top.run([settings], h_in, y_in)[0]
+
+    # A failed LLR burst leaves its records unwritten
+    llr_failed = set()
+    for b in beat_errors(spec, "llr", llr_beats):
+        for first, count in bursts(addrs[2], llr_beats):
+            if first <= b < first + count:
+                llr_failed |= set(range(first, first + count))
+    for lo, hi in ranges(addrs[2], sorted(llr_failed)):
+        job["errors"].append(("w", lo, hi))
+    if llr_failed:
+        job["status"] |= STATUS_LLR_ERR
+
+    flags = 0
+    for v, vector in enumerate(result.vectors):
+        for name, bit in FLAG_BITS.items():
+            if vector.flags[name]:
+                flags |= 1 << bit
+        job["records"].append((addrs[2] + RECORD * v, vector.tdata, int(v // 2 not in llr_failed)))
+    job["status"] |= flags | (vectors << 32)
+    job["counts"] = result.counts()
+    return job
+
+
+def generate(case, out_dir):
+    check_keys(case)
+    seed = gen_top.seed_of(case.get("seed", case.get("name", 1)))
+    rng = np.random.default_rng(seed)
+    junk = np.random.default_rng(seed ^ 0x5A17)
+    limits = gen_top.BUILDS[case.get("build", "full")]
+    ring = case.get("ring", {})
+    layout = case.get("layout", {})
+    ring_base = number(ring.get("base", "0x3c80000000"))
+    slots = number(ring.get("slots", 16))
+    start = number(ring.get("start", 0))
+    if ring_base % BEAT or not 1 <= slots <= 4096 or not 0 <= start < slots:
+        raise ValueError("ring base, slots or start out of range")
+    if ring_base + BEAT * slots > ADDR_LIMIT:
+        raise ValueError("ring runs past the address space")
+
+    spread = number(layout.get("spread", 2))
+    alloc = {
+        "data": Allocator(number(layout.get("data", "0x5100000000")), junk, spread),
+        "llr": Allocator(number(layout.get("llr", "0x7e00000000")), junk, spread),
+    }
+    idle = Allocator(number(layout.get("idle", "0x9900000000")), junk, 0)
+
+    jobs = [job_of(spec, n, rng, junk, alloc, idle, limits)
+            for n, spec in enumerate(expand_jobs(case, junk, limits))]
+
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "ring.txt"), "w") as f:
+        f.write(f"{ring_base:010x} {slots:x} {start:x}\n")
+    with open(os.path.join(out_dir, "jobs.txt"), "w") as f:
+        for job in jobs:
+            desc = int.from_bytes(job["desc"], "little")
+            f.write(f"{desc:0128x} {job['status']:016x} {job['kind']:02x} {len(job['records']):08x}"
+                    f" {job['h'][0] % ADDR_LIMIT:010x} {job['h'][1]:08x}"
+                    f" {job['y'][0] % ADDR_LIMIT:010x} {job['y'][1]:08x}"
+                    f" {job['llr'] % ADDR_LIMIT:010x}\n")
+    with open(os.path.join(out_dir, "errors.txt"), "w") as f:
+        for job in jobs:
+            for channel, lo, hi in job["errors"]:
+                f.write(f"{job['index']:x} {channel} {lo:010x} {hi:010x}\n")
+    with open(os.path.join(out_dir, "mem.hex"), "w") as f:
+        for job in jobs:
+            for addr, data in job["memory"]:
+                f.write(f"{addr:010x} {data:0128x}\n")
+    with open(os.path.join(out_dir, "llr.hex"), "w") as f:
+        for job in jobs:
+            for addr, data, written in job["records"]:
+                f.write(f"{job['index']:x} {addr:010x} {data:064x} {written:x}\n")
+    with open(os.path.join(out_dir, "summary.txt"), "w") as f:
+        names = ["vectors", "rank_def_tones", "zsat", "ped_sat", "llr_clip", "perr"]
+        f.write("job legal kind tones symbols " + " ".join(names) + "\n")
+        for job in jobs:
+            counts = job["counts"] or {name: 0 for name in names}
+            f.write(f"{job['index']} {int(job['legal'])} {job['kind']} {job['tones']} {job['symbols']} "
+                    + " ".join(str(counts[name]) for name in names) + "\n")
+    return jobs
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", required=True, help="case file (JSON)")
+    parser.add_argument("--out", required=True, help="output folder")
+    args = parser.parse_args()
+    with open(args.case) as f:
+        case = json.load(f)
+    jobs = generate(case, args.out)
+    records = sum(len(job["records"]) for job in jobs)
+    print(f"{args.case}: {len(jobs)} jobs, {records} LLR records written to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

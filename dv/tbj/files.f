@@ -1,0 +1,13 @@
+-f rtl/ank_mimo_j.f
++incdir+dv/tbj
+dv/tb/tb_pkg.sv
+dv/tb/tb_apb_master.sv
+dv/tb/tb_axi_mem.sv
+dv/formal/ownership/ownership_sva.sv
+dv/formal/ownership/ownership_bind.sv
+dv/formal/out_order/out_order_sva.sv
+dv/formal/out_order/out_order_bind.sv
+dv/formal/rotate_credit/rotate_credit_sva.sv
+dv/formal/rotate_credit/rotate_credit_bind.sv
+dv/tbj/tbj_pkg.sv
+dv/tbj/tb_top_j.sv

@@ -1,0 +1,396 @@
+// Named build J tests, included into tb_top_j
+
+task automatic test_jobs();
+  int kinds;
+  program_ring();
+  enable_ring();
+  run_jobs(0, jobs.size() - 1);
+
+  case (test_name)
+    "topj_wrap": begin
+      check(wraps > 0, $sformatf("RING_HEAD wrapped %0d times", wraps));
+      check(posted_live_max == ring_slots - 1, $sformatf(
+            "ring filled to %0d of %0d descriptors", posted_live_max, ring_slots - 1));
+      check(empties_seen > 0, "the ring ran empty during the run");
+      write_refused(REG_RING_HEAD, 32'(ring_slots), "RING_HEAD above RING_SIZE");
+      read_check(REG_RING_HEAD, 32'(sw_head), "RING_HEAD unchanged by the refused write");
+    end
+    "topj_errors": begin
+      kinds = 0;
+      foreach (jobs[n]) begin
+        if (jobs[n].kind & KIND_DESC_ERR) kinds |= 1;
+        if (jobs[n].kind & KIND_STATUS_ERR) kinds |= 2;
+        if (jobs[n].status[STATUS_H_ERR_BIT]) kinds |= 4;
+        if (jobs[n].status[STATUS_Y_ERR_BIT]) kinds |= 8;
+        if (jobs[n].status[STATUS_LLR_ERR_BIT]) kinds |= 16;
+      end
+      check(kinds == 31, $sformatf("errors on descriptor, status, H, y and LLR (mask %0d)", kinds));
+      check(error_responses >= 5, $sformatf("%0d error responses seen", error_responses));
+    end
+    default: ;
+  endcase
+  finish_checks();
+endtask
+
+// An illegal descriptor behind a long job retires after it
+task automatic test_dr5();
+  int long_job = -1;
+  foreach (jobs[n]) begin
+    if (long_job < 0 && n + 1 < jobs.size() && (jobs[n].kind & KIND_DATA) && jobs[n].records >= 256 &&
+        !jobs[n+1].legal)
+      long_job = n;
+  end
+  if (long_job < 0) $fatal(1, "topj_dr5 needs an illegal job behind a long one");
+
+  program_ring();
+  enable_ring();
+  post_batch = jobs.size();
+  run_jobs(0, jobs.size() - 1);
+  check(jobs[long_job+1].fetch_cycle < jobs[long_job].status_b_cycle, $sformatf(
+        "illegal job %0d fetched at clock %0d, before job %0d retired at clock %0d",
+        long_job + 1,
+        jobs[long_job+1].fetch_cycle,
+        long_job,
+        jobs[long_job].status_b_cycle
+        ));
+  check(jobs[long_job+1].status_b_cycle > jobs[long_job].status_b_cycle, $sformatf(
+        "illegal job %0d retired after job %0d", long_job + 1, long_job));
+  finish_checks();
+endtask
+
+// Soft reset, then ENABLE retried until the reset is over and a job posted
+// on the next access
+task automatic soft_reset_then_job(int job, string cut);
+  logic [31:0] rdata;
+  logic err;
+  int refused = 0;
+  longint start;
+  longint bound;
+  tb_beat_t seen;
+
+  apb_write(REG_CTRL, 32'h1);
+  soft_write_cycle = u_apb.access_cycle;
+  $display("soft reset at clock %0d during %s: %0d reads, %0d W beats owed, %0d writes in flight",
+           soft_write_cycle, cut, reads_out, w_owed, writes_out);
+  if (cut == "a write burst")
+    check(w_owed > 0 && !w_queue[0].status && w_queue[0].sent > 0,
+          "soft reset lands inside an LLR write burst");
+  else check(reads_out > 0, "soft reset lands with reads in flight");
+  @(negedge clk);
+  no_issue = 1'b1;
+
+  start = cycle;
+  check_pslverr = 1'b0;
+  forever begin
+    apb_access(1'b1, REG_RING_CTRL, 32'h1, rdata, err);
+    if (err === 1'b0) break;
+    refused++;
+    if (cycle > start + 50000) $fatal(1, "ENABLE refused for 50000 clocks after the soft reset");
+  end
+  check_pslverr = 1'b1;
+  no_issue = 1'b0;
+
+  // The first accepted ENABLE marks the end of the soft reset to within an access
+  bound = (drained_cycle > soft_write_cycle ? drained_cycle : soft_write_cycle) +
+      SOFT_RESET_CYCLES + 2 + 2;
+  $display("ENABLE refused %0d times, taken at clock %0d, bus drained at clock %0d", refused,
+           u_apb.setup_cycle, drained_cycle);
+  check(refused > 0, "ENABLE refused during the soft reset");
+  check(u_apb.setup_cycle <= bound, $sformatf(
+        "soft reset over by clock %0d, %0d clocks after the bus drained (bound %0d + one access)",
+        u_apb.setup_cycle,
+        u_apb.setup_cycle - drained_cycle,
+        SOFT_RESET_CYCLES + 2
+        ));
+
+  // Cancelled jobs leave the walks, and the next job goes on the next access
+  foreach (jobs[n]) begin
+    if (jobs[n].state == JOB_POSTED) begin
+      seen = u_mem.peek_beat(slot_addr(jobs[n].slot));
+      check(seen === jobs[n].desc, $sformatf("cancelled job %0d: descriptor and status untouched", n
+            ));
+      posted_live--;
+      if (jobs[n].kind & KIND_DATA) begin
+        int_may[INT_PACKET_DONE] = 1'b1;
+        int_may[INT_CTX_TAKEN]   = 1'b1;
+      end
+    end
+  end
+  monitor_cancel();
+  sw_tail   = sw_head;
+  post_next = job;
+  post_jobs(1, job);
+endtask
+
+task automatic test_dr4();
+  if (jobs.size() < 6) $fatal(1, "topj_dr4 needs six jobs");
+  program_ring();
+  enable_ring();
+
+  // Soft reset inside an LLR burst, with W ready held low most of the time
+  post_next = 0;
+  post_jobs(2, 1);
+  while (jobs[0].llr_bursts == 0) begin
+    wait_clocks(4);
+  end
+  u_mem.pct_w = 5;
+  while (!w_mid_burst) @(posedge clk);
+  soft_reset_then_job(2, "a write burst");
+  u_mem.pct_w = mem_ready;
+  wait_retired();
+
+  // Soft reset with reads in flight at the longest latency
+  memory_knobs(mem_ready, mem_latency, 300);
+  u_mem.extra_fixed = 1'b1;
+  post_next = 3;
+  post_jobs(2, 4);
+  while (jobs[3].y_read == 0 || reads_out == 0) begin
+    @(posedge clk);
+    if (jobs[3].state != JOB_POSTED) $fatal(1, "job 3 retired before its y reads were caught");
+  end
+  soft_reset_then_job(5, "reads at the longest latency");
+  wait_retired();
+  u_mem.extra_fixed = 1'b0;
+  memory_knobs(mem_ready, mem_latency, mem_extra);
+  finish_checks();
+endtask
+
+// RING_TAIL 2, RING_HEAD 5 and job 2 half done when the soft reset comes.
+// Nothing may run again until software sets ENABLE.
+task automatic test_r3();
+  int before_ar;
+  int before_aw;
+  if (jobs.size() < 6) $fatal(1, "topj_r3 needs six jobs");
+  if (ring_start != 0 || ring_slots < 7) $fatal(1, "topj_r3 needs a ring of 7 slots from slot 0");
+
+  program_ring();
+  enable_ring();
+  post_next = 0;
+  post_jobs(5, 4);
+  while (sw_tail != 2) begin
+    wait_clocks(poll_gap);
+    poll_tail();
+  end
+  while (jobs[2].records_seen < jobs[2].records / 2) @(posedge clk);
+  read_check(REG_RING_TAIL, 32'd2, "RING_TAIL with job 2 half done");
+  read_check(REG_RING_HEAD, 32'd5, "RING_HEAD with job 2 half done");
+  check(jobs[2].records_seen < jobs[2].records, $sformatf(
+        "job 2 cut in mid-run at %0d of %0d records", jobs[2].records_seen, jobs[2].records));
+  soft_reset();
+  clear_counters();
+  clear_interrupts();
+
+  // No address at all while ENABLE is clear, even with a job posted
+  before_ar = ar_count;
+  before_aw = aw_count;
+  wait_clocks(1000);
+  post_next = 5;
+  post_jobs(1, 5);
+  wait_clocks(1000);
+  check(ar_count == before_ar && aw_count == before_aw, $sformatf(
+        "no address issued before ENABLE (%0d reads, %0d writes)",
+        ar_count - before_ar,
+        aw_count - before_aw
+        ));
+  read_check(REG_RING_FETCH, 32'd5, "RING_FETCH stays at 5 while ENABLE is clear");
+  read_check(REG_RING_TAIL, 32'd5, "RING_TAIL stays at 5 while ENABLE is clear");
+  read_check(REG_JOB_STATUS, 32'h0, "JOB_STATUS idle while ENABLE is clear");
+  check(jobs[5].fetched == 0, "job 5 not fetched before ENABLE");
+
+  enable_ring();
+  wait_retired();
+  check(jobs[5].state == JOB_RETIRED, "job 5 runs once ENABLE is set");
+  for (int n = 2; n <= 4; n++)
+    check(jobs[n].state == JOB_CANCELLED && jobs[n].status_b_cycle < 0, $sformatf(
+          "job %0d cancelled without a status write", n));
+  finish_checks();
+endtask
+
+// Block reset in mid-traffic, an APB access in its first clock after, then jobs
+task automatic test_reset();
+  int split;
+  longint first_clock;
+  if (jobs.size() < 4) $fatal(1, "topj_reset needs four jobs");
+  split = 3;
+  program_ring();
+  enable_ring();
+  post_next = 0;
+  post_jobs(split, split - 1);
+  while (jobs[1].records_seen < jobs[1].records / 2) begin
+    wait_clocks(poll_gap);
+    poll_tail();
+  end
+  $display("i_rst_n asserted at clock %0d, job 1 at %0d of %0d records", cycle,
+           jobs[1].records_seen, jobs[1].records);
+
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  foreach (jobs[n]) if (jobs[n].state == JOB_POSTED) posted_live--;
+  monitor_cancel();
+  sw_head = 0;
+  sw_tail = 0;
+  wraps   = 0;
+  counter_sum.delete();
+  total_vectors = 0;
+  total_packets = 0;
+  total_rank = 0;
+  total_ped_sat = 0;
+  total_clip = 0;
+  total_zsat = 0;
+  int_must = '0;
+  int_may = '0;
+  errors_at_clear = error_responses;
+  no_issue = 1'b1;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  first_clock = cycle + 1;
+
+  // First clock after the reset
+  read_check(REG_RING_TAIL, 32'h0, "RING_TAIL in the first clock after i_rst_n");
+  check(
+      u_apb.setup_cycle == first_clock, $sformatf(
+      "APB setup at clock %0d, the first clock after i_rst_n is %0d", u_apb.setup_cycle, first_clock
+      ));
+  read_check(REG_RING_HEAD, 32'h0, "RING_HEAD reset");
+  read_check(REG_RING_FETCH, 32'h0, "RING_FETCH reset");
+  read_check(REG_RING_BASE_LO, 32'h0, "RING_BASE_LO reset");
+  read_check(REG_RING_SIZE, 32'h0, "RING_SIZE reset");
+  read_check(REG_RING_CTRL, 32'h0, "RING_CTRL reset");
+  read_check(REG_JOB_STATUS, 32'h0, "JOB_STATUS reset");
+  read_check(REG_INT_STATUS, 32'h0, "INT_STATUS reset");
+  read_check(REG_CNT_VECTORS, 32'h0, "CNT_VECTORS reset");
+  read_check(REG_STATUS, STATUS_RESET, "STATUS reset");
+
+  ring_start = 0;
+  program_ring();
+  enable_ring();
+  run_jobs(split, jobs.size() - 1);
+  finish_checks();
+endtask
+
+// Ring register map, access rules and ENABLE
+task automatic test_regs();
+  logic [31:0] value;
+  logic [31:0] rdata;
+  logic err;
+  logic [APB_ADDR_W-1:0] unmapped[4] = '{12'h081, 12'h08E, 12'h0A0, 12'h0FC};
+
+  if (jobs.size() < 3) $fatal(1, "topj_regs needs three jobs");
+
+  // Reset values
+  read_check(REG_ID, ID_VALUE, "ID");
+  read_check(REG_BUILD, 32'h0000_1034 | BUILD_J_BIT, "BUILD of the full build J");
+  read_check(REG_STATUS, STATUS_RESET, "STATUS reset");
+  read_check(REG_INT_STATUS, 32'h0, "INT_STATUS reset");
+  for (int a = int'(REG_RING_BASE_LO); a <= int'(REG_JOB_STATUS); a += 4)
+    read_check(a[APB_ADDR_W-1:0], 32'h0, $sformatf("ring register 0x%03h reset", a));
+
+  // Settings and COMMIT are not mapped, every job brings its own
+  check_pslverr = 1'b0;
+  for (int a = int'(REG_CFG_MODE); a <= int'(REG_COMMIT); a += 4) begin
+    apb_access(1'b1, a[APB_ADDR_W-1:0], 32'h0000_0011, value, err);
+    check(err === 1'b1, $sformatf("PSLVERR on a write of 0x%03h", a));
+    apb_access(1'b0, a[APB_ADDR_W-1:0], 32'h0, value, err);
+    check(err === 1'b1 && value === 32'h0, $sformatf(
+          "read of 0x%03h: PSLVERR %b, data 0x%08h", a, err, value));
+  end
+  check_pslverr = 1'b1;
+  read_check(REG_STATUS, STATUS_RESET, "STATUS after the settings writes");
+  apb_write(REG_INT_ENABLE, 32'hFFFF_FFFF);
+  read_check(REG_INT_ENABLE, INT_ALL, "INT_ENABLE has bits 6:0");
+  apb_write(REG_INT_ENABLE, 32'h0);
+
+  // Field widths
+  apb_write(REG_RING_BASE_LO, 32'hFFFF_FFFF);
+  read_check(REG_RING_BASE_LO, 32'hFFFF_FFC0, "RING_BASE_LO keeps bits 31:6");
+  apb_write(REG_RING_BASE_HI, 32'hFFFF_FFFF);
+  read_check(REG_RING_BASE_HI, 32'h0000_00FF, "RING_BASE_HI keeps bits 7:0");
+  apb_write(REG_RING_SIZE, 32'hFFFF_FFFF);
+  read_check(REG_RING_SIZE, 32'h0000_0FFF, "RING_SIZE keeps bits 11:0");
+  apb_write(REG_RING_HEAD, 32'h0000_0ABC);
+  read_check(REG_RING_HEAD, 32'h0000_0ABC, "RING_HEAD write");
+  apb_write(REG_RING_HEAD, 32'h0);
+
+  // Read-only ring registers ignore writes
+  apb_write(REG_RING_TAIL, 32'h0000_0123);
+  apb_write(REG_RING_FETCH, 32'h0000_0123);
+  apb_write(REG_JOB_STATUS, 32'hFFFF_FFFF);
+  read_check(REG_RING_TAIL, 32'h0, "RING_TAIL after a write");
+  read_check(REG_RING_FETCH, 32'h0, "RING_FETCH after a write");
+  read_check(REG_JOB_STATUS, 32'h0, "JOB_STATUS after a write");
+
+  // Addresses off the map
+  check_pslverr = 1'b0;
+  foreach (unmapped[i]) begin
+    apb_access(1'b0, unmapped[i], 32'h0, value, err);
+    check(err === 1'b1, $sformatf("PSLVERR on a read of 0x%03h", unmapped[i]));
+    apb_access(1'b1, unmapped[i], 32'hFFFF_FFFF, value, err);
+    check(err === 1'b1, $sformatf("PSLVERR on a write of 0x%03h", unmapped[i]));
+  end
+  check_pslverr = 1'b1;
+  read_check(REG_RING_SIZE, 32'h0000_0FFF, "RING_SIZE after writes off the map");
+
+  // RING_HEAD above RING_SIZE
+  apb_write(REG_RING_SIZE, 32'd7);
+  write_refused(REG_RING_HEAD, 32'd8, "RING_HEAD of 8 with RING_SIZE 7");
+  read_check(REG_RING_HEAD, 32'h0, "RING_HEAD unchanged by the refused write");
+  apb_write(REG_RING_HEAD, 32'd7);
+  read_check(REG_RING_HEAD, 32'd7, "RING_HEAD of 7 with RING_SIZE 7");
+
+  // An accepted RING_SIZE write starts the ring again at slot 0
+  apb_write(REG_RING_SIZE, 32'd7);
+  read_check(REG_RING_HEAD, 32'h0, "RING_HEAD cleared by a RING_SIZE write");
+  read_check(REG_RING_TAIL, 32'h0, "RING_TAIL cleared by a RING_SIZE write");
+  read_check(REG_RING_FETCH, 32'h0, "RING_FETCH cleared by a RING_SIZE write");
+
+  // Base and size are locked while ENABLE is set
+  apb_write(REG_RING_CTRL, 32'h1);
+  read_check(REG_RING_CTRL, 32'h1, "RING_CTRL.ENABLE set");
+  write_refused(REG_RING_BASE_LO, 32'h0000_1000, "RING_BASE_LO write while ENABLE is set");
+  write_refused(REG_RING_BASE_HI, 32'h0000_0001, "RING_BASE_HI write while ENABLE is set");
+  write_refused(REG_RING_SIZE, 32'd3, "RING_SIZE write while ENABLE is set");
+  read_check(REG_RING_BASE_LO, 32'hFFFF_FFC0, "RING_BASE_LO unchanged");
+  read_check(REG_RING_BASE_HI, 32'h0000_00FF, "RING_BASE_HI unchanged");
+  read_check(REG_RING_SIZE, 32'd7, "RING_SIZE unchanged");
+
+  // ENABLE refused during a soft reset, which also clears it
+  apb_write(REG_CTRL, 32'h1);
+  write_refused(REG_RING_CTRL, 32'h1, "ENABLE write during a soft reset");
+  forever begin
+    apb_read(REG_STATUS, value);
+    if (!value[STATUS_SOFT_RESET_BIT]) break;
+  end
+  read_check(REG_RING_CTRL, 32'h0, "ENABLE clear after the soft reset");
+
+  // Jobs: BUSY while the first runs, base and size locked by it, and no fetch
+  // after ENABLE is cleared
+  program_ring();
+  enable_ring();
+  post_next = 0;
+  post_jobs(1, 0);
+  while (!jobs[0].fetched) @(posedge clk);
+  disable_ring();
+  apb_read(REG_JOB_STATUS, value);
+  check(value[JOB_STATUS_BUSY_BIT] === 1'b1 && value[3:0] == 4'd1, $sformatf(
+        "JOB_STATUS with one job fetched: 0x%08h", value));
+  write_refused(REG_RING_BASE_LO, ring_base[31:0], "RING_BASE_LO write while BUSY");
+  write_refused(REG_RING_SIZE, 32'(ring_slots - 1), "RING_SIZE write while BUSY");
+  post_jobs(1, 1);
+  wait_retired_first();
+  wait_clocks(1000);
+  check(!jobs[1].fetched, "no fetch while ENABLE is clear");
+  read_check(REG_JOB_STATUS, 32'h0, "JOB_STATUS idle once the fetched job retired");
+  enable_ring();
+  post_jobs(jobs.size(), jobs.size() - 1);
+  wait_retired();
+  finish_checks();
+endtask
+
+// Waits for job 0 alone while later jobs stay posted
+task automatic wait_retired_first();
+  while (jobs[0].state != JOB_RETIRED) begin
+    wait_clocks(poll_gap);
+    poll_tail();
+  end
+endtask
