@@ -2,10 +2,14 @@
 """Runs the model tests, the unit benches and the top-level tests, and sums up.
 
 A top-level test named CASE@random runs CASE from a random register state.
+Each test list belongs to the bench in its folder (dv/tb for build S, dv/tbj
+for build J). A case whose build is small runs on its bench built with the
+small build's parameters.
 """
 
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import shlex
@@ -46,10 +50,36 @@ def unit_tests():
     return tests
 
 
+# Bench of each list folder: top module, vector generator and the variable
+# holding the simulator options for a random start of its DUT
+BENCHES = {
+    "dv/tb": ("tb_top", "gen_top.py", "SIM_RANDOM"),
+    "dv/tbj": ("tb_top_j", "gen_topj.py", "SIM_RANDOM_J"),
+}
+
+
+# Variable holding the simulator options of each build other than the full one
+BUILD_OPTIONS = {"small": "SIM_SMALL"}
+SMALL_BUILD = {"n_ant": 2, "qam_max": 1, "kmax": 4}
+
+
+def case_build(case):
+    """The build a case asks for, by name. A missing or unreadable case fails later."""
+    try:
+        build = json.loads(case.read_text()).get("build", "full")
+    except (OSError, ValueError, AttributeError):
+        return "full"
+    if build == SMALL_BUILD:
+        return "small"
+    return build if isinstance(build, str) else "unnamed"
+
+
 def top_tests(listing):
     tests = []
     if not listing.exists():
         return tests
+    folder = listing.resolve().parent.relative_to(ROOT).as_posix()
+    top, generator, random_start = BENCHES[folder]
     for line in listing.read_text().splitlines():
         line = line.strip()
         if not line or line.startswith("#"):
@@ -57,15 +87,24 @@ def top_tests(listing):
         words = shlex.split(line)
         name = words[0]
         case, _, variant = name.partition("@")
-        start = shlex.split(os.environ.get("SIM_RANDOM", "")) if variant == "random" else []
+        start = shlex.split(os.environ.get(random_start, "")) if variant == "random" else []
         if variant == "random" and not start:
             start = ["--missing-random-start-option"]
+        case_file = ROOT / "dv" / "tests" / "cases" / f"{case}.json"
+        build = case_build(case_file)
+        params = []
+        if build != "full":
+            params = shlex.split(os.environ.get(BUILD_OPTIONS.get(build, ""), ""))
+            if not params:
+                params = [f"--missing-options-of-build-{build}"]
         tests.append({
             "name": name,
-            "case": ROOT / "dv" / "tests" / "cases" / f"{case}.json",
-            "files": Path("dv/tb/files.f"),
-            "top": "tb_top",
-            "args": start + [f"+test={case}"] + words[1:],
+            "case": case_file,
+            "generator": ROOT / "dv" / "model" / generator,
+            "files": Path(folder) / "files.f",
+            "top": top,
+            "build": build,
+            "args": params + start + [f"+test={case}"] + words[1:],
         })
     return tests
 
@@ -97,7 +136,7 @@ def run_sim_test(test, sim, build, seed, timeout):
     if case is not None:
         if not case.exists():
             return test["name"], "FAIL", f"missing case file {case.name}", 0.0
-        generator = ROOT / "dv" / "model" / "gen_top.py"
+        generator = test["generator"]
         if run([sys.executable, str(generator), "--case", str(case), "--out", str(out)],
                log, timeout) != 0:
             return test["name"], "FAIL", "model generation failed", time.time() - start
@@ -144,7 +183,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--list", default="dv/tb/tests.txt", help="top-level test list")
+    parser.add_argument("--list", default="dv/tb/tests.txt,dv/tbj/tests.txt",
+                        help="comma-separated top-level test lists")
     parser.add_argument("--no-units", action="store_true", help="only the listed top-level tests")
     args = parser.parse_args()
 
@@ -155,7 +195,9 @@ def main():
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
-    tests = ([] if args.no_units else unit_tests()) + top_tests(ROOT / args.list)
+    tests = [] if args.no_units else unit_tests()
+    for listing in args.list.split(","):
+        tests += top_tests(ROOT / listing)
     only = {name for name in args.only.split(",") if name}
     run_model = not args.no_units and (not only or "model" in only)
     if only:

@@ -11,31 +11,61 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import random_case  # noqa: E402
 from ankmodel import framing, ingest, out, qrd, top  # noqa: E402
 from ankmodel.consts import COL_SCALE, pam_levels  # noqa: E402
 
 QAM_CODES = {"qpsk": 0, "16qam": 1, "64qam": 2, "256qam": 3}
 STANDARDS = {"802.11": 0, "38.211": 1}
 BUILDS = {"full": (4, 3, 16), "small": (2, 1, 4)}
+BUILD_KEYS = ("n_ant", "qam_max", "kmax")
 FULL_SCALE = 32767
+H_TUSER_MASK = (1 << 10) - 1
+Y_TUSER_MASK = (1 << 22) - 1
 
-CASE_KEYS = {"name", "seed", "build", "comment", "packets"}
+CASE_KEYS = {"name", "seed", "build", "comment", "packets", "schedule", "random", "budget"}
 PACKET_KEYS = {
     "streams", "qam", "k", "std", "clip", "rank_thresh", "tones", "symbols", "snr_db", "n0reg",
-    "noise", "h_scale", "y_gain", "channel", "zero_tone", "singular_cols", "perm", "faults", "comment",
+    "noise", "h_scale", "y_gain", "channel", "zero_tone", "singular_cols", "singular_eps", "perm",
+    "faults", "comment", "spare_rows",
 }
-FAULT_KEYS = {"stream", "kind", "beat", "tuser", "tdata"}
+FAULT_KEYS = {"stream", "kind", "beat", "count", "tuser", "tdata"}
+SEGMENT_KEYS = {
+    "packets", "end", "at", "packet", "beat", "h_gap", "y_gap", "ready", "poll", "stall_at",
+    "stall_len", "stall_every", "release", "commits",
+}
+SEGMENT_ENDS = ("drain", "soft", "hard")
+SEGMENT_TRIGGERS = ("out", "h", "y", "commit")
+COMMIT_MODES = ("normal", "race", "burst", "illegal")
+
+# Bits of notes.txt, one line per expected LLR beat
+NOTE_PED_TIE = 0
+NOTE_PED_SAT_STAGE = 1
+NOTE_SINGULAR = 2
+NOTE_NEAR_SINGULAR = 3
 
 
 def check_keys(case):
     # Unknown keys are refused so that a misspelt setting cannot pass silently
     unknown = set(case) - CASE_KEYS
-    for spec in case["packets"]:
+    for spec in case.get("packets", []):
         unknown |= set(spec) - PACKET_KEYS
         for fault in spec.get("faults", []):
             unknown |= set(fault) - FAULT_KEYS
+    for segment in case.get("schedule", []):
+        unknown |= set(segment) - SEGMENT_KEYS
     if unknown:
         raise ValueError(f"unknown case keys {sorted(unknown)}")
+
+
+def build_of(case):
+    """Antennas, largest QAM code and largest K of the case's build, named or given in full."""
+    build = case.get("build", "full")
+    if isinstance(build, dict):
+        if set(build) != set(BUILD_KEYS):
+            raise ValueError(f"a build needs exactly the keys {BUILD_KEYS}")
+        return tuple(int(build[key]) for key in BUILD_KEYS)
+    return BUILDS[build]
 
 
 def seed_of(value):
@@ -78,16 +108,16 @@ def hadamard_fullscale():
     return had * (1 + 1j) * FULL_SCALE
 
 
-def directed(rng, scale, order):
+def directed(rng, scale, order, n_ant=4):
     # Orthogonal columns with norms rising along the wanted pivot order
-    q, _ = np.linalg.qr(rayleigh(rng, 1.0, (4, 4)))
+    q, _ = np.linalg.qr(rayleigh(rng, 1.0, (n_ant, n_ant)))
     h = np.zeros((4, 4), dtype=complex)
     for rank, column in enumerate(order):
-        h[:, column] = q[:, rank] * scale * (0.6 + 0.4 * rank)
+        h[:n_ant, column] = q[:, rank] * scale * (0.6 + 0.4 * rank)
     return h
 
 
-def channels(spec, rng, settings):
+def channels(spec, rng, settings, n_ant=4):
     scale = spec.get("h_scale", 2048.0)
     kind = spec.get("channel", "rayleigh")
     hs = []
@@ -95,17 +125,23 @@ def channels(spec, rng, settings):
         if kind == "orthogonal_fullscale":
             h = hadamard_fullscale()
         elif kind == "directed_perm":
-            h = directed(rng, scale * 2, spec["perm"])
+            h = directed(rng, scale * 2, spec["perm"], n_ant)
         else:
             h = rayleigh(rng, scale, (4, 4))
             if kind == "singular":
                 first, second = spec.get("singular_cols", [0, 1])
                 h[:, second] = h[:, first]
+            elif kind == "near_singular":
+                first, second = spec.get("singular_cols", [0, 1])
+                h[:, second] = h[:, first] + rayleigh(rng, scale * spec.get("singular_eps", 1e-3), 4)
             elif kind == "zero_tone" and t == spec.get("zero_tone", 0):
                 h[:] = 0
             elif kind != "rayleigh" and kind != "zero_tone":
                 raise ValueError(f"unknown channel {kind}")
         h[:, settings.nstreams:] = 0
+
+        # Rows past the build's antennas are zero, or noise that the build must not read
+        h[n_ant:, :] = rayleigh(rng, scale, (4 - n_ant, 4)) if spec.get("spare_rows") else 0
         hs.append(np.clip(np.round(h.real), -32768, 32767).astype(np.int64)
                   + 1j * np.clip(np.round(h.imag), -32768, 32767).astype(np.int64))
     return hs
@@ -120,14 +156,17 @@ def noise_power(spec, settings):
     return n0, int(round(16 * n0))
 
 
-def apply_faults(beats, faults, count, index, tones):
+def apply_faults(beats, faults, count, index, tones, mask):
     for fault in faults:
         kind = fault["kind"]
         if "beat" in fault and not 0 <= fault["beat"] < len(beats):
             raise ValueError(f"fault beat {fault['beat']} is outside the packet's {len(beats)} beats")
         if kind == "wrong_index":
-            beat = beats[fault["beat"]]
-            beat.tuser = fault.get("tuser", beat.tuser ^ 1)
+            run = fault.get("count", 1)
+            if run < 1 or fault["beat"] + run > len(beats):
+                raise ValueError(f"fault count {run} runs past the packet's {len(beats)} beats")
+            for beat in beats[fault["beat"]:fault["beat"] + run]:
+                beat.tuser = fault.get("tuser", beat.tuser ^ 1)
         elif kind == "early_tlast":
             del beats[fault["beat"] + 1:]
             beats[-1].tlast = 1
@@ -135,7 +174,9 @@ def apply_faults(beats, faults, count, index, tones):
             beats[-1].tlast = 0
         elif kind == "surplus":
             beats[-1].tlast = 0
-            extra = fault.get("tuser", index(tones, count))
+            # The port is only as wide as its index, so the place after a 1,024-tone H
+            # packet reads as tone 0
+            extra = fault.get("tuser", index(tones, count)) & mask
             beats.append(framing.Beat(fault.get("tdata", beats[-1].tdata), extra, 1))
         else:
             raise ValueError(f"unknown fault {kind}")
@@ -146,7 +187,8 @@ def build_packet(spec, rng, antennas_qam_k):
     settings = settings_of(spec)
     n0, settings.n0reg = noise_power(spec, settings)
     settings.check(*antennas_qam_k)
-    hs = channels(spec, rng, settings)
+    n_ant = antennas_qam_k[0]
+    hs = channels(spec, rng, settings, n_ant)
     faults = spec.get("faults", [])
 
     # Directed pivot order must come out of the QRD as asked
@@ -154,8 +196,8 @@ def build_packet(spec, rng, antennas_qam_k):
         sqrt_n0 = ingest.derive(settings.n0reg)[0]
         for h in hs:
             a_re, a_im, x, _ = ingest.ingest_tone(h.real.astype(np.int64), h.imag.astype(np.int64),
-                                                  settings.qam, settings.nstreams, sqrt_n0)
-            got = qrd.qrd_tone(a_re, a_im, x, settings.nstreams, 0).perm
+                                                  settings.qam, settings.nstreams, sqrt_n0, n_ant)
+            got = qrd.qrd_tone(a_re, a_im, x, settings.nstreams, 0, n_ant).perm[:n_ant]
             if got != list(spec["perm"]):
                 raise ValueError(f"directed channel gave pivot order {got}, not {spec['perm']}")
 
@@ -167,7 +209,8 @@ def build_packet(spec, rng, antennas_qam_k):
         h_beats.append(framing.Beat(words[1], t, 0))
     h_beats[-1].tlast = 1
     h_faults = [f for f in faults if f["stream"] == "h"]
-    h_beats = apply_faults(h_beats, h_faults, 2 * settings.tones, framing.h_index, settings.tones)
+    h_beats = apply_faults(h_beats, h_faults, 2 * settings.tones, framing.h_index, settings.tones,
+                           H_TUSER_MASK)
 
     # y beats, all tones of a symbol together
     y_beats = []
@@ -183,6 +226,8 @@ def build_packet(spec, rng, antennas_qam_k):
             y = h @ x * gain
             if noisy:
                 y = y + rayleigh(rng, np.sqrt(n0), 4)
+            if not spec.get("spare_rows"):
+                y[n_ant:] = 0
             y_re = np.clip(np.round(y.real), -32768, 32767).astype(np.int64)
             y_im = np.clip(np.round(y.imag), -32768, 32767).astype(np.int64)
             tuser = (symbol << 10) | t
@@ -190,28 +235,147 @@ def build_packet(spec, rng, antennas_qam_k):
     y_beats[-1].tlast = 1
     y_faults = [f for f in faults if f["stream"] == "y"]
     y_beats = apply_faults(y_beats, y_faults, settings.tones * settings.symbols, framing.y_index,
-                           settings.tones)
-    return settings, h_beats, y_beats
+                           settings.tones, Y_TUSER_MASK)
+
+    # What the testbench counts as reached for every tone
+    marks = [0] * settings.tones
+    kind = spec.get("channel", "rayleigh")
+    for t in range(settings.tones):
+        if kind == "singular" or (kind == "zero_tone" and t == spec.get("zero_tone", 0)):
+            marks[t] |= 1 << NOTE_SINGULAR
+        elif kind == "near_singular":
+            marks[t] |= 1 << NOTE_NEAR_SINGULAR
+    return settings, h_beats, y_beats, marks
+
+
+def error_beats(beats, counts, tones, index):
+    """Places in the stream of the beats that raise a protocol error, by the framing rules."""
+    places = []
+    pos = 0
+    for count, tone_count in zip(counts, tones):
+        n = 0
+        while n < count and pos < len(beats):
+            beat = beats[pos]
+            wrong = beat.tuser != index(tone_count, n)
+            n += 1
+            pos += 1
+            if beat.tlast:
+                if wrong or n < count:
+                    places.append(pos - 1)
+                break
+            if n == count:
+                places.append(pos - 1)
+                while pos < len(beats) and beats[pos].tuser != 0:
+                    pos += 1
+                    if beats[pos - 1].tlast:
+                        break
+            elif wrong:
+                places.append(pos - 1)
+    return places
+
+
+def check_schedule(case):
+    schedule = case["schedule"]
+    if sum(s["packets"] for s in schedule) != len(case["packets"]):
+        raise ValueError("the schedule's segments do not add up to the packets")
+    first = 0
+    for segment in schedule:
+        if segment["end"] not in SEGMENT_ENDS:
+            raise ValueError(f"unknown segment end {segment['end']}")
+        if len(segment["commits"]) != segment["packets"]:
+            raise ValueError("a segment needs one commit mode per packet")
+        if any(mode not in COMMIT_MODES for mode, _ in segment["commits"]):
+            raise ValueError(f"unknown commit mode in {segment['commits']}")
+        if segment["end"] != "drain":
+            if segment["at"] not in SEGMENT_TRIGGERS:
+                raise ValueError(f"unknown reset trigger {segment['at']}")
+            if not 0 <= segment["packet"] < segment["packets"]:
+                raise ValueError("the reset trigger lies outside its segment")
+        first += segment["packets"]
+    if schedule[-1]["end"] != "drain":
+        raise ValueError("the last segment must drain")
+
+
+def write_schedule(path, case):
+    first = 0
+    with open(path, "w") as f:
+        for segment in case["schedule"]:
+            last = first + segment["packets"] - 1
+            at = segment.get("at", "out")
+            f.write(f"segment {first} {last} {segment['end']} {at} "
+                    f"{first + segment.get('packet', 0)} {segment.get('beat', 0)} "
+                    f"{segment.get('h_gap', 10)} {segment.get('y_gap', 10)} "
+                    f"{segment.get('ready', 80)} {segment.get('poll', 0)} "
+                    f"{segment.get('stall_at', -1)} {segment.get('stall_len', 0)} "
+                    f"{segment.get('stall_every', 0)} {segment.get('release', 0)}\n")
+            for n, (mode, value) in enumerate(segment["commits"]):
+                f.write(f"commit {first + n} {mode} {value:08x}\n")
+            first = last + 1
 
 
 def generate(case, out_dir):
     check_keys(case)
+    limits = build_of(case)
+    os.makedirs(out_dir, exist_ok=True)
+
+    # A random case is drawn from its seed and kept beside the vectors, so that it can be
+    # cut down and replayed as a case file of its own
+    if "random" in case:
+        case = random_case.draw(case["random"], case.get("budget", random_case.BUDGET), case.get("build", "full"),
+                                limits)
+        check_keys(case)
+        with open(os.path.join(out_dir, "case.json"), "w") as f:
+            json.dump(case, f, indent=1)
+            f.write("\n")
+
     rng = np.random.default_rng(seed_of(case.get("seed", case.get("name", 1))))
-    limits = BUILDS[case.get("build", "full")]
     packets = []
     sent = []
     h_beats = []
     y_beats = []
+    tone_marks = []
     for spec in case["packets"]:
-        settings, h, y = build_packet(spec, rng, limits)
+        settings, h, y, marks = build_packet(spec, rng, limits)
         packets.append(settings)
         sent.append((len(h), len(y)))
         h_beats += h
         y_beats += y
+        tone_marks.append(marks)
 
-    results = top.run(packets, h_beats, y_beats)
+    # A reset between segments restarts the framing of both streams
+    segments = [len(packets)]
+    if "schedule" in case:
+        check_schedule(case)
+        segments = [s["packets"] for s in case["schedule"]]
+    results = []
+    h_errors = []
+    y_errors = []
+    first = 0
+    h_pos = 0
+    y_pos = 0
+    for count in segments:
+        part = packets[first:first + count]
+        h_count = sum(sent[n][0] for n in range(first, first + count))
+        y_count = sum(sent[n][1] for n in range(first, first + count))
+        h_part = h_beats[h_pos:h_pos + h_count]
+        y_part = y_beats[y_pos:y_pos + y_count]
+        part_results = top.run(part, h_part, y_part, n_ant=limits[0])
+        h_places = error_beats(h_part, [2 * p.tones for p in part], [p.tones for p in part],
+                               framing.h_index)
+        y_places = error_beats(y_part, [p.tones * p.symbols for p in part], [p.tones for p in part],
+                               framing.y_index)
+        if len(h_places) != sum(r.h_errors for r in part_results) or \
+                len(y_places) != sum(r.y_errors for r in part_results):
+            raise ValueError("faulty beats do not add up to the model's protocol errors")
+        results += part_results
+        h_errors += [h_pos + p for p in h_places]
+        y_errors += [y_pos + p for p in y_places]
+        first += count
+        h_pos += h_count
+        y_pos += y_count
 
-    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "build.txt"), "w") as f:
+        f.write(" ".join(str(v) for v in limits) + "\n")
     with open(os.path.join(out_dir, "packets.txt"), "w") as f:
         for p in packets:
             f.write(" ".join(f"{v:08x}" for v in p.registers()) + "\n")
@@ -231,19 +395,41 @@ def generate(case, out_dir):
         for n, res in enumerate(results):
             counts = res.counts()
             f.write(f"{n} {sent[n][0]} {sent[n][1]} " + " ".join(str(counts[k]) for k in names) + "\n")
+    with open(os.path.join(out_dir, "notes.txt"), "w") as f:
+        for n, res in enumerate(results):
+            for v in res.vectors:
+                mask = tone_marks[n][v.tone]
+                mask |= int(v.notes["ped_tie"]) << NOTE_PED_TIE
+                mask |= int(v.notes["ped_sat_stage"]) << NOTE_PED_SAT_STAGE
+                f.write(f"{mask:x}\n")
+    with open(os.path.join(out_dir, "errors.txt"), "w") as f:
+        for place in h_errors:
+            f.write(f"h {place}\n")
+        for place in y_errors:
+            f.write(f"y {place}\n")
+    if "schedule" in case:
+        write_schedule(os.path.join(out_dir, "schedule.txt"), case)
     return results
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--case", required=True, help="case file (JSON)")
+    source = parser.add_mutually_exclusive_group(required=True)
+    source.add_argument("--case", help="case file (JSON)")
+    source.add_argument("--random", type=int, metavar="SEED", help="constrained-random case")
+    parser.add_argument("--budget", type=int, default=random_case.BUDGET,
+                        help="vectors of a random case")
     parser.add_argument("--out", required=True, help="output folder")
     args = parser.parse_args()
-    with open(args.case) as f:
-        case = json.load(f)
+    if args.case:
+        with open(args.case) as f:
+            case = json.load(f)
+    else:
+        case = {"random": args.random, "budget": args.budget}
     results = generate(case, args.out)
     vectors = sum(len(r.vectors) for r in results)
-    print(f"{args.case}: {len(results)} packets, {vectors} vectors written to {args.out}")
+    print(f"{args.case or f'random seed {args.random}'}: {len(results)} packets, {vectors} vectors "
+          f"written to {args.out}")
 
 
 if __name__ == "__main__":

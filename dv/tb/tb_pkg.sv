@@ -38,6 +38,30 @@ package tb_pkg;
     int          out_count;
   } packet_t;
 
+  // One segment of a random run: packets first to last, then a drain or a reset
+  typedef struct {
+    int    first;
+    int    last;
+    string finish;
+    string at;
+    int    trigger_packet;
+    int    trigger_beat;
+    int    h_gap;
+    int    y_gap;
+    int    ready;
+    int    poll;
+    int    stall_at;
+    int    stall_len;
+    int    stall_every;
+    int    release_len;
+  } segment_t;
+
+  // Model notes per expected LLR beat
+  localparam int NOTE_PED_TIE = 0;
+  localparam int NOTE_PED_SAT_STAGE = 1;
+  localparam int NOTE_SINGULAR = 2;
+  localparam int NOTE_NEAR_SINGULAR = 3;
+
   // Register map
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h004;

@@ -61,18 +61,19 @@ task automatic test_dr1();
   finish_checks();
 endtask
 
-// i_rst_n in mid-traffic, then a soft reset in mid-traffic
-task automatic hard_reset_into(int packet);
+// i_rst_n in mid-traffic, then a soft reset in mid-traffic. The sources then
+// run packets packet to last, or packet alone.
+task automatic hard_reset_into(int packet, int last = -1, int clocks = 4);
   @(negedge clk);
   h_flush = 1'b1;
   y_flush = 1'b1;
   sink_low = 1'b1;
   out_rules_off = 1'b1;
   rst_n = 1'b0;
-  repeat (4) @(negedge clk);
+  repeat (clocks) @(negedge clk);
 
   // Sources present the new packet in the first clock out of reset
-  aim_sources(packet, packet);
+  aim_sources(packet, last < 0 ? packet : last);
   h_flush = 1'b0;
   y_flush = 1'b0;
   h_now = 1'b1;
@@ -83,20 +84,25 @@ task automatic hard_reset_into(int packet);
   seen_done = 1'b0;
   seen_ctx = 1'b0;
   seen_refused = 1'b0;
+  int_proto_lo = 0;
+  int_proto_hi = 0;
   clear_counter_totals();
   reset_shadow();
   @(posedge clk);
   rst_n <= 1'b1;
 endtask
 
-task automatic soft_reset_into(int packet);
+// With keep_sink the output stays ready as before until the soft reset drops
+// valid, so beats leave up to the clock of the CTRL write. With twice a second
+// CTRL write two clocks later restarts the soft reset.
+task automatic soft_reset_into(int packet, int last = -1, bit keep_sink = 1'b0, bit twice = 1'b0);
   logic [31:0] during;
   logic [31:0] after;
 
   @(negedge clk);
   h_flush = 1'b1;
   y_flush = 1'b1;
-  sink_low = 1'b1;
+  sink_low = !keep_sink;
   in_rules_off = 1'b1;
   out_rules_off = 1'b1;
   @(posedge clk);
@@ -105,6 +111,7 @@ task automatic soft_reset_into(int packet);
   // The write lands at clock t, and the soft reset shows in STATUS at t+1 to t+4
   fork
     begin
+      if (twice) apb_write(REG_CTRL, 32'h1);
       apb_write(REG_COMMIT, 32'h1);
       apb_read(REG_STATUS, during);
       apb_read(REG_STATUS, after);
@@ -115,7 +122,8 @@ task automatic soft_reset_into(int packet);
       @(negedge clk);
       @(negedge clk);
       @(negedge clk);
-      aim_sources(packet, packet);
+      if (twice) repeat (2) @(negedge clk);
+      aim_sources(packet, last < 0 ? packet : last);
       h_flush = 1'b0;
       y_flush = 1'b0;
       h_now   = 1'b1;
@@ -127,8 +135,10 @@ task automatic soft_reset_into(int packet);
       out_rules_off = 1'b0;
     end
   join
-  refused++;
-  seen_refused = 1'b1;
+  if (!commit_check) begin
+    refused++;
+    seen_refused = 1'b1;
+  end
 
   check(during[STATUS_SOFT_RESET_BIT] === 1'b1, $sformatf(
         "STATUS.SOFT_RESET high during the soft reset, STATUS 0x%08h", during));
@@ -194,7 +204,7 @@ task automatic test_regs();
 
   // Reset values
   read_check(REG_ID, ID_VALUE, "ID");
-  read_check(REG_BUILD, 32'h0000_1034, "BUILD");
+  read_check(REG_BUILD, BUILD_VALUE, "BUILD");
   read_check(REG_CTRL, 32'h0, "CTRL reset");
   read_check(REG_STATUS, STATUS_RESET, "STATUS reset");
   read_check(REG_INT_STATUS, 32'h0, "INT_STATUS reset");
@@ -226,7 +236,7 @@ task automatic test_regs();
   apb_write(REG_ID, 32'h0);
   read_check(REG_ID, ID_VALUE, "ID after a write");
   apb_write(REG_BUILD, 32'hFFFF_FFFF);
-  read_check(REG_BUILD, 32'h0000_1034, "BUILD after a write");
+  read_check(REG_BUILD, BUILD_VALUE, "BUILD after a write");
   apb_write(REG_STATUS, 32'hFFFF_FFFF);
   read_check(REG_STATUS, STATUS_RESET, "STATUS after a write");
 
@@ -266,6 +276,27 @@ task automatic test_regs();
   read_counter(REG_CNT_REFUSED);
   check(counter_sum[int'(REG_CNT_REFUSED)] == 4, "CNT_REFUSED counts four illegal commits");
   read_check(REG_CNT_REFUSED, 32'h0, "CNT_REFUSED cleared by its read");
+
+  // Fields legal in the full build but beyond this one
+  if (N_ANT < ANT_MAX) begin
+    apb_write(REG_CFG_MODE, 32'h007F_0000 | (N_ANT + 1));
+    cfg_shadow[0] = 32'h007F_0000 | (N_ANT + 1);
+    commit_expect(RESULT_ILLEGAL, $sformatf("commit of %0d streams", N_ANT + 1));
+  end
+  if (KMAX < 16) begin
+    apb_write(REG_CFG_MODE, 32'h007F_0001 | (($clog2(KMAX / 4) + 1) << 4));
+    cfg_shadow[0] = 32'h007F_0001 | (($clog2(KMAX / 4) + 1) << 4);
+    commit_expect(RESULT_ILLEGAL, $sformatf("commit of K=%0d", 2 * KMAX));
+  end
+  if (QAM_MAX < 3) begin
+    apb_write(REG_CFG_MODE, 32'h007F_0001);
+    apb_write(REG_CFG_QAM, QAM_MAX + 1);
+    cfg_shadow[0] = 32'h007F_0001;
+    cfg_shadow[1] = QAM_MAX + 1;
+    commit_expect(RESULT_ILLEGAL, $sformatf("commit of QAM code %0d", QAM_MAX + 1));
+  end
+  apb_read(REG_STATUS, value);
+  check(value[STATUS_QUEUE_LSB+:2] == 2'd0, "no context queued by commits beyond the build");
 
   // Write-one-to-clear
   read_check(REG_INT_STATUS, 32'h1 << INT_COMMIT_REFUSED, "INT_STATUS after refused commits");
@@ -346,5 +377,301 @@ task automatic test_regs();
   wait_clocks(2);
   check(irq === 1'b0, "o_irq low after CTX_TAKEN is cleared");
 
+  finish_checks();
+endtask
+
+// Constrained-random run. The model's schedule gives the segments, their knobs,
+// each packet's commit mode and the point where a reset cuts a segment.
+segment_t    segments     [$];
+string       commit_mode  [int];
+logic [31:0] commit_value [int];
+bit          illegal_done [int];
+tb_random    choice_random;
+
+function automatic int to_int(string word);
+  int value;
+  if ($sscanf(word, "%d", value) != 1) $fatal(1, "schedule.txt: %s is not a number", word);
+  return value;
+endfunction
+
+task automatic load_schedule();
+  int fd;
+  string line;
+  string words[$];
+  segment_t segment;
+
+  fd = $fopen({vecdir, "/schedule.txt"}, "r");
+  if (fd == 0) $fatal(1, "cannot open %s/schedule.txt", vecdir);
+  forever begin
+    if ($fgets(line, fd) == 0) break;
+    split_words(line, words);
+    if (words.size() == 0) continue;
+    if (words[0] == "segment" && words.size() == 15) begin
+      segment.first          = to_int(words[1]);
+      segment.last           = to_int(words[2]);
+      segment.finish         = words[3];
+      segment.at             = words[4];
+      segment.trigger_packet = to_int(words[5]);
+      segment.trigger_beat   = to_int(words[6]);
+      segment.h_gap          = to_int(words[7]);
+      segment.y_gap          = to_int(words[8]);
+      segment.ready          = to_int(words[9]);
+      segment.poll           = to_int(words[10]);
+      segment.stall_at       = to_int(words[11]);
+      segment.stall_len      = to_int(words[12]);
+      segment.stall_every    = to_int(words[13]);
+      segment.release_len    = to_int(words[14]);
+      segments.push_back(segment);
+    end else if (words[0] == "commit" && words.size() == 4) begin
+      commit_mode[to_int(words[1])] = words[2];
+      commit_value[to_int(words[1])] = words[3].atohex();
+    end else begin
+      $fatal(1, "schedule.txt: cannot read the line %s", line);
+    end
+  end
+  $fclose(fd);
+  if (segments.size() == 0) $fatal(1, "schedule.txt holds no segment");
+  if (segments[$].last != packets.size() - 1) $fatal(1, "schedule.txt does not cover every packet");
+endtask
+
+// STATUS after a commit: the result, the queue and the soft reset bit as the
+// interface gives them
+task automatic check_status(logic [31:0] status, string what);
+  check(int'(status[STATUS_RESULT_LSB+:2]) == commit_predicted, $sformatf(
+        "%s: COMMIT_RESULT %0d, expected %0d", what, status[STATUS_RESULT_LSB+:2], commit_predicted));
+  check(int'(status[STATUS_QUEUE_LSB+:2]) == status_queue_expected, $sformatf(
+        "%s: STATUS.QUEUE %0d, expected %0d", what, status[STATUS_QUEUE_LSB+:2],
+        status_queue_expected));
+  check(status[STATUS_SOFT_RESET_BIT] == status_soft_expected, $sformatf(
+        "%s: STATUS.SOFT_RESET %0d, expected %0d", what, status[STATUS_SOFT_RESET_BIT],
+        status_soft_expected));
+endtask
+
+// One commit attempt for packet n in its mode. A normal commit waits for room
+// in the queue, a racing one is written at once and repeated until taken, a
+// burst repeats it on every other clock, and an illegal one is written once
+// with a bad CFG_MODE before the packet's own.
+task automatic random_commit(int n, output bit taken);
+  logic [31:0] status;
+  string mode;
+  bit predicted_taken;
+  int count;
+
+  taken = 1'b0;
+  mode  = commit_mode.exists(n) ? commit_mode[n] : "normal";
+  write_settings(n);
+
+  if (mode == "illegal" && !illegal_done.exists(n)) begin
+    illegal_done[n] = 1'b1;
+    apb_write(REG_CFG_MODE, commit_value[n]);
+    cfg_shadow[0] = commit_value[n];
+    apb_write(REG_COMMIT, 32'h1);
+    apb_read(REG_STATUS, status);
+    check_status(status, $sformatf("commit with CFG_MODE 0x%08h before packet %0d", commit_value[n], n
+                 ));
+    if (int'(status[STATUS_RESULT_LSB+:2]) == RESULT_TAKEN)
+      $fatal(1, "an illegal context was queued, the run cannot go on");
+    write_settings(n);
+    return;
+  end
+
+  if (mode == "normal") begin
+    apb_read(REG_STATUS, status);
+    check(int'(status[STATUS_QUEUE_LSB+:2]) == status_queue_expected, $sformatf(
+          "STATUS.QUEUE %0d, expected %0d", status[STATUS_QUEUE_LSB+:2], status_queue_expected));
+    if (int'(status[STATUS_QUEUE_LSB+:2]) >= 2) begin
+      wait_clocks(1 + choice_random.below(8));
+      return;
+    end
+  end
+
+  // A burst writes COMMIT on every other clock until the model takes one,
+  // and only the last result is read back
+  if (mode == "burst") begin
+    for (int i = 0; i < 64; i++) begin
+      count = commits_modelled;
+      apb_write(REG_COMMIT, 32'h1);
+      wait (commits_modelled != count);
+      if (commit_predicted == RESULT_TAKEN) break;
+    end
+  end else begin
+    apb_write(REG_COMMIT, 32'h1);
+  end
+  predicted_taken = commit_predicted == RESULT_TAKEN;
+  apb_read(REG_STATUS, status);
+  check_status(status, $sformatf("commit of packet %0d at clock %0d", n, apb_done_cycle));
+  taken = int'(status[STATUS_RESULT_LSB+:2]) == RESULT_TAKEN;
+
+  // Follow the block after a wrong result, so that one fault is reported once
+  if (taken && !predicted_taken) queue_model++;
+  if (!taken && predicted_taken && queue_model > 0) queue_model--;
+  if (!taken) wait_clocks(choice_random.below(4));
+endtask
+
+task automatic idle_step(int poll);
+  logic [APB_ADDR_W-1:0] addr;
+  if (poll > 0 && choice_random.chance(poll)) begin
+    addr = REG_CNT_VECTORS + APB_ADDR_W'(4 * choice_random.below(9));
+    read_counter(addr);
+  end else begin
+    wait_clocks(1 + choice_random.below(4));
+  end
+endtask
+
+function automatic bit trigger_reached(segment_t segment, int next);
+  int p = segment.trigger_packet;
+  case (segment.at)
+    "out": return expect_index > packets[p].out_first + segment.trigger_beat;
+    "h": return h_taken.exists(p) && h_taken[p] > segment.trigger_beat;
+    "y": return y_taken.exists(p) && y_taken[p] > segment.trigger_beat;
+    "commit": return next > p;
+    default: $fatal(1, "schedule.txt: unknown reset point %s", segment.at);
+  endcase
+  return 1'b0;
+endfunction
+
+// Counts a cut packet may or may not have made before the reset
+task automatic account_cut(segment_t segment);
+  int seen_rank;
+  int admitted;
+  int from;
+
+  for (int p = segment.first; p <= segment.last; p++) begin
+    if (expect_index >= packets[p].out_first + packets[p].out_count) continue;
+    cut_packet[p] = 1'b1;
+    if (!h_taken.exists(p) && !y_taken.exists(p)) continue;
+    seen_rank = 0;
+    foreach (rank_tones[key]) if (key / TONES_MAX == p) seen_rank++;
+    expect_rank_lo += seen_rank;
+    expect_rank_hi += h_taken.exists(p) ? summary[p]["rank_def_tones"] : seen_rank;
+    expect_proto_hi += summary[p]["h_proto_err"] + summary[p]["y_proto_err"];
+    int_proto_hi += summary[p]["h_proto_err"] + summary[p]["y_proto_err"];
+
+    admitted = y_taken.exists(p) ? y_taken[p] : 0;
+    if (admitted > packets[p].out_count) admitted = packets[p].out_count;
+    from = expect_index > packets[p].out_first ? expect_index : packets[p].out_first;
+    for (int i = from; i < packets[p].out_first + admitted; i++) begin
+      if (llr_expected[i].user[TUSER_PEDSAT]) slack_ped_sat++;
+      if (llr_expected[i].user[TUSER_CLIP]) slack_clip++;
+      if (llr_expected[i].user[TUSER_ZSAT]) slack_zsat++;
+    end
+  end
+endtask
+
+task automatic run_segment(int s);
+  segment_t segment;
+  int next;
+  bit taken;
+
+  segment = segments[s];
+  h_gap = segment.h_gap;
+  y_gap = segment.y_gap;
+  ready_pct = segment.ready;
+  stall_len = segment.stall_len;
+  stall_every = segment.stall_every;
+  release_len = segment.release_len;
+  stall_next = (segment.stall_len > 0 && segment.stall_at >= 0) ? out_beats + segment.stall_at : -1;
+  if (s == 0 || segments[s-1].finish == "drain") aim_sources(segment.first, segment.last);
+  $display("segment %0d at clock %0d: packets %0d to %0d, gaps %0d%% %0d%%, ready %0d%%, then %s",
+           s, cycle, segment.first, segment.last, segment.h_gap, segment.y_gap, segment.ready,
+           segment.finish);
+
+  next = segment.first;
+  forever begin
+    if (segment.finish != "drain" && trigger_reached(segment, next)) break;
+    if (segment.finish == "drain" && next > segment.last && expect_index >= expect_end) break;
+    if (next <= segment.last) begin
+      random_commit(next, taken);
+      if (taken) next++;
+    end else begin
+      idle_step(segment.poll);
+    end
+  end
+  if (segment.finish == "drain") return;
+
+  if (s + 1 >= segments.size()) $fatal(1, "schedule.txt: a cut segment is the last");
+  $display("segment %0d cut by %s reset at clock %0d (%s %0d beat %0d), %0d of %0d beats out", s,
+           segment.finish, cycle, segment.at, segment.trigger_packet, segment.trigger_beat,
+           expect_index - packets[segment.first].out_first,
+           expect_end - packets[segment.first].out_first);
+  account_cut(segment);
+  if (segment.finish == "hard") begin
+    cover_hit("hard_reset_cut");
+    hard_reset_into(segments[s+1].first, segments[s+1].last, 1 + choice_random.below(6));
+    read_check(REG_STATUS, STATUS_RESET, "STATUS in the first clock after i_rst_n");
+    read_check(REG_INT_STATUS, 32'h0, "INT_STATUS cleared by i_rst_n");
+    check(h_accepted == 0, "no H beat taken before the commit after i_rst_n");
+  end else begin
+    cover_hit("soft_reset_cut");
+    soft_reset_into(segments[s+1].first, segments[s+1].last, choice_random.chance(50),
+                    choice_random.chance(30));
+
+    // Counters are kept, and the flushed block makes no event until the next commit
+    check_all_counters();
+    clear_counter_totals();
+  end
+endtask
+
+task automatic test_random();
+  logic [31:0] value;
+
+  choice_random = new(seed, 4);
+  load_schedule();
+  commit_check = 1'b1;
+  check_counters = 1'b1;
+  foreach (segments[s]) run_segment(s);
+  finish_checks();
+
+  // o_irq is the OR of INT_STATUS & INT_ENABLE
+  apb_read(REG_INT_STATUS, value);
+  apb_write(REG_INT_ENABLE, 32'hF);
+  wait_clocks(2);
+  check(irq === (value[3:0] != 0), $sformatf("o_irq %b with INT_STATUS 0x%0h enabled", irq, value));
+  apb_write(REG_INT_ENABLE, 32'h0);
+endtask
+
+// Faulty beats on H and y in the same clocks. CNT_PROTO_ERR is read all
+// along and must add up exactly, and INT_STATUS.PROTO_ERR and o_irq must
+// follow the faulty beats clock by clock, through W1C writes that meet them.
+task automatic test_proto_both();
+  logic [31:0] value;
+  int next;
+  int clears;
+  int clears_set;
+  bit taken;
+  longint next_clear;
+
+  check(h_error_beat.num() > 0 && y_error_beat.num() > 0, "the case has faulty beats on both streams"
+        );
+  choice_random = new(seed, 4);
+  commit_check = 1'b1;
+  check_counters = 1'b1;
+  irq_exact = 1'b1;
+  apb_write(REG_INT_ENABLE, 32'h1 << INT_PROTO_ERR);
+
+  next = 0;
+  clears = 0;
+  clears_set = 0;
+  next_clear = 0;
+  while (next < packets.size() || expect_index < expect_end) begin
+    if (next < packets.size()) begin
+      random_commit(next, taken);
+      if (taken) next++;
+    end else if (cover_count["proto_both"] >= 16 && clears < 24 && cycle >= next_clear) begin
+      apb_write(REG_INT_STATUS, 32'h1 << INT_PROTO_ERR);
+      apb_read(REG_INT_STATUS, value);
+      check(value[INT_PROTO_ERR] == proto_bit_at_read, $sformatf(
+            "INT_STATUS.PROTO_ERR %0d after a clear at clock %0d, expected %0d", value[INT_PROTO_ERR],
+            cycle, proto_bit_at_read));
+      clears++;
+      if (value[INT_PROTO_ERR]) clears_set++;
+      next_clear = cycle + 10 + choice_random.below(100);
+    end else begin
+      read_counter(REG_CNT_PROTO_ERR);
+    end
+  end
+  $display("%0d clocks with a faulty beat on both streams, %0d clears of PROTO_ERR, %0d set again",
+           cover_count["proto_both"], clears, clears_set);
+  check(clears > clears_set && clears_set > 0, "clears of PROTO_ERR met faulty beats and quiet clocks");
   finish_checks();
 endtask

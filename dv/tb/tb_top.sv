@@ -1,8 +1,15 @@
 // Top-level testbench of build S
-module tb_top;
+module tb_top #(
+    parameter int unsigned N_ANT   = 4,
+    parameter int unsigned QAM_MAX = 3,
+    parameter int unsigned KMAX    = 16
+);
 
   import ank_pkg::*;
   import tb_pkg::*;
+
+  // BUILD register of the build under test
+  localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8);
 
   // Knobs
   string           vecdir = ".";
@@ -22,6 +29,8 @@ module tb_top;
   int unsigned     hang_limit = 20000;
   int unsigned     rate_min = 0;
   int unsigned     rate_total_min = 0;
+  string           cover_require = "";
+  bit              irq_exact = 0;
 
   // Clock and reset
   logic            clk = 1'b0;
@@ -65,7 +74,11 @@ module tb_top;
 
   logic                  irq;
 
-  ank_mimo_s u_dut (
+  ank_mimo_s #(
+      .N_ANT  (N_ANT),
+      .QAM_MAX(QAM_MAX),
+      .KMAX   (KMAX)
+  ) u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_psel      (psel),
@@ -194,6 +207,9 @@ module tb_top;
   int        h_beat_packet       [$];
   int        y_beat_packet       [$];
   int        out_beat_packet     [$];
+  logic [7:0] beat_notes         [$];
+  bit        h_error_beat        [int];
+  bit        y_error_beat        [int];
 
   function automatic int open_vector_file(string name);
     int fd;
@@ -206,10 +222,18 @@ module tb_top;
     int fd;
     int items;
     logic [31:0] regs[5];
+    int build[3];
     h_beat_t h;
     y_beat_t y;
     llr_beat_t o;
     packet_t p;
+
+    // Vectors of one build mean nothing on another
+    fd = open_vector_file("build.txt");
+    items = $fscanf(fd, "%d %d %d\n", build[0], build[1], build[2]);
+    $fclose(fd);
+    if (items != 3 || build[0] != N_ANT || build[1] != QAM_MAX || build[2] != KMAX)
+      $fatal(1, "%s/build.txt is for another build than the bench's", vecdir);
 
     fd = open_vector_file("packets.txt");
     forever begin
@@ -252,6 +276,7 @@ module tb_top;
     $fclose(fd);
 
     if (packets.size() == 0) $fatal(1, "no packets in %s/packets.txt", vecdir);
+    load_notes();
     load_summary();
     split_packets();
     $display("vectors: %0d packets, %0d H beats, %0d y beats, %0d LLR beats from %s",
@@ -298,6 +323,37 @@ module tb_top;
       summary.push_back(row);
     end
     $fclose(fd);
+  endtask
+
+  // Model notes per expected beat and the beats that break a framing rule
+  task automatic load_notes();
+    int fd;
+    int items;
+    int place;
+    logic [7:0] mask;
+    string stream;
+
+    fd = $fopen({vecdir, "/notes.txt"}, "r");
+    if (fd != 0) begin
+      forever begin
+        items = $fscanf(fd, "%h\n", mask);
+        if (items != 1) break;
+        beat_notes.push_back(mask);
+      end
+      $fclose(fd);
+    end
+
+    fd = $fopen({vecdir, "/errors.txt"}, "r");
+    if (fd != 0) begin
+      forever begin
+        items = $fscanf(fd, "%s %d\n", stream, place);
+        if (items != 2) break;
+        if (stream == "h") h_error_beat[place] = 1'b1;
+        else if (stream == "y") y_error_beat[place] = 1'b1;
+        else $fatal(1, "errors.txt: unknown stream %s", stream);
+      end
+      $fclose(fd);
+    end
   endtask
 
   function automatic int summary_total(string name);
@@ -391,6 +447,15 @@ module tb_top;
   longint first_input_cycle = -1;
 
   int overlaps = 0;
+
+  // Beats on the ports, counted per packet, and the packet whose QRD runs
+  int h_presented = 0;
+  int y_presented = 0;
+  int h_taken[int];
+  int y_taken[int];
+  int qrd_packet = -1;
+  bit qrd_active = 1'b0;
+  longint qrd_done = -1;
   longint h_present_cycle[int];
   longint h_take_cycle[int];
   longint h_done_cycle[int];
@@ -415,6 +480,16 @@ module tb_top;
           y_index < y_beats.size() && y_beat_packet[y_index] == h_beat_packet[h_index] - 1)
         overlaps++;
       h_done_cycle[h_beat_packet[h_index]] = cycle;
+      packet = h_beat_packet[h_index];
+      h_taken[packet] = h_taken.exists(packet) ? h_taken[packet] + 1 : 1;
+      if (h_index == packets[packet].h_first) begin
+        qrd_packet = packet;
+        qrd_active = 1'b1;
+      end
+      if (h_index == packets[packet].h_first + packets[packet].h_count - 1) begin
+        qrd_active = 1'b0;
+        qrd_done   = cycle;
+      end
       h_index++;
       h_accepted++;
     end
@@ -431,6 +506,7 @@ module tb_top;
         if (h_index == packets[packet].h_first && !h_present_cycle.exists(packet))
           h_present_cycle[packet] = cycle + 1;
         h_valid <= 1'b1;
+        h_presented <= h_index;
         h_data  <= h_beats[h_index].data;
         h_user  <= h_beats[h_index].user;
         h_last  <= h_beats[h_index].last;
@@ -449,6 +525,9 @@ module tb_top;
     if (take) begin
       if (first_input_cycle < 0) first_input_cycle = cycle;
       y_packet_accepted <= y_beat_packet[y_index];
+      y_taken[y_beat_packet[y_index]] = y_taken.exists(
+          y_beat_packet[y_index]
+      ) ? y_taken[y_beat_packet[y_index]] + 1 : 1;
       y_index++;
       y_accepted++;
     end
@@ -459,6 +538,7 @@ module tb_top;
       allowed = !y_hold && y_index < y_beats.size() && y_beat_packet[y_index] <= y_stop_packet;
       if (allowed && (y_now || !y_random.chance(y_gap))) begin
         y_valid <= 1'b1;
+        y_presented <= y_index;
         y_data  <= y_beats[y_index].data;
         y_user  <= y_beats[y_index].user;
         y_last  <= y_beats[y_index].last;
@@ -500,6 +580,78 @@ module tb_top;
   longint total_zsat = 0;
   bit     rank_tones            [int];
 
+  // Per-packet counts from the summary, held as ranges, because a packet cut
+  // by a soft reset may or may not have counted its tones and faulty beats
+  longint expect_rank_lo = 0;
+  longint expect_rank_hi = 0;
+  longint expect_proto_lo = 0;
+  longint expect_proto_hi = 0;
+  longint slack_ped_sat = 0;
+  longint slack_clip = 0;
+  longint slack_zsat = 0;
+
+  // Protocol errors behind INT_STATUS.PROTO_ERR, kept through a soft reset
+  longint int_proto_lo = 0;
+  longint int_proto_hi = 0;
+
+  // Cover points, from what the bench drove and saw and what the model noted
+  string cover_names[$] = '{
+      "ped_tie",
+      "ped_sat",
+      "ped_sat_stage",
+      "z_sat",
+      "singular",
+      "near_singular",
+      "rank_flag",
+      "mixed_qam",
+      "stall_qrd",
+      "llr_clip",
+      "perr",
+      "zero_forcing",
+      "k16",
+      "proto_error",
+      "proto_both",
+      "commit_full",
+      "commit_full_take",
+      "commit_after_take",
+      "commit_illegal",
+      "commit_soft_reset",
+      "soft_reset_cut",
+      "hard_reset_cut"
+  };
+  int unsigned cover_count[string];
+
+  // Last H beat of a packet to its last store write, from the QRD latency table
+  localparam int QRD_TAIL = 8 + 8 * N_ANT * (1 + $clog2(N_ANT + 1)) + 3 * (int'(N_ANT) - 1);
+  bit stall_qrd_marked = 1'b0;
+  int stall_run = 0;
+
+  function automatic void cover_hit(string name);
+    if (!cover_count.exists(name)) $fatal(1, "cover point %s is not in the list", name);
+    cover_count[name]++;
+  endfunction
+
+  function automatic bit packet_mixed(int n);
+    int streams = int'(packets[n].mode[2:0]);
+    for (int j = 1; j < streams && j < ANT_MAX; j++)
+      if (packets[n].qam[4*j+:2] != packets[n].qam[1:0]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Counts of a packet whose last beat has been checked. A packet already
+  // taken as cut keeps the range it was given then.
+  bit cut_packet[int];
+
+  function automatic void packet_complete(int n);
+    if (n >= summary.size() || cut_packet.exists(n)) return;
+    expect_rank_lo  += summary[n]["rank_def_tones"];
+    expect_rank_hi  += summary[n]["rank_def_tones"];
+    expect_proto_lo += summary[n]["h_proto_err"] + summary[n]["y_proto_err"];
+    expect_proto_hi += summary[n]["h_proto_err"] + summary[n]["y_proto_err"];
+    int_proto_lo    += summary[n]["h_proto_err"] + summary[n]["y_proto_err"];
+    int_proto_hi    += summary[n]["h_proto_err"] + summary[n]["y_proto_err"];
+  endfunction
+
   function automatic string beat_text(llr_beat_t beat);
     return $sformatf("tdata=%064h tkeep=%08h tuser=%08h tlast=%0d", beat.data, beat.keep, beat.user,
                      beat.last);
@@ -537,6 +689,24 @@ module tb_top;
     if (expected.user[TUSER_PEDSAT]) total_ped_sat++;
     if (expected.user[TUSER_CLIP]) total_clip++;
     if (expected.user[TUSER_ZSAT]) total_zsat++;
+
+    if (expected.user[TUSER_RANK]) cover_hit("rank_flag");
+    if (expected.user[TUSER_PEDSAT]) cover_hit("ped_sat");
+    if (expected.user[TUSER_CLIP]) cover_hit("llr_clip");
+    if (expected.user[TUSER_ZSAT]) cover_hit("z_sat");
+    if (expected.user[TUSER_PERR]) cover_hit("perr");
+    if (expect_index < beat_notes.size()) begin
+      if (beat_notes[expect_index][NOTE_PED_TIE]) cover_hit("ped_tie");
+      if (beat_notes[expect_index][NOTE_PED_SAT_STAGE]) cover_hit("ped_sat_stage");
+      if (beat_notes[expect_index][NOTE_SINGULAR]) cover_hit("singular");
+      if (beat_notes[expect_index][NOTE_NEAR_SINGULAR]) cover_hit("near_singular");
+    end
+    if (packet_mixed(packet)) cover_hit("mixed_qam");
+    if (packets[packet].n0 == 0) cover_hit("zero_forcing");
+    if (packets[packet].mode[5:4] == 2'd2) cover_hit("k16");
+
+    if (expect_index == packets[packet].out_first + packets[packet].out_count - 1)
+      packet_complete(packet);
     expect_index++;
   endtask
 
@@ -562,6 +732,23 @@ module tb_top;
       last_out_cycle = cycle;
     end
     if (rst_n && llr_valid === 1'b1 && !llr_ready) total_stalls++;
+
+    // A stall of 16 clocks or more in mid-packet while a later packet's QRD
+    // runs, counted once per stall. The QRD of a packet ends QRD_TAIL clocks
+    // after its last H beat.
+    if (rst_n && llr_valid === 1'b1 && !llr_ready && expect_index < expect_end) begin
+      stall_run++;
+      if (!stall_qrd_marked && stall_run >= 16 &&
+          expect_index > packets[out_beat_packet[expect_index]].out_first &&
+          qrd_packet > out_beat_packet[expect_index] &&
+          (qrd_active || longint'(cycle) <= qrd_done + QRD_TAIL)) begin
+        cover_hit("stall_qrd");
+        stall_qrd_marked = 1'b1;
+      end
+    end else begin
+      stall_qrd_marked = 1'b0;
+      stall_run = 0;
+    end
 
     // Back-to-back beats after a long stall
     if (release_expect > 0) begin
@@ -813,6 +1000,142 @@ module tb_top;
     end
   endtask
 
+  // Commit results and the context queue as the interface gives them. A
+  // commit is refused for a soft reset in progress, then an illegal field,
+  // then a queue holding two contexts at the start of its access clock. H
+  // takes a context in the clock its first beat is accepted. STATUS is read
+  // in the setup clock of its access.
+  bit          commit_check = 1'b0;
+  int          queue_model = 0;
+  longint      soft_reset_last = -1;
+  logic [31:0] cfg_model             [5];
+  int          commit_predicted = RESULT_TAKEN;
+  int          commits_modelled = 0;
+  int          status_queue_expected = 0;
+  bit          status_soft_expected = 1'b0;
+  longint      full_take_cycle = -10;
+
+  function automatic bit settings_legal(logic [31:0] mode, logic [31:0] qam);
+    int streams = int'(mode[2:0]);
+    int k_code = int'(mode[5:4]);
+    if (streams == 0 || streams > int'(N_ANT)) return 1'b0;
+    if (k_code == 3 || (4 << k_code) > int'(KMAX)) return 1'b0;
+    for (int j = 0; j < streams; j++) if (int'(qam[4*j+:2]) > int'(QAM_MAX)) return 1'b0;
+    return mode[22:16] != 0;
+  endfunction
+
+  function automatic bit h_first_beat(int index);
+    return index < h_beat_packet.size() && index == packets[h_beat_packet[index]].h_first;
+  endfunction
+
+  always @(posedge clk) begin : commit_model
+    bit access;
+    bit commit_now;
+    bit take_now;
+    int result;
+
+    if (!rst_n) begin
+      queue_model = 0;
+      soft_reset_last = -1;
+      commit_predicted = RESULT_TAKEN;
+      cfg_model[0] = CFG_MODE_RESET;
+      cfg_model[1] = CFG_QAM_RESET;
+      cfg_model[2] = 32'h0;
+      cfg_model[3] = CFG_SIZE_RESET;
+      cfg_model[4] = 32'h0;
+    end else begin
+      access = psel && penable && pready === 1'b1;
+      commit_now = access && pwrite && paddr == REG_COMMIT;
+      take_now = h_valid && h_ready === 1'b1 && h_first_beat(h_presented);
+
+      if (psel && !penable && !pwrite && paddr == REG_STATUS) begin
+        status_queue_expected = queue_model;
+        status_soft_expected  = longint'(cycle) <= soft_reset_last;
+      end
+
+      result = RESULT_TAKEN;
+      if (commit_now) begin
+        if (longint'(cycle) <= soft_reset_last) result = RESULT_SOFT_RESET;
+        else if (!settings_legal(cfg_model[0], cfg_model[1])) result = RESULT_ILLEGAL;
+        else if (queue_model >= int'(CTX_QUEUE_DEPTH)) result = RESULT_FULL;
+        commit_predicted = result;
+        commits_modelled++;
+        case (result)
+          RESULT_SOFT_RESET: cover_hit("commit_soft_reset");
+          RESULT_ILLEGAL: cover_hit("commit_illegal");
+          RESULT_FULL: cover_hit("commit_full");
+          default: ;
+        endcase
+        if (result == RESULT_FULL && take_now) cover_hit("commit_full_take");
+        if (result == RESULT_TAKEN && full_take_cycle == longint'(cycle) - 1) cover_hit("commit_after_take");
+        if (commit_check && result != RESULT_TAKEN) begin
+          refused++;
+          seen_refused = 1'b1;
+        end
+      end
+
+      if (take_now) begin
+        if (queue_model >= int'(CTX_QUEUE_DEPTH)) full_take_cycle = longint'(cycle);
+        if (commit_check)
+          check(queue_model > 0, $sformatf(
+                "H beat %0d took a context at clock %0d, and none was committed", h_presented, cycle
+                ));
+        if (queue_model > 0) queue_model--;
+      end
+      if (commit_now && result == RESULT_TAKEN) queue_model++;
+
+      if (access && pwrite) begin
+        for (int i = 0; i < 5; i++) if (paddr == cfg_address(i)) cfg_model[i] = pwdata;
+        if (paddr == REG_CTRL && pwdata[0]) begin
+          queue_model = 0;
+          soft_reset_last = longint'(cycle) + SOFT_RESET_CYCLES;
+        end
+      end
+    end
+  end
+
+  // INT_STATUS.PROTO_ERR and o_irq clock by clock, for the tests that ask for
+  // it. A faulty beat of clock c is an event of clock c + 1, which sets the
+  // bit at its end, and o_irq follows the bit.
+  bit          proto_bit = 1'b0;
+  bit          proto_event = 1'b0;
+  bit          proto_bit_at_read = 1'b0;
+  logic [ 3:0] enable_model = '0;
+  int unsigned irq_mismatches = 0;
+
+  always @(posedge clk) begin : proto_model
+    bit access;
+    bit h_error;
+    bit y_error;
+
+    if (!rst_n) begin
+      proto_bit = 1'b0;
+      proto_event = 1'b0;
+      enable_model = '0;
+    end else begin
+      access  = psel && penable && pready === 1'b1;
+      h_error = h_valid && h_ready === 1'b1 && h_error_beat.exists(h_presented);
+      y_error = y_valid && y_ready === 1'b1 && y_error_beat.exists(y_presented);
+      if (h_error) cover_hit("proto_error");
+      if (y_error) cover_hit("proto_error");
+      if (h_error && y_error) cover_hit("proto_both");
+
+      if (irq_exact && enable_model == (4'h1 << INT_PROTO_ERR) && irq !== proto_bit) begin
+        irq_mismatches++;
+        if (irq_mismatches <= 10)
+          $error("o_irq %b at clock %0d, INT_STATUS.PROTO_ERR is %0d from the beats seen", irq, cycle,
+                 proto_bit);
+      end
+      if (psel && !penable && !pwrite && paddr == REG_INT_STATUS) proto_bit_at_read = proto_bit;
+
+      if (access && pwrite && paddr == REG_INT_STATUS && pwdata[INT_PROTO_ERR])
+        proto_bit = proto_event;
+      else if (proto_event) proto_bit = 1'b1;
+      proto_event = h_error || y_error;
+      if (access && pwrite && paddr == REG_INT_ENABLE) enable_model = pwdata[3:0];
+    end
+  end
+
   // Sequencing helpers
   task automatic wait_clocks(int n);
     repeat (n) @(posedge clk);
@@ -881,6 +1204,13 @@ module tb_top;
     total_zsat = 0;
     rank_tones.delete();
     refused = 0;
+    expect_rank_lo = 0;
+    expect_rank_hi = 0;
+    expect_proto_lo = 0;
+    expect_proto_hi = 0;
+    slack_ped_sat = 0;
+    slack_clip = 0;
+    slack_zsat = 0;
   endtask
 
   task automatic check_counter(logic [APB_ADDR_W-1:0] addr, longint expected, string name);
@@ -889,21 +1219,66 @@ module tb_top;
           "%s: reads add up to %0d, expected %0d", name, counter_sum[int'(addr)], expected));
   endtask
 
+  task automatic check_counter_range(logic [APB_ADDR_W-1:0] addr, longint low, longint high,
+                                     string name);
+    if (low == high) begin
+      check_counter(addr, low, name);
+      return;
+    end
+    read_counter(addr);
+    check(counter_sum[int'(addr)] >= low && counter_sum[int'(addr)] <= high, $sformatf(
+          "%s: reads add up to %0d, expected %0d to %0d", name, counter_sum[int'(addr)], low, high));
+  endtask
+
   task automatic check_all_counters();
     check_counter(REG_CNT_VECTORS, total_vectors, "CNT_VECTORS");
     check_counter(REG_CNT_PACKETS, total_packets, "CNT_PACKETS");
     if (summary.size() > 0) begin
-      check_counter(REG_CNT_RANK_DEF, summary_total("rank_def_tones"), "CNT_RANK_DEF");
-      check_counter(REG_CNT_PROTO_ERR, summary_total("h_proto_err") + summary_total("y_proto_err"),
-                    "CNT_PROTO_ERR");
+      check_counter_range(REG_CNT_RANK_DEF, expect_rank_lo, expect_rank_hi, "CNT_RANK_DEF");
+      check_counter_range(REG_CNT_PROTO_ERR, expect_proto_lo, expect_proto_hi, "CNT_PROTO_ERR");
     end else begin
       check_counter(REG_CNT_RANK_DEF, rank_tones.num(), "CNT_RANK_DEF");
     end
-    check_counter(REG_CNT_PED_SAT, total_ped_sat, "CNT_PED_SAT");
-    check_counter(REG_CNT_LLR_CLIP, total_clip, "CNT_LLR_CLIP");
-    check_counter(REG_CNT_ZSAT, total_zsat, "CNT_ZSAT");
+    check_counter_range(REG_CNT_PED_SAT, total_ped_sat, total_ped_sat + slack_ped_sat,
+                        "CNT_PED_SAT");
+    check_counter_range(REG_CNT_LLR_CLIP, total_clip, total_clip + slack_clip, "CNT_LLR_CLIP");
+    check_counter_range(REG_CNT_ZSAT, total_zsat, total_zsat + slack_zsat, "CNT_ZSAT");
     check_counter(REG_CNT_REFUSED, refused, "CNT_REFUSED");
     check_counter(REG_CNT_STALL, total_stalls, "CNT_STALL");
+  endtask
+
+  // Cover counts in the log, and the ones a test must reach. A name may carry
+  // the least count it needs, as in ped_tie:10.
+  task automatic cover_report();
+    string items[$];
+    string item;
+    string name;
+    int least;
+    int colon;
+
+    foreach (cover_names[i]) $display("COVER %s %0d", cover_names[i], cover_count[cover_names[i]]);
+    item = "";
+    for (int i = 0; i <= cover_require.len(); i++) begin
+      if (i == cover_require.len() || cover_require[i] == ",") begin
+        if (item.len() > 0) items.push_back(item);
+        item = "";
+      end else begin
+        item = {item, string'(cover_require[i])};
+      end
+    end
+    foreach (items[i]) begin
+      colon = -1;
+      for (int c = 0; c < items[i].len(); c++) if (items[i][c] == ":") colon = c;
+      name  = colon < 0 ? items[i] : items[i].substr(0, colon - 1);
+      least = colon < 0 ? 1 : items[i].substr(colon + 1, items[i].len() - 1).atoi();
+      if (!cover_count.exists(name)) begin
+        check(1'b0, $sformatf("required cover point %s is unknown", name));
+      end else begin
+        check(cover_count[name] >= least, $sformatf(
+              "cover point %s reached %0d times, at least %0d required", name, cover_count[name],
+              least));
+      end
+    end
   endtask
 
   // Quiet end: no further beat, the block idle, interrupts as expected
@@ -911,7 +1286,7 @@ module tb_top;
     logic [31:0] value;
     bit proto_expected;
 
-    proto_expected = summary_total("h_proto_err") + summary_total("y_proto_err") > 0;
+    proto_expected = int_proto_lo > 0;
 
     wait_clocks(300);
     check(unexpected == 0, $sformatf("%0d beats beyond the expected stream", unexpected));
@@ -923,8 +1298,10 @@ module tb_top;
     check(value[INT_PACKET_DONE] == seen_done, "INT_STATUS.PACKET_DONE follows the packets done");
     check(value[INT_CTX_TAKEN] == seen_ctx, "INT_STATUS.CTX_TAKEN follows the contexts taken");
     check(value[INT_COMMIT_REFUSED] == seen_refused, "INT_STATUS.COMMIT_REFUSED");
-    check(value[INT_PROTO_ERR] == proto_expected, $sformatf(
-          "INT_STATUS.PROTO_ERR expected %0d", proto_expected));
+    if (irq_exact) proto_expected = proto_bit_at_read;
+    if (irq_exact || int_proto_lo > 0 || int_proto_hi == 0)
+      check(value[INT_PROTO_ERR] == proto_expected, $sformatf(
+            "INT_STATUS.PROTO_ERR expected %0d", proto_expected));
     if (check_counters) check_all_counters();
   endtask
 
@@ -998,7 +1375,10 @@ module tb_top;
     void'($value$plusargs("hang_limit=%d", hang_limit));
     void'($value$plusargs("rate_min=%d", rate_min));
     void'($value$plusargs("rate_total_min=%d", rate_total_min));
+    void'($value$plusargs("cover_require=%s", cover_require));
+    void'($value$plusargs("irq_exact=%d", irq_exact));
     stall_next = stall_at;
+    foreach (cover_names[i]) cover_count[cover_names[i]] = 0;
 
     h_random = new(seed, 1);
     y_random = new(seed, 2);
@@ -1008,6 +1388,10 @@ module tb_top;
              y_gap, ready_pct);
     load_vectors();
     aim_sources(0, packets.size() - 1);
+    // A small-build case runs the flow of the full-build test it is named after
+    if (test_name.len() > 10 && test_name.substr(0, 9) == "top_small_")
+      test_name = {"top_", test_name.substr(10, test_name.len() - 1)};
+    if (test_name.len() > 10 && test_name.substr(0, 9) == "top_random") test_name = "top_random";
     h_hold = test_name == "top_regs";
     y_hold = h_hold;
     h_now  = 1'b1;
@@ -1021,14 +1405,18 @@ module tb_top;
       "top_regs": test_regs();
       "top_singular": test_singular();
       "top_proto": test_proto();
+      "top_proto_both": test_proto_both();
+      "top_random": test_random();
       "top_stall", "top_dr2", "top_dr6", "top_dr7", "top_dr8", "top_dr9", "top_kmix", "top_rate",
-      "top_rate_full":
+      "top_rate_full", "top_spare":
       test_stream();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
     report_stats();
+    cover_report();
     failed += u_h_rules.failures + u_y_rules.failures + u_llr_rules.failures + quiet_failures;
+    failed += irq_mismatches;
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
   end

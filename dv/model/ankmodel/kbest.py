@@ -1,8 +1,8 @@
-"""Real-valued K-best search over the eight layer stages."""
+"""Real-valued K-best search over the 2 N_ANT layer stages of a build."""
 
 from dataclasses import dataclass, field
 
-from .consts import BRANCHES, LAYERS_MAX, PED_MAX, PED_SHIFT, U_W, index_of, level_of, pam_levels
+from .consts import ANT_MAX, BRANCHES, LAYERS_MAX, PED_MAX, PED_SHIFT, U_W, index_of, level_of, pam_levels
 
 
 @dataclass
@@ -124,11 +124,16 @@ def _stage(parents, stage, z_re, z_im, slices, row_qam, nstreams, k):
     return out
 
 
-def detect(z_re, z_im, slices, perm, row_qam, nstreams, k):
-    """Returns the final list and the list after every stage (ranks in order, valid paths only)."""
+def detect(z_re, z_im, slices, perm, row_qam, nstreams, k, n_ant=ANT_MAX):
+    """Returns the final list and the list after every stage (ranks in order, valid paths only).
+
+    A build of n_ant antennas has 2 n_ant stages. History slots from there up stay zero.
+    """
+    if not 1 <= nstreams <= n_ant <= ANT_MAX:
+        raise ValueError(f"{nstreams} streams on {n_ant} antennas")
     paths = [Path(ped=0)]
     stages = []
-    for stage in range(1, LAYERS_MAX + 1):
+    for stage in range(1, 2 * n_ant + 1):
         paths = _stage(paths, stage, z_re, z_im, slices, row_qam, nstreams, k)
         stages.append(paths)
     return paths, stages
@@ -211,3 +216,15 @@ def paper_count(z_re, z_im, slices, row_qam, nstreams, k=4):
         paths = [c[1] for c in _merge(group1, group2, k, comparisons)]
 
     return branches, comparisons[0], paths[0]
+
+
+def search_notes(stages, nstreams):
+    """Corners one vector's search met: equal PEDs among a stage's survivors and a saturated PED.
+
+    Pass-through stages beyond the stream count are left out, because they only repeat
+    the list of the last real stage.
+    """
+    real = stages[:2 * nstreams]
+    tie = any(a.ped == b.ped for paths in real for a, b in zip(paths, paths[1:]))
+    saturated = any(p.ped == PED_MAX for paths in real for p in paths)
+    return {"ped_tie": tie, "ped_sat_stage": saturated}

@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field
 
 from . import framing, ingest, kbest, llr, out, qrd, rotate
-from .consts import K_CODES
+from .consts import ANT_MAX, K_CODES
 
 
 @dataclass
@@ -39,7 +39,7 @@ class Settings:
             rank_thresh=rank_thresh & 0xFFFF,
         )
 
-    def check(self, antennas=4, qam_max=3, k_max=16):
+    def check(self, antennas=ANT_MAX, qam_max=3, k_max=16):
         if not 1 <= self.nstreams <= antennas:
             raise ValueError(f"stream count {self.nstreams} is illegal")
         if self.k > k_max or self.k not in (4, 8, 16):
@@ -62,6 +62,7 @@ class Vector:
     z: tuple = None
     paths: list = None
     llr: object = None
+    notes: dict = None
 
 
 @dataclass
@@ -98,7 +99,7 @@ class Tone:
         return self.qrd.rank_def
 
 
-def run_packet(settings, h_framed, y_framed, keep_debug=False):
+def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=ANT_MAX):
     cfg = settings
     derived = ingest.derive(cfg.n0reg)
     sqrt_n0, inv_mant, inv_exp, n0_zero = derived
@@ -107,8 +108,8 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False):
     tones = []
     for t in range(cfg.tones):
         h_re, h_im = framing.h_matrix(h_framed.data[2 * t], h_framed.data[2 * t + 1])
-        a_re, a_im, x, e_t = ingest.ingest_tone(h_re, h_im, cfg.qam, cfg.nstreams, sqrt_n0)
-        tones.append(Tone(e_t, qrd.qrd_tone(a_re, a_im, x, cfg.nstreams, cfg.rank_thresh)))
+        a_re, a_im, x, e_t = ingest.ingest_tone(h_re, h_im, cfg.qam, cfg.nstreams, sqrt_n0, n_ant)
+        tones.append(Tone(e_t, qrd.qrd_tone(a_re, a_im, x, cfg.nstreams, cfg.rank_thresh, n_ant)))
 
     # Detection of every y in order
     vectors = []
@@ -117,9 +118,10 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False):
         tone, symbol = n % cfg.tones, n // cfg.tones
         t = tones[tone]
         y_re, y_im = framing.y_vector(y_framed.data[n])
-        z_re, z_im, zsat = rotate.rotate(t.qrd.QH_re, t.qrd.QH_im, y_re, y_im, t.e_t)
+        z_re, z_im, zsat = rotate.rotate(t.qrd.QH_re, t.qrd.QH_im, y_re, y_im, t.e_t, n_ant)
         row_qam = [cfg.qam[p] for p in t.qrd.perm]
-        paths, _ = kbest.detect(z_re, z_im, t.qrd.slices, t.qrd.perm, row_qam, cfg.nstreams, cfg.k)
+        paths, stages = kbest.detect(z_re, z_im, t.qrd.slices, t.qrd.perm, row_qam, cfg.nstreams,
+                                     cfg.k, n_ant)
         result = llr.llr_vector(paths, t.qrd.perm, cfg.qam, cfg.nstreams, t.e_t, cfg.n0reg,
                                 inv_mant, inv_exp, n0_zero, cfg.clip, cfg.std)
         flags = {
@@ -131,6 +133,7 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False):
         }
         beat = out.beat(result, cfg.qam, cfg.nstreams, cfg.std, tone, symbol, flags, n == count - 1)
         vector = Vector(tone, symbol, *beat, flags)
+        vector.notes = kbest.search_notes(stages, cfg.nstreams)
         if keep_debug:
             vector.z = (z_re, z_im)
             vector.paths = paths
@@ -140,9 +143,12 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False):
     return PacketResult(cfg, derived, tones, vectors, h_framed.errors, y_framed.errors)
 
 
-def run(packets, h_beats, y_beats, keep_debug=False):
-    """packets: Settings in commit order; h_beats, y_beats: framing.Beat lists as sent."""
+def run(packets, h_beats, y_beats, keep_debug=False, n_ant=ANT_MAX):
+    """packets: Settings in commit order; h_beats, y_beats: framing.Beat lists as sent.
+
+    n_ant is the build's antenna count. H rows and y antennas from n_ant up are not read.
+    """
     h = framing.frame(h_beats, [2 * p.tones for p in packets], [p.tones for p in packets], framing.h_index)
     y = framing.frame(y_beats, [p.tones * p.symbols for p in packets], [p.tones for p in packets],
                       framing.y_index)
-    return [run_packet(p, hf, yf, keep_debug) for p, hf, yf in zip(packets, h, y)]
+    return [run_packet(p, hf, yf, keep_debug, n_ant) for p, hf, yf in zip(packets, h, y)]
