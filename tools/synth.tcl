@@ -4,7 +4,7 @@
 lassign $argv top out_dir
 set params [lrange $argv 2 end]
 
-set rtl_list rtl/ank_mimo_s.f
+set rtl_lists {rtl/ank_mimo_s.f rtl/ank_mimo_j.f}
 set sdc_file syn/ank.sdc
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set threads [expr {[info exists env(SYNTH_THREADS)] ? $env(SYNTH_THREADS) : 2}]
@@ -62,9 +62,11 @@ proc list_files {path} {
 # The macro models are left out, so the Liberty cells of the same names stand
 # in for them as black boxes.
 set sources {}
-foreach path [list_files $rtl_list] {
-  if {[file rootname [file tail $path]] ni $macro_names} {
-    lappend sources $path
+foreach rtl_list $rtl_lists {
+  foreach path [list_files $rtl_list] {
+    if {[file rootname [file tail $path]] ni $macro_names && $path ni $sources} {
+      lappend sources $path
+    }
   }
 }
 

@@ -3,18 +3,21 @@
 SYNTH_DIR     ?= $(BUILD)/synth
 SYNTH_THREADS ?= $(JOBS)
 
-# Units of the full build alone, then the whole build S top. Parameters follow
-# the module name after @, so ank_mcu@STAGE=7 is the MCU of stage 7.
-SYNTH_UNITS ?= ank_regs ank_ingest ank_qrd ank_rstore ank_rotate \
+# Units of the full build alone, the QRD at two antennas, the small build whole,
+# the DMA, then the whole full-size tops. Parameters follow the module name
+# after @, so ank_mcu@STAGE=7 is the MCU of stage 7.
+SMALL_SYNTH  = @N_ANT=2@QAM_MAX=1@KMAX=4
+SYNTH_UNITS ?= ank_regs ank_ingest ank_qrd ank_qrd@N_ANT=2 ank_rstore ank_rotate \
                ank_mcu@STAGE=1 ank_mcu@STAGE=2 ank_mcu@STAGE=7 \
                ank_sorter ank_paths@STAGE=7 ank_layer@STAGE=7 \
-               ank_llr ank_out ank_mimo_s
+               ank_llr ank_out ank_jobdma ank_mimo_s$(SMALL_SYNTH) ank_mimo_s ank_mimo_j
 
 synth_name    = $(subst =,,$(subst @,_,$(1)))
 synth_module  = $(firstword $(subst @, ,$(1)))
 synth_params  = $(wordlist 2,99,$(subst @, ,$(1)))
 SYNTH_RESULTS = $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(call synth_name,$(unit))/synth.log)
-SYNTH_INPUTS  = $(shell cat $(RTL_F) rtl/macros.f | grep -v '^-f') syn/ank.sdc tools/synth.tcl
+SYNTH_INPUTS  = $(shell cat rtl/ank_mimo_s.f rtl/ank_mimo_j.f rtl/macros.f | grep -v '^-f' | sort -u) \
+                syn/ank.sdc tools/synth.tcl
 
 .PHONY: synth
 

@@ -12,8 +12,11 @@ SMALL_PARAMS  = -G N_ANT=2 -G QAM_MAX=1 -G KMAX=4
 MACRO_NAMES   = $(basename $(notdir $(file < rtl/macros.f)))
 BLACKBOXES    = $(addprefix --blackbox ,$(MACRO_NAMES))
 
-# Synthesis front end for make elab, full build then small build
+# Synthesis front end for make elab: build S then build J, each full and small
 ELAB_TOOL     = gatesyn
-ELAB_CHECK    = gatesyn lint --top $(TOP) --rules chip --no-latches --no-async \
-                --rising-only --no-three-state --portable $(BLACKBOXES) -f $(RTL_F)
-ELAB          = { $(ELAB_CHECK) && $(ELAB_CHECK) $(SMALL_PARAMS); }
+elab_check    = gatesyn lint --top $(1) --rules chip --no-latches --no-async \
+                --rising-only --no-three-state --portable $(BLACKBOXES) -f $(2) $(3)
+ELAB          = { $(call elab_check,ank_mimo_s,rtl/ank_mimo_s.f) && \
+                  $(call elab_check,ank_mimo_s,rtl/ank_mimo_s.f,$(SMALL_PARAMS)) && \
+                  $(call elab_check,ank_mimo_j,rtl/ank_mimo_j.f) && \
+                  $(call elab_check,ank_mimo_j,rtl/ank_mimo_j.f,$(SMALL_PARAMS)); }
