@@ -11,12 +11,18 @@ include tools/tools.mk
 include tools/targets.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint lint-verilator lint-slang test long accuracy elab formal mutants clean print-tools
+# The build J tests start their own top from a random state
+SIM_RANDOM_J = $(subst $(TOP),ank_mimo_j,$(SIM_RANDOM))
+
+.PHONY: all lint lint-verilator lint-slang test long accuracy elab formal model mutants clean print-tools
 
 all: lint test elab
 
-# Lint: Verilator with every warning, then slang, on the full and the small build
+# Lint: Verilator with every warning, then slang, on the full and the small build of
+# build S and build J
 SMALL_BUILD = N_ANT=2 QAM_MAX=1 KMAX=4
+TOP_J       = ank_mimo_j
+RTL_F_J     = rtl/ank_mimo_j.f
 
 lint: lint-verilator lint-slang
 
@@ -24,20 +30,26 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) rtl/lint.vlt
 	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(SMALL_BUILD)) \
 		-f $(RTL_F) rtl/lint.vlt
+	verilator --lint-only -Wall --top-module $(TOP_J) -f $(RTL_F_J) rtl/lint.vlt
+	verilator --lint-only -Wall --top-module $(TOP_J) $(addprefix -G,$(SMALL_BUILD)) \
+		-f $(RTL_F_J) rtl/lint.vlt
 
 lint-slang:
 	slang --top $(TOP) -f $(RTL_F)
 	slang --top $(TOP) $(addprefix -G ,$(SMALL_BUILD)) -f $(RTL_F)
+	slang --top $(TOP_J) -f $(RTL_F_J)
+	slang --top $(TOP_J) $(addprefix -G ,$(SMALL_BUILD)) -f $(RTL_F_J)
 
 # Model tests, unit benches and top-level tests
 test:
-	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" python3 dv/run_tests.py --build $(BUILD)/test --seed $(SEED) \
+	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" python3 dv/run_tests.py --build $(BUILD)/test --seed $(SEED) \
 		--jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
 
 # Long runs outside CI: the throughput measurement over 16 full packets
 long:
-	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" python3 dv/run_tests.py --build $(BUILD)/long \
-		--seed $(SEED) --no-units --list dv/tb/tests_long.txt --timeout 7200
+	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" python3 dv/run_tests.py \
+		--build $(BUILD)/long --seed $(SEED) --no-units \
+		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200
 
 # Error-rate and LLR agreement targets on the models, outside CI
 accuracy:
@@ -52,6 +64,10 @@ elab:
 # Sorter and order proofs
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal
+
+# Murphi models of the build J ring and retire path, outside CI
+model:
+	python3 dv/model_check/run_model.py --build $(BUILD)/model
 
 # Planted faults, each on a copy of the RTL
 mutants:

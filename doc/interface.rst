@@ -57,6 +57,10 @@ A y packet has one beat per tone and symbol, all tones of symbol 0 first.
 Antenna ``r`` is at bits ``32 r`` upwards. ``i_y_tuser`` carries the tone and
 symbol index.
 
+A build with fewer antennas than four (the BUILD register gives the count)
+ignores the H rows and y antennas from that count up, and H columns beyond its
+streams. Its LLR beats have zero in the bytes of absent streams.
+
 An LLR beat holds one detected vector. Stream ``j`` uses bytes ``8j`` to
 ``8j + 7``, one signed LLR per byte, in the bit order of the packet's
 standard as the specification gives it. ``o_llr_tkeep`` marks the bytes that
@@ -168,6 +172,13 @@ bit     event             raised when
 3       PROTO_ERR         a protocol error on either input stream
 ======= ================= ===========================================================
 
+An event sets its bit at the end of the clock in which it reaches the
+register file. Protocol errors reach it one clock after the faulty beat, so a
+faulty beat transferred in clock ``c`` (valid and ready high) sets PROTO_ERR
+at the end of clock ``c + 1``, and ``o_irq`` and a read of INT_STATUS set up
+in clock ``c + 2`` see it. This holds for every beat, however many errors come
+before it.
+
 Writing 1 to an INT_STATUS bit clears it. An event in the access clock of the
 clearing write leaves the bit set, and an event in its setup clock is cleared
 by it. INT_ENABLE has bits 3:0. ``o_irq`` is high while any bit of
@@ -176,11 +187,19 @@ by it. INT_ENABLE has bits 3:0. ``o_irq`` is high while any bit of
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and stop at their largest value. Reading a counter
-returns its value and clears it (RC). An event in either clock of the read is
-kept, so the counter reads 1 afterwards. Writes to a counter are ignored.
-Protocol errors count one per faulty beat of each stream, and beats discarded
-after a missing tlast count none.
+Counters are 32 bits and stop at their largest value. A counter adds the
+events that reach the register file in a clock at the end of that clock, the
+same clock in which the event's interrupt bit is set, so CNT_PROTO_ERR counts
+a faulty beat of clock ``c`` at the end of clock ``c + 1``. Reading a counter returns its value at
+the start of the read's setup clock and clears it (RC). The events of either
+clock of the read are kept, so a counter read while one event arrives reads 1
+afterwards. Writes to a counter are ignored.
+
+Protocol errors count one per faulty beat of each stream, so a clock with a
+faulty beat on both streams adds 2, and no count is lost at any error rate.
+Beats discarded after a missing tlast count none. Every other counter takes
+at most one event per clock. A K=16 vector counts once in CNT_PED_SAT,
+CNT_LLR_CLIP and CNT_ZSAT, although its list arrives over two clocks.
 
 Commit
 ------
@@ -382,8 +401,10 @@ so write responses return in the order of the write addresses.
   in the same clock, y goes first, then H, then descriptors.
 * LLR bursts follow the same length rule. A burst's address is issued only
   when all its beats are in the write buffer, and its W beats follow in
-  address order with ``o_axi_wvalid`` high from the clock of its address until
-  its last beat is accepted. ``o_axi_wlast`` marks the last beat of every
+  address order with ``o_axi_wvalid`` high from the clock its address is first
+  presented, or from the clock after the previous burst's last W beat if that
+  is later, until its last beat is accepted. A W beat can thus be accepted
+  before its address. ``o_axi_wlast`` marks the last beat of every
   burst. At most 16 write bursts, status writes included, wait for their
   responses.
 * Every valid, once high, stays high with stable payload until accepted.
@@ -401,7 +422,9 @@ Software writes descriptors into slots ``RING_TAIL`` to ``RING_HEAD - 1``
 (modulo the ring size) and then advances ``RING_HEAD``. While
 ``RING_CTRL.ENABLE`` is set the block fetches the descriptors from
 ``RING_FETCH`` up to ``RING_HEAD - 1``, at most 8 jobs ahead of
-``RING_TAIL``, and runs them. The ring is empty when ``RING_HEAD`` equals
+``RING_TAIL``, and runs them. A job counts as fetched from the clock its
+descriptor's read address is first presented, and ``RING_FETCH`` advances at
+the end of that clock. The ring is empty when ``RING_HEAD`` equals
 ``RING_TAIL``. Software must leave at least one slot free, so a full ring
 holds ``RING_SIZE`` descriptors.
 
@@ -426,6 +449,64 @@ An error response (SLVERR or DECERR) never stops the ring:
 
 Every error response raises the bus-error event.
 
+Build J registers
+-----------------
+
+The register file of build J is that of build S with the changes below, and
+BUILD bit 16 reads 1.
+
+* CFG_MODE, CFG_QAM, CFG_N0, CFG_SIZE, CFG_RANK_THRESH and COMMIT are not
+  mapped, because every job takes its settings from its descriptor. An access
+  to them completes with ``o_pslverr``, reads return zero and writes have no
+  effect. STATUS.COMMIT_RESULT and CNT_REFUSED stay zero.
+* Addresses 0x080 to 0x0BF belong to the DMA. For an access there the read
+  data and ``o_pslverr`` are the DMA's, taken in the setup clock like every
+  other read. In build S these addresses are not mapped.
+* INT_STATUS and INT_ENABLE have bits 6:0. The new bits below follow the
+  rules of bits 3:0, and each is set at the end of the clock in which the DMA
+  signals its event. The events are defined in the Interrupt events section.
+
+======= ================= ===========================================================
+bit     event             raised when
+======= ================= ===========================================================
+4       JOB_DONE          a job retires
+5       RING_EMPTY        the ring runs empty
+6       BUS_ERR           an AXI error response arrives
+======= ================= ===========================================================
+
+A soft reset waits for the DMA. Take a CTRL write of SOFT_RESET whose access
+clock is ``A``. From clock ``A + 1`` the soft reset is pending and the DMA is
+asked to drain. Let ``D`` be the first clock from ``A + 1`` on in which the
+DMA reports that it is drained. The data path is reset in clocks ``D + 1`` to
+``D + SOFT_RESET_CYCLES``, and CTRL.SOFT_RESET and STATUS.SOFT_RESET read 1
+in every read set up in clocks ``A + 1`` to ``D + SOFT_RESET_CYCLES``. For
+example, with the DMA idle a write with its access clock at 100 resets the
+data path in clocks 102 to 105, one clock later than build S would.
+
+A second SOFT_RESET write whose access clock ``A2`` falls in the pending
+clocks (``A + 1`` to ``D``) has no further effect. One that falls in the
+reset clocks restarts them, without a new drain, so the data path is reset
+up to clock ``A2 + SOFT_RESET_CYCLES``.
+
+Inside the block the register file and the DMA meet at these signals.
+
+=================== ===== ====== =======================================================
+signal              dir   width  function
+=================== ===== ====== =======================================================
+``i_ext_rdata``     in    32     DMA read data for 0x080 to 0x0BF, valid in the setup
+                                 clock
+``i_ext_err``       in    1      DMA error for 0x080 to 0x0BF, valid in the setup clock
+``i_job_events``    in    3      one pulse per event: bit 0 JOB_DONE, 1 RING_EMPTY,
+                                 2 BUS_ERR
+``i_dma_drained``   in    1      nothing outstanding and nothing issued, sampled while
+                                 a soft reset is pending
+``o_soft_req``      out   1      high from clock ``A + 1`` until the soft reset ends
+=================== ===== ====== =======================================================
+
+In build S the core ties ``i_dma_drained`` and ``i_ext_err`` high and the
+other two inputs low. The soft reset then keeps the timing of the Resets
+section.
+
 Ring registers
 --------------
 
@@ -448,8 +529,13 @@ address   name               access reset  content
 JOB_STATUS.BUSY is high while any job is fetched and not retired or any AXI
 transaction is outstanding.
 
-* A write of RING_BASE_LO, RING_BASE_HI or RING_SIZE while ENABLE is set or
-  BUSY is high is refused with ``o_pslverr`` and has no effect.
+* A write of RING_BASE_LO, RING_BASE_HI or RING_SIZE while ENABLE is set, or
+  while BUSY is high outside a soft reset, is refused with ``o_pslverr`` and has
+  no effect. During a soft reset these writes take effect even while BUSY is
+  high, because every job that has not retired is cancelled at its end.
+* An accepted write of RING_SIZE sets RING_HEAD, RING_TAIL and RING_FETCH to
+  0, so the ring starts again at its first slot. RING_BASE writes leave the
+  pointers as they are.
 * A write of RING_HEAD with a value above RING_SIZE is refused with
   ``o_pslverr`` and has no effect.
 * Writing ENABLE to 0 stops fetching. Jobs already fetched run and retire.
@@ -469,9 +555,15 @@ Same-clock outcomes
 Interrupt events
 ~~~~~~~~~~~~~~~~
 
-JOB_DONE is raised when ``RING_TAIL`` advances. RING_EMPTY is raised when
+``RING_TAIL`` advances at the end of the clock in which the status write's
+response is accepted, and JOB_DONE is raised in that clock. RING_EMPTY is raised when
 ``RING_TAIL`` advances to equal ``RING_HEAD`` and no fetched job is left.
 BUS_ERR is raised with every error response.
+
+The counters of build S count the same events in build J. The LLR stream is
+then internal, so CNT_STALL counts the clocks in which the core offers an LLR
+vector that the DMA's write buffer does not take. It depends on the memory's
+timing and is not predicted by the model.
 
 Soft reset in build J
 ---------------------
@@ -481,9 +573,10 @@ drain no AXI address is issued (an address already presented stays until
 accepted), the W beats of every write burst whose address was issued are
 sent, read data is accepted and dropped and every outstanding response is
 awaited. Once nothing is outstanding the data path is reset for
-``SOFT_RESET_CYCLES`` clocks as in build S. In the last of those clocks every
-job that has not retired is cancelled, and ``RING_TAIL`` and ``RING_FETCH``
-take the value of ``RING_HEAD``. Cancelled jobs get no status write, so
+``SOFT_RESET_CYCLES`` clocks as in build S. Every job that has not retired is
+then cancelled: a read of ``RING_TAIL`` or ``RING_FETCH`` set up in any clock
+from the first clock of the data path reset to the end of the soft reset
+returns the value of ``RING_HEAD``. Cancelled jobs get no status write, so
 software owns their descriptors and buffers as soon as the soft reset ends.
 Fetching stays disabled until software sets ENABLE again.
 

@@ -35,14 +35,38 @@ The core is parameterized by antenna count, largest constellation and largest
 K. The shipped builds are below. Types in ``ank_pkg`` are sized for the
 largest build, and a smaller build drives the unused fields with zero.
 
-============== ============ ================ ======= =========================
+============== ============ ================ ======== =========================
 build          ``N_ANT``    ``QAM_MAX``      ``KMAX`` use
-============== ============ ================ ======= =========================
-full           4            256-QAM (code 3) 16      make synth, all tests
-small          2            16-QAM (code 1)  4       make pnr
-============== ============ ================ ======= =========================
+============== ============ ================ ======== =========================
+full           4            256-QAM (code 3) 16       make synth, all tests
+small          2            16-QAM (code 1)  4        layout, all tests
+============== ============ ================ ======== =========================
 
-The receive antenna count equals ``N_ANT``.
+The receive antenna count equals ``N_ANT``. A build reads H rows and y
+antennas 0 to ``N_ANT - 1`` only and ignores the others on its ports.
+
+A build has ``2 N_ANT`` layer stages, and its lists have ``min(KMAX, 8)``
+lanes per clock. K modes above ``KMAX`` and constellations above ``QAM_MAX``
+never reach the data path, because a commit with them is refused. The small
+build keeps every port and package type of the full build and drives the fields
+below with zero, so synthesis removes them. With ``KMAX`` of 8 or less the
+half flag of the detection chain is zero as well.
+
+=================== ==========================================================
+value               fields that are zero
+=================== ==========================================================
+vector sideband     ``z``, ``row_qam`` and ``perm`` of rows ``N_ANT`` and up,
+                    and the upper bit of every ``perm`` entry when ``N_ANT``
+                    is 2
+path list           lanes ``KMAX`` and up, history slots ``2 N_ANT`` and up,
+                    and level index bits ``QAM_MAX + 1`` and up
+LLR vector          streams ``N_ANT`` and up, and bits ``QAM_MAX + 1`` and up
+                    of each dimension
+LLR sideband        ``qam`` of streams ``N_ANT`` and up
+output beat         bytes ``8j + 2 QAM_MAX + 2`` to ``8j + 7`` of every
+                    stream, every byte of streams ``N_ANT`` and up, and their
+                    tkeep bits
+=================== ==========================================================
 
 Notation
 --------
@@ -129,25 +153,28 @@ gives a zero matrix and ``e_t = 30``. y passes ingest unscaled.
 MMSE-extended sorted QR decomposition
 -------------------------------------
 
-The QRD decomposes the 8x4 extended matrix ``[A; diag(X)]`` with ``[I4; 0]``
-appended as four more columns, so that the same rotations leave Q^H in the
-appended columns of the first four rows. It is Wubben's sorted QR with the
-pivot chosen by least downdated column norm, built from CORDIC rotations.
+The QRD decomposes the ``2 N_ANT x N_ANT`` extended matrix ``[A; diag(X)]``
+with ``[I; 0]`` appended as ``N_ANT`` more columns, so that the same rotations
+leave Q^H in the appended columns of the first ``N_ANT`` rows. The full build
+works on an 8x4 matrix and the small build on a 4x2 one. It is Wubben's sorted
+QR with the pivot chosen by least downdated column norm, built from CORDIC
+rotations. Everything below is written for any ``N_ANT``.
 
 Working values
 ~~~~~~~~~~~~~~
 
-The working matrix has eight row slots of eight complex entries (columns 0 to
-3 are the matrix, columns 4 to 7 the appended identity). Values are 22-bit
-signed with 4 guard bits, so a 16-bit value ``v`` enters as ``v << 4``.
+The working matrix has ``2 N_ANT`` row slots of ``2 N_ANT`` complex entries
+(columns 0 to ``N_ANT - 1`` are the matrix, the rest the appended identity).
+Values are 22-bit signed with 4 guard bits, so a 16-bit value ``v`` enters as
+``v << 4``.
 
-* Slot ``r < 4``: ``A[r][0..3]`` and the 16-bit value ``2^14`` in appended
-  column ``4 + r``, which enters as ``2^18``.
-* Slot ``4 + j``: ``X[j]`` in column ``j``, every other entry zero.
+* Slot ``r < N_ANT``: ``A[r][0 .. N_ANT-1]`` and the 16-bit value ``2^14`` in
+  appended column ``N_ANT + r``, which enters as ``2^18``.
+* Slot ``N_ANT + j``: ``X[j]`` in column ``j``, every other entry zero.
 
 Initial column norms are 32-bit, from the 16-bit values::
 
-   n[j] = sum over r of (Re A[r][j]^2 + Im A[r][j]^2) + X[j]^2
+   n[j] = sum over r < N_ANT of (Re A[r][j]^2 + Im A[r][j]^2) + X[j]^2
 
 CORDIC pass
 ~~~~~~~~~~~
@@ -174,36 +201,44 @@ is below 1.65.
 Stages
 ~~~~~~
 
-Stage ``i`` (0 to 3) picks the pivot ``p_i``: the unpicked column of an
-active stream with the least ``n``, the lowest index on a tie. When every
-active column has been picked, the lowest unpicked index is taken, so absent
-streams come last. The stage works on the active row list of five slots::
+Stage ``i`` (0 to ``N_ANT - 1``) picks the pivot ``p_i``: the unpicked
+column of an active stream with the least ``n``, the lowest index on a tie.
+When every active column has been picked, the lowest unpicked index is taken,
+so absent streams come last. The stage works on the active row list of
+``N_ANT + 1`` slots::
 
-   L = [slots i .. 3 in ascending order] + [slot 4+p_0, ..., slot 4+p_(i-1)] + [slot 4+p_i]
+   L = [slots i .. N_ANT-1 in ascending order]
+       + [slot N_ANT+p_0, ..., slot N_ANT+p_(i-1)] + [slot N_ANT+p_i]
 
-and runs four passes:
+Pass 1 vectors each row of L on its own. The pair is (Re, Im) of the row's
+entry in column ``p_i`` and the followers are (Re, Im) of every other entry of
+the same row (``2 N_ANT - 1`` pairs).
 
-============ ================================ ========================================
-pass         vectored pair                     followers
-============ ================================ ========================================
-1            each row of L: (Re, Im) of its     (Re, Im) of every other entry of the
-             entry in column p_i                same row (seven pairs); five passes
-                                                side by side
-2            (Re L0[p_i], Re L1[p_i]) and       for every other column c:
-             (Re L2[p_i], Re L3[p_i])           (Re La[c], Re Lb[c]) and
-                                                (Im La[c], Im Lb[c]); L4 is unchanged
-3            (Re L0[p_i], Re L2[p_i])           as pass 2; L1, L3, L4 unchanged
-4            (Re L0[p_i], Re L4[p_i])           as pass 2; L1, L2, L3 unchanged
-============ ================================ ========================================
+The passes that follow fold L into ``L0`` as a binary tree, one level per
+pass. At level ``l`` (pass ``l + 1``), every slot ``La`` with ``a`` a multiple
+of ``2^l`` is paired with ``Lb``, ``b = a + 2^(l-1)``, when ``b <= N_ANT``.
+The fold of a pair vectors ``(Re La[p_i], Re Lb[p_i])`` and takes as followers,
+for every other column ``c``, ``(Re La[c], Re Lb[c])`` and
+``(Im La[c], Im Lb[c])``. The pairs of a level are disjoint. A stage thus runs
+``1 + ceil(log2(N_ANT + 1))`` passes:
+
+====== ========================== ==========================
+pass   ``N_ANT = 4``              ``N_ANT = 2``
+====== ========================== ==========================
+1      L0, L1, L2, L3, L4 alone   L0, L1, L2 alone
+2      (L0, L1) and (L2, L3)      (L0, L1)
+3      (L0, L2)                   (L0, L2)
+4      (L0, L4)                   none
+====== ========================== ==========================
 
 A slot that is not rotated in a pass keeps its values exactly, with no gain
 compensation. After pass 1 each pivot entry is real (its imaginary part was
-set to 0). After passes 2 to 4 the second row's pivot entry is set to zero and
-the first row holds the folded value. ``L0`` is slot ``i``, which becomes row
+set to 0). After a fold the second row's pivot entry is set to zero and the
+first row holds the folded value. ``L0`` is slot ``i``, which becomes row
 ``i`` of R and Q^H::
 
-   R[i][c]  = sat(rnd(slot_i[c], 4), 16)           for c = 0 .. 3
-   QH[i][r] = sat(rnd(slot_i[4 + r], 4), 16)       for r = 0 .. 3
+   R[i][c]  = sat(rnd(slot_i[c], 4), 16)           for c = 0 .. N_ANT-1
+   QH[i][r] = sat(rnd(slot_i[N_ANT + r], 4), 16)   for r = 0 .. N_ANT-1
 
 Then the norms of unpicked columns are downdated with the 16-bit values,
 ``n[c] = max(0, n[c] - Re R[i][c]^2 - Im R[i][c]^2)``.
@@ -222,20 +257,25 @@ alternate clocks. The latency from the last H beat of a packet into ingest to
 the last store write of that packet is itemized below and asserted in the QRD
 testbench.
 
-=============================== ========
-step                            clocks
-=============================== ========
-ingest scaling and exponent     4
-initial norms and first pick    3
-16 passes of 8 clocks           128
-three downdates and picks       9
-store write                     1
-total                           145
-=============================== ========
+=============================== =============== ===============
+step                            ``N_ANT = 4``   ``N_ANT = 2``
+=============================== =============== ===============
+ingest scaling and exponent     4               4
+initial norms and first pick    3               3
+passes of 8 clocks              16, 128         6, 48
+downdates and picks of 3 clocks 3, 9            1, 3
+store write                     1               1
+total                           145             59
+=============================== =============== ===============
 
 A pass is 6 clocks of micro-rotations, 1 clock for the registered direction
-bits and 1 clock of gain compensation. With the last tone's second beat at
-clock 2,047 of a 1,024-tone packet, the packet completes by clock 2,192, within
+bits and 1 clock of gain compensation. There are ``N_ANT`` stages of
+``1 + ceil(log2(N_ANT + 1))`` passes each, and a downdate and pick between two
+stages, so the total is
+``8 + 8 N_ANT (1 + ceil(log2(N_ANT + 1))) + 3 (N_ANT - 1)`` clocks. The last
+store write of a matrix thus comes 141 clocks (55 at ``N_ANT = 2``) after the
+QRD takes it. With the last tone's second beat at clock 2,047 of a 1,024-tone
+packet, the packet completes by clock 2,192 (2,106 at ``N_ANT = 2``), within
 the 2,200 of the QRD speed target.
 
 Store contents
@@ -243,14 +283,19 @@ Store contents
 
 Per bank and tone the store holds:
 
-* Q^H rows 0 to 3, four complex 16-bit entries each (``QONE = 2^14``),
-  written as soon as the row is final;
-* R slices 1 to 4. Slice ``p`` holds row ``m = N - p``: ``rmm = R_mm`` and
-  ``off[k-1] = R[m][p_(m+k)]`` for ``k = 1`` to ``p - 1``, the row detected at
-  stage pair ``p - k``. Entries beyond ``p - 1`` are zero. Slices ``p > N``
-  are written with zeros. A slice is written once the pick that completes its
-  order is known;
-* the meta word: ``perm``, ``e_t`` and the rank flag.
+* Q^H rows 0 to ``N_ANT - 1``, ``N_ANT`` complex 16-bit entries each
+  (``QONE = 2^14``), written as soon as the row is final;
+* R slices 1 to ``N_ANT``. Slice ``p`` holds row ``m = N - p``:
+  ``rmm = R_mm`` and ``off[k-1] = R[m][p_(m+k)]`` for ``k = 1`` to ``p - 1``,
+  the row detected at stage pair ``p - k``. Entries beyond ``p - 1`` are zero.
+  Slices ``p > N`` are written with zeros. A slice is written once the pick
+  that completes its order is known;
+* the meta word: ``perm[m]`` for ``m < N_ANT``, ``e_t`` and the rank flag.
+
+The write ports and words keep the four-antenna types of ``ank_pkg`` in every
+build. When ``N_ANT < 4``, the Q^H rows and entries, R slices and ``perm``
+fields from index ``N_ANT`` up are driven with zero, and the write enables of
+those rows and slices are never asserted.
 
 Rotation
 --------
@@ -269,7 +314,7 @@ Detection
 Layers
 ~~~~~~
 
-Stage pair ``p`` (1 to 4) works on complex row ``m = N - p``. Its first stage
+Stage pair ``p`` (1 to ``N_ANT``) works on complex row ``m = N - p``. Its first stage
 (stage ``2p - 1``) detects the real part of the row's symbol and its second
 (stage ``2p``) the imaginary part. Pairs ``p > N`` pass the list through with
 the same latency. Stage 1 always expands the root. The layer constellation of
@@ -352,12 +397,16 @@ Every stage has the same latency in every mode, ``LAYER_LAT`` clocks
 (``MCU_LAT + SORTER_LAT + PATHS_LAT`` in ``ank_pkg``). At K=16 the sorter
 works on ranks 0 to 7 and then 8 to 15, and a halves node merges the two
 16-entry lists and emits ranks 0 to 7 and then 8 to 15. K=4 and K=8 vectors
-pass the halves node through a matching delay.
+pass the halves node through a matching delay. A build with ``KMAX`` of 8 or
+less has no halves node and cuts the tree's list to K itself, so its sorter
+takes 8 clocks, or 4 with ``KMAX = 4``, where the two lane groups go straight
+into the final merge. A stage of the small build thus takes 12 clocks in every
+mode.
 
 LLR computation
 ---------------
 
-The final list after stage 8 holds up to K paths. Stream ``j`` was detected
+The final list after the last stage (stage ``2 N_ANT``) holds up to K paths. Stream ``j`` was detected
 on row ``m`` with ``perm[m] = j``, at stage pair ``p = N - m``. Its I level
 is the path's history at stage ``2p - 1`` and its Q level at stage ``2p``.
 
@@ -419,10 +468,10 @@ Pipeline and flow control
 section                        latency (clocks)
 ============================== ================================
 rotator, admission to layer 1  ``ROT_LAT`` = 6
-each layer stage               ``LAYER_LAT`` = 20
+each layer stage               ``LAYER_LAT`` = 20 (12 in the small build)
 LLR unit                       ``LLR_LAT`` = 8
 output FIFO write              1
-admission to FIFO              175
+admission to FIFO              175 (63 in the small build)
 ============================== ================================
 
 The pipeline never stalls. The rotator admits a vector only against a credit
@@ -512,6 +561,8 @@ ank_job_regs      ring registers on APB, enable, head, tail and fetch pointers
 ank_job_fetch     descriptor reads, the legality check and the context push
 ank_job_hread     H bursts, H landing buffer, two stream beats per tone
 ank_job_yread     y bursts, y landing buffer, one stream beat per vector
+ank_job_rdissue   burst cutting and landing room of one reader, used by both
+ank_job_land      RAM FIFO with a two-beat head queue, for the three buffers
 ank_job_llrwr     LLR records into beats, write buffer, LLR bursts
 ank_job_retire    status writes in ring order, tail advance, events
 ank_job_axi       read and write address arbitration, response routing, counts
@@ -523,7 +574,11 @@ writer each walk the legal jobs of the table in order with their own pointer,
 and the retire unit walks every job. The core handles packets strictly in the
 order of their contexts, so a pointer per unit is all the bookkeeping that the
 data needs: the k-th context pushed, the k-th H packet, the k-th y packet and
-the k-th run of ``V`` LLR beats all belong to the k-th legal job.
+the k-th run of ``V`` LLR beats all belong to the k-th legal job. Every
+pointer carries one bit more than the slot number, so a unit that has caught
+up with the allocation pointer is told apart from one a whole table behind,
+and a slot holds the unit's next job when the pointers differ and the
+descriptor has returned.
 
 A descriptor is checked with the same function as a build S commit
 (``ctx_illegal`` in the package), plus the address rule of the interface. A
@@ -599,3 +654,63 @@ Rules the design keeps
   pointer to RING_HEAD and keeps fetching disabled until software enables the
   ring again. Cancelled jobs get no status write, so software owns their
   buffers as soon as the soft reset ends.
+* A status write response that arrives during the drain retires its job as
+  usual (RING_TAIL advances and JOB_DONE is raised). Only jobs whose status
+  response has not arrived are cancelled.
+* The LLR writer takes a burst's address from its own job pointer, and only
+  while that pointer rests on a legal job. A pointer on a job without data
+  moves on first, and the retire unit issues that job's status write only
+  once no unit pointer rests on it, so no pointer is left behind RING_TAIL.
+* A read address that is presented but not yet accepted counts as
+  outstanding, both for the limit of 16 and for the drain.
+
+Protocol models
+~~~~~~~~~~~~~~~
+
+Two Murphi models check the ring and the AXI rules at the smallest sizes where
+requests meet (``make model``, outside CI). ``dv/model_check/ring.m`` works on
+messages. Software posts descriptors, moves RING_HEAD, sets and clears ENABLE
+and starts soft resets at any time. The memory takes one address at a time,
+returns each read ID in order and the three IDs in any order, may take W beats
+before their address, returns B in address order and may answer any read or
+write with an error. A response that no outstanding request of the block
+expects is an error of the model. Data is modelled as a tag, the generation
+of the buffer that software last wrote, or zeros after an error, so a beat
+made from another job's H or y, or written into a buffer that software has
+taken back, is caught where the memory takes it.
+``dv/model_check/retire.m`` runs the retire path clock by clock. Every
+register takes its next value from the current ones and the clock's inputs
+(AWREADY, BVALID, LLR beats ready, descriptor data, one APB write), and no
+count, pointer or free table entry is seen before the clock after its change.
+
+Both check that jobs retire in ring order, that RING_TAIL never passes
+RING_HEAD or RING_FETCH, that a status write follows every LLR response of its
+job and the previous status response, that the block owns exactly the slots
+from RING_TAIL to RING_HEAD and writes nothing into a slot it does not own,
+that every started burst completes, and that from every state the ring can
+empty and a soft reset can end once the memory answers.
+
+================== ======= ===== ===== ====== ========== =====================
+model              slots   table reads writes LLR bursts other
+================== ======= ===== ===== ====== ========== =====================
+ring.m             3       2     2     2      2 of 2     one H and one y burst
+                                                         per job, landing
+                                                         buffers of one burst
+retire.m           4       3     --    3      2          data path reset of 2
+                                                         clocks
+================== ======= ===== ===== ====== ========== =====================
+
+The ring model checks error responses one channel at a time (descriptor, H,
+y, B), and each model also runs without soft reset, so that the progress check
+cannot lean on the reset's cancel. The models leave out RING_BASE and
+RING_SIZE changes, the 4 KB split of bursts, beat interleaving inside a read
+burst, the VECTORS field and the interrupts. Four planted faults must each be
+reported: a job without data retiring ahead of an older job (DR5), a status
+response dropped by the drain, a drain that ends before its read data, and a
+burst address issued before its beats are buffered (DR4, found as a hang).
+
+The first ring model found that the LLR writer could give the beats of the
+next legal job the LLR address of an illegal job that its pointer had not yet
+passed. Writing the model also settled two outcomes that the transfer rules
+had left open: a status response during the drain retires its job, and a
+presented read address counts as outstanding.

@@ -30,8 +30,60 @@ top_reset        block reset and soft reset in mid-traffic, access right after
 top_proto        surplus beat, missing and early tlast, wrong index
 top_regs         register map, interrupts, counters, refused commits
 top_rate         throughput of four 256-tone packets at full rate
+top_proto_both   wrong indices on both streams in the same clocks for hundreds
+                 of clocks, CNT_PROTO_ERR read all along, PROTO_ERR and o_irq
+                 clock by clock through W1C writes
+top_random_N     constrained-random run of seed N, with commit races, soft
+                 and block resets in mid-traffic and every cover point below
 top_rate_full    throughput target load, outside CI (make long)
 ================ ===============================================================
+
+The random runs draw their packets and schedule from the seed with
+``dv/model/random_case.py``. Five seeds run in CI (one from a random register
+state) and sixteen longer ones under make long.
+
+Cover points
+------------
+
+The top-level testbench counts the corners of the requirements as it checks
+each beat, from the output flags, the settings it committed, what it drove and
+the notes that the model writes per vector. Every count is printed as a
+``COVER`` line at the end of the log. The ``+cover_require`` knob names the
+points that a test must reach (with an optional least count, as in
+``proto_both:128``), and the test fails when one of them stays below it.
+
+================= =========================================================== ==============================
+point             counted for                                                 required by
+================= =========================================================== ==============================
+ped_tie           a checked vector whose search kept two paths of equal PED   top_dr9, top_random_N
+                  at a stage of an active stream (model note)
+ped_sat           a checked vector with the pedsat flag                       top_dr9, top_random_N
+z_sat             a checked vector with the zsat flag                         top_dr9, top_random_N
+singular          a checked vector of a tone whose H was drawn singular       top_singular, top_random_N
+rank_flag         a checked vector with the rank flag                         top_singular, top_random_N
+mixed_qam         a checked vector of a packet with two or more               top_dr7, top_random_N
+                  constellations among its streams
+stall_qrd         an output hold of 16 clocks or more in mid-packet while a   top_stall, top_random_N
+                  later packet's H is taken or its QRD runs
+proto_both        a clock with a faulty beat accepted on both streams         top_proto_both (128 clocks)
+================= =========================================================== ==============================
+
+The log also counts PED saturation at any stage, near-singular tones, clipped
+LLRs, padded beats, zero forcing, K=16, faulty beats, commits refused for each
+cause, a commit refused in the clock that H takes a context from a full queue,
+a commit taken in the clock after, and the resets that cut traffic.
+
+Two corners of the requirements are reached only below the top level. The
+diagonal of R is never negative at the top, because every CORDIC pass turns
+its vectored value non-negative, so negative R_ii is driven by the MCU unit
+bench and covered for every value by the mcu_order proof. An exact
+``|u| = k|R_ii|`` needs z and R chosen together, and both come out of the
+rounded QRD and rotation, so a tone that lands on one threshold is a matter of
+chance and every threshold of every constellation on both signs is out of
+reach. The MCU unit bench drives u and R directly at each boundary, and the
+proof covers them at reduced widths. Ties at the K-th place, where a kept
+candidate ties with a dropped one, are not seen at the ports either, and the
+sorter unit bench and proofs cover them.
 
 Unit testbenches
 ----------------
@@ -50,6 +102,9 @@ mcu        every constellation, |u| = k|R| on both signs, negative R, u = 0,
 sorter     every K mode, PED ties, invalid candidates, the DR3 case, K changes
 llr        labels of both standards, missing counter-hypotheses, MMSE term
 out        stalls, release bound, byte order and tkeep, full FIFO
+jobdma     ring registers and refusals, every stream count, constellation and
+           K, ring wrap and full ring, read, write and status errors, soft and
+           block resets in mid-traffic (tests listed below)
 ========== =====================================================================
 
 Proofs
@@ -68,12 +123,110 @@ ownership                 the store writes only a FILLING bank        unbounded
 rotate_credit             no admission without a credit               unbounded
 ========================= =========================================== ==============
 
+Protocol models
+---------------
+
+``make model`` builds the Murphi models of the build J ring and retire path
+with Rumur (Debian package ``rumur``), compiles them with ``-O2 -mcx16`` and
+runs each configuration within five minutes. It is not part of CI. A run
+fails on any error, a missing tool or a time-out, and each of the five
+planted faults must be reported by the checker. The specification's Protocol
+models section gives the sizes and what the models leave out.
+
 Build J cases
 -------------
 
-Build J is not built. Its tests must include a soft reset during write bursts
-and during reads at the memory model's longest latency, followed by a job in
-the first clock after (DR4), an illegal descriptor behind a long job (DR5),
-the throughput run against a 200-clock memory (DR11), and a soft reset while
-RING_TAIL is 2 and RING_HEAD is 5 with job 2 half done, after which no job runs
-again and no LLR is written until software enables the ring (R3).
+The top-level tests of build J run ``tb_top_j`` (``dv/tbj``) with the AXI4
+memory model behind the block, and ``dv/tbj/tests.txt`` lists them with their
+knobs. ``gen_topj.py`` writes each job's descriptor, H and y buffers, expected
+LLR records and status word from the bit-true model. The testbench posts the
+jobs over APB as the ring has room, often while earlier jobs run. Every test
+compares each LLR record as it is written and again in memory once its job has
+retired, together with the status word and the rest of the descriptor, which
+must be untouched. It also checks the bus rules (IDs, burst addresses and
+lengths, strobes, W valid from the address to the last beat, status writes in
+ring order after the job's LLR responses), that nothing outside the LLR buffers
+and status fields is written, RING_TAIL against the status responses to the
+clock, INT_STATUS and ``o_irq``, and the statistics counters against the
+model's counts.
+
+=============== ================================================================ =========
+test            corner                                                           covers
+=============== ================================================================ =========
+topj_basic      4x4 64-QAM jobs posted two at a time while others run, random
+                ready and extra latency
+topj_modes      every constellation, K and stream count, both LLR standards,     DR7
+                mixed constellations, settings changing job to job, every
+                status flag
+topj_wrap       a ring of four slots from slot 2 used twelve times, full ring,
+                ring-empty interrupt between groups, RING_HEAD above RING_SIZE
+topj_errors     SLVERR and DECERR on a descriptor, H, y, LLR and status access,
+                zeros for the failed beats, error bits, BUS_ERR
+topj_dr5        five illegal descriptors behind a 512-vector job                 DR5
+topj_dr4        soft reset inside an LLR burst and with reads at the longest     DR4, DR12
+                latency, each followed by a job on the next access
+topj_r3         soft reset with RING_TAIL 2, RING_HEAD 5 and job 2 half done,    R3
+                no address issued until ENABLE, even with a job posted
+topj_reset      block reset in mid-traffic, an access in its first clock, then
+                jobs
+topj_regs       ring register map and widths, base and size locked by ENABLE
+                and BUSY, ENABLE refused in a soft reset, no fetch while ENABLE
+                is clear
+topj_random     16 random jobs with illegal descriptors and bus errors from
+                slot 3, also from a random register state
+topj_rate       four jobs of 256 tones x 4 symbols, 4x4 256-QAM K=8, records on  DR11
+                at least 97% of clocks from the first record
+topj_rate_full  16 jobs of 1,024 tones x 8 symbols, records on at least 97% of   DR11
+                clocks from the first read (make long)
+=============== ================================================================ =========
+
+The rate tests run against the 200-clock memory with every ready high. They
+count the LLR records in the accepted W beats, two per beat and one in an odd
+last beat. ``topj_rate`` divides them by the clocks from the first to the last
+LLR beat, which leaves out the first job's fetch, H read and QRD, so it
+measures what each job change costs. ``topj_rate_full`` divides them by the
+clocks from the first descriptor read to the last LLR beat, so the first job's
+latency counts against the target as well. Jobs of 1,024 tones with two
+symbols are no CI load, because the next job's QRD (2,193 clocks) outlasts the
+2,048 vectors of the current job that it overlaps.
+
+The DMA's own testbench (``dv/unit/jobdma``) runs ``ank_jobdma`` against the
+AXI4 memory model with a 200-clock latency and a model of the core. Every test
+checks each context, H beat, y beat, LLR record and status word, the burst
+rules, the write regions, RING_TAIL and the three events. One test runs with
+``+test=NAME``, and all of them run by default. ``+seed=N`` seeds the
+testbench's own choices and ``+random_rounds=N`` sets the number of random
+rounds (12 in CI, a few seconds). Longer runs by hand use more rounds and other
+seeds, for example ``+test=random +random_rounds=200 +seed=7``. ``+trace``
+prints every APB access, AXI address and event.
+
+=============== ================================================================ ========
+test            corner                                                           covers
+=============== ================================================================ ========
+regs            reset values and field masks, read-only registers, unlisted
+                and unaligned addresses, RING_HEAD above RING_SIZE, base and
+                size refused while enabled or busy, ENABLE refused during a
+                soft reset, RING_HEAD written during a soft reset
+streams         stream counts 1 to 4, every constellation and K, sizes changing
+                job to job, 1,024 tones and 4,096 symbols
+wrap            a ring of four slots used eleven times, the largest ring
+                wrapping at slot 4095
+full            a full ring, at most eight jobs fetched, refilling while busy
+dr5             six kinds of illegal descriptor behind a 2,048-vector job        DR5
+desc_err        SLVERR and DECERR on descriptor reads
+read_err        H and y read errors, zeros in their place, every vector out
+llr_err         LLR write errors in a full burst and an odd last beat
+status_err      status write errors, the job still retires
+dr4_write       soft reset during an LLR write burst, a job in the first         DR4
+                clock after
+dr4_read        soft reset with reads waiting at the longest latency, ring       DR4
+                registers written during the drain, a job in the first clock
+                after
+r3              soft reset with RING_TAIL 2, RING_HEAD 5 and job 2 half done     R3
+block_reset     block reset in mid-traffic, an access in its first clock, then
+                traffic
+same_clock      RING_TAIL read back to back while jobs retire, RING_HEAD read
+                in the clock after its write
+random          12 rounds of random rings, sizes, latencies, ready rates and
+                errors on fixed seeds
+=============== ================================================================ ========
