@@ -23,6 +23,7 @@ UNITS = {
     "paths": (["ank_paths*.sv", "ank_layer*.sv"], "top_basic"),
     "llr": (["ank_llr*.sv"], "unit_llr"),
     "out": (["ank_out*.sv"], "unit_out"),
+    "jobdma": (["ank_jobdma.sv", "ank_job_*.sv"], "unit_jobdma"),
 }
 
 # The fixed operator list, tried in this order on a drawn line
@@ -84,6 +85,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed-file", default=str(Path(__file__).resolve().parent / "seed.bin"))
+    parser.add_argument("--units", nargs="+", choices=sorted(UNITS), default=sorted(UNITS),
+                        help="draw only from these units")
     args = parser.parse_args()
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
@@ -91,6 +94,8 @@ def main():
 
     pool = []
     for unit, (patterns, _) in UNITS.items():
+        if unit not in args.units:
+            continue
         pool += [c for c in candidates(unit, patterns) if tuple(c.split("\t")[1:3]) not in taken]
     drawn = shuffle(pool, args.seed_file)
     control = [d for d in drawn if d.endswith("control")][: args.count // 2]

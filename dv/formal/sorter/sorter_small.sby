@@ -3,7 +3,7 @@
 [options]
 mode bmc
 depth 16
-timeout 1500
+timeout 1100
 
 [engines]
 smtbmc bitwuzla
