@@ -568,7 +568,9 @@ timing and is not predicted by the model.
 Soft reset in build J
 ---------------------
 
-Writing CTRL.SOFT_RESET clears RING_CTRL.ENABLE and starts a drain. During the
+Writing CTRL.SOFT_RESET clears RING_CTRL.ENABLE at the end of the write's
+access clock, so a ring register access set up in the next clock already sees
+it clear, and starts a drain. During the
 drain no AXI address is issued (an address already presented stays until
 accepted), the W beats of every write burst whose address was issued are
 sent, read data is accepted and dropped and every outstanding response is
@@ -584,7 +586,10 @@ Once the last outstanding response has been accepted and every issued write
 burst's last beat has been accepted, the soft reset ends within
 ``SOFT_RESET_CYCLES + 2`` clocks. APB stays live throughout. RING_HEAD,
 RING_BASE and RING_SIZE writes during the soft reset take effect, and a new
-RING_HEAD value is also taken by RING_TAIL at the end.
+RING_HEAD value is also taken by RING_TAIL at the end. A RING_SIZE write
+during the drain starts the cancel at once: from then on RING_TAIL and
+RING_FETCH read as RING_HEAD, and a status response that still arrives
+leaves them there and raises no RING_EMPTY event.
 
 Block reset
 -----------

@@ -12,6 +12,7 @@ module ank_job_axi
     input logic i_clk,
     input logic i_rst_n,
     input logic i_soft_req,
+    input logic i_issue_stop,
 
     // Read requests
     input  logic                     i_y_req,
@@ -119,10 +120,13 @@ module ank_job_axi
   addr_t                ar_out;
   logic  [RD_OUT_W-1:0] rd_out_r;
   logic                 ar_open;
+  logic                 ar_valid;
   logic                 ar_any;
   logic                 r_done;
 
-  assign ar_open = i_rst_n && !ar_busy_r && !i_soft_req && (32'(rd_out_r) < READS_OUT_MAX);
+  // The block reset gates only the port valids. Everything behind them is
+  // reset in the same clock, so i_rst_n stays off the arbitration paths.
+  assign ar_open = !ar_busy_r && !i_issue_stop && (32'(rd_out_r) < READS_OUT_MAX);
   assign o_y_grant = ar_open && i_y_req;
   assign o_h_grant = ar_open && !i_y_req && i_h_req;
   assign o_desc_grant = ar_open && !i_y_req && !i_h_req && i_desc_req;
@@ -139,14 +143,15 @@ module ank_job_axi
   end
 
   assign ar_out = ar_busy_r ? ar_hold_r : ar_grant;
-  assign o_axi_arvalid = i_rst_n && (ar_busy_r || ar_any);
+  assign ar_valid = ar_busy_r || ar_any;
+  assign o_axi_arvalid = i_rst_n && ar_valid;
   assign o_axi_arid = ar_out.id;
   assign o_axi_araddr = {ar_out.addr, BEAT_LOG2'(0)};
   assign o_axi_arlen = AXI_LEN_W'(ar_out.len_m1);
   assign o_axi_arsize = AXI_SIZE_64B;
   assign o_axi_arburst = AXI_BURST_INCR;
   assign o_axi_rready = i_rst_n;
-  assign r_done = i_axi_rvalid && o_axi_rready && i_axi_rlast;
+  assign r_done = i_axi_rvalid && i_axi_rlast;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -154,7 +159,7 @@ module ank_job_axi
       ar_hold_r <= '0;
       rd_out_r  <= '0;
     end else begin
-      ar_busy_r <= o_axi_arvalid && !i_axi_arready;
+      ar_busy_r <= ar_valid && !i_axi_arready;
       if (!ar_busy_r) begin
         ar_hold_r <= ar_grant;
       end
@@ -209,13 +214,14 @@ module ank_job_axi
   logic   [WR_OUT_W-1:0] wr_out_r;
   logic                  w_pending;
   logic                  aw_open;
+  logic                  aw_valid;
   logic                  aw_any;
   logic                  b_done;
 
   // An LLR burst is granted only when its first W beat can go in the same
   // clock or behind the beats of earlier bursts
   assign w_pending = (wq_w_r != wq_push_r);
-  assign aw_open = i_rst_n && !aw_busy_r && !i_soft_req && (32'(wr_out_r) < WRITES_OUT_MAX) &&
+  assign aw_open = !aw_busy_r && !i_issue_stop && (32'(wr_out_r) < WRITES_OUT_MAX) &&
                    (32'(WR_OUT_W'(wq_push_r - wq_b_r)) < WRITES_OUT_MAX);
   assign o_status_grant = aw_open && i_status_req;
   assign o_llr_grant = aw_open && !i_status_req && i_llr_req && (w_pending || i_llr_w_valid);
@@ -241,14 +247,15 @@ module ank_job_axi
   end
 
   assign aw_out = aw_busy_r ? aw_hold_r : aw_grant;
-  assign o_axi_awvalid = i_rst_n && (aw_busy_r || aw_any);
+  assign aw_valid = aw_busy_r || aw_any;
+  assign o_axi_awvalid = i_rst_n && aw_valid;
   assign o_axi_awid = aw_out.id;
   assign o_axi_awaddr = {aw_out.addr, BEAT_LOG2'(0)};
   assign o_axi_awlen = AXI_LEN_W'(aw_out.len_m1);
   assign o_axi_awsize = AXI_SIZE_64B;
   assign o_axi_awburst = AXI_BURST_INCR;
   assign o_axi_bready = i_rst_n;
-  assign b_done = i_axi_bvalid && o_axi_bready;
+  assign b_done = i_axi_bvalid;
 
   // W channel: the oldest write whose beats are not all sent, or the write
   // granted in this clock when none is left
@@ -256,6 +263,7 @@ module ank_job_axi
   logic [LEN_M1_W-1:0] w_len_m1;
   logic                w_half;
   logic                w_active;
+  logic                w_valid;
   logic [LEN_M1_W-1:0] w_beat_r;
   logic                w_last;
   logic                w_accept;
@@ -265,11 +273,12 @@ module ank_job_axi
   assign w_half = w_pending ? wq_r[wq_w_r[WQ_PTR_W-1:0]].half : wq_in.half;
   assign w_active = w_pending || aw_any;
   assign w_last = (w_beat_r == w_len_m1);
-  assign o_axi_wvalid = i_rst_n && w_active && (w_status || i_llr_w_valid);
+  assign w_valid = w_active && (w_status || i_llr_w_valid);
+  assign o_axi_wvalid = i_rst_n && w_valid;
   assign o_axi_wlast = w_last;
   assign o_axi_wdata = w_status ? (AXI_DATA_W'(i_status_word) << (8 * STATUS_BYTE)) : i_llr_w_data;
   assign o_axi_wstrb = w_status ? STATUS_STRB : (w_last && w_half) ? HALF_STRB : '1;
-  assign w_accept = o_axi_wvalid && i_axi_wready;
+  assign w_accept = w_valid && i_axi_wready;
   assign o_llr_w_ready = w_accept && !w_status;
 
   always_ff @(posedge i_clk) begin
@@ -282,7 +291,7 @@ module ank_job_axi
       wr_out_r  <= '0;
       w_beat_r  <= '0;
     end else begin
-      aw_busy_r <= o_axi_awvalid && !i_axi_awready;
+      aw_busy_r <= aw_valid && !i_axi_awready;
       if (!aw_busy_r) begin
         aw_hold_r <= aw_grant;
       end
@@ -334,7 +343,7 @@ module ank_job_axi
 
   assign o_bus_err = bus_err_r;
   assign o_outstanding = (rd_out_r != '0) || (wr_out_r != '0);
-  assign o_drained = (rd_out_r == '0) && (wr_out_r == '0) && !o_axi_arvalid && !o_axi_awvalid;
+  assign o_drained = (rd_out_r == '0) && (wr_out_r == '0) && !ar_valid && !aw_valid;
 
 `ifndef SYNTHESIS
   // Valid and payload held until accepted

@@ -36,7 +36,8 @@ module ank_job_regs
     output logic [BEAT_ADDR_W-1:0] o_base,
     output logic [ RING_IDX_W-1:0] o_head,
     output logic [ RING_IDX_W-1:0] o_fetch,
-    output logic                   o_ring_empty
+    output logic                   o_ring_empty,
+    output logic                   o_issue_stop
 );
 
   // Register map
@@ -48,6 +49,7 @@ module ank_job_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_CTRL = 12'h094;
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_FETCH = 12'h098;
   localparam logic [APB_ADDR_W-1:0] ADDR_JOB_STATUS = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
   localparam logic [APB_ADDR_W-1:6] RING_WINDOW = ADDR_RING_BASE_LO[APB_ADDR_W-1:6];
 
   localparam int unsigned BASE_LO_W = 32 - BEAT_LOG2;
@@ -154,6 +156,10 @@ module ank_job_regs
 
   assign tail_next = (tail_r == size_r) ? '0 : tail_r + RING_IDX_W'(1);
 
+  logic soft_write;
+
+  assign soft_write = write_access && (i_paddr == ADDR_CTRL) && i_pwdata[0];
+
   // Cancel: from the first clock of the data path reset to the end of the soft reset
   logic follow_head;
 
@@ -171,7 +177,7 @@ module ank_job_regs
       cancelled_r <= 1'b0;
     end else begin
       refused_r   <= setup && refused;
-      cancelled_r <= i_soft_req && (cancelled_r || i_soft_rst);
+      cancelled_r <= i_soft_req && (cancelled_r || i_soft_rst || write_size);
 
       if (write_base_lo) begin
         base_r[BASE_LO_W-1:0] <= i_pwdata[APB_DATA_W-1:BEAT_LOG2];
@@ -184,7 +190,7 @@ module ank_job_regs
       end
       head_r <= head_nxt;
 
-      if (i_soft_req) begin
+      if (i_soft_req || soft_write) begin
         enable_r <= 1'b0;
       end else if (write_ctrl) begin
         enable_r <= i_pwdata[0];
@@ -208,7 +214,23 @@ module ank_job_regs
   assign o_base = base_r;
   assign o_head = head_r;
   assign o_fetch = fetch_r;
-  assign o_ring_empty = i_retire && (tail_next == head_r) && (i_jobs == JOB_PTR_W'(1));
+  assign o_ring_empty = i_retire && !follow_head && (tail_next == head_r) && (i_jobs == JOB_PTR_W'(1));
+
+  // Address issue stops from the clock after a SOFT_RESET write's access
+  // clock, the first clock of i_soft_req, to one clock after the soft reset.
+  // We decode the write ourselves so the stop comes from a register and not
+  // through the arbitration and W paths from i_soft_req.
+  logic issue_stop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_stop_r <= 1'b0;
+    end else begin
+      issue_stop_r <= i_soft_req || (write_access && (i_paddr == ADDR_CTRL) && i_pwdata[0]);
+    end
+  end
+
+  assign o_issue_stop = issue_stop_r;
 
 `ifndef SYNTHESIS
   // Ring distance, without a divide
@@ -233,6 +255,9 @@ module ank_job_regs
 
   a_no_fetch_when_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fetch_advance |-> enable_r);
+
+  a_stop_covers_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_req |-> issue_stop_r);
 
   a_enable_clear_in_soft_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_req |=> !enable_r);

@@ -115,6 +115,7 @@ module ank_jobdma
   logic        [ RING_IDX_W-1:0] head;
   logic        [ RING_IDX_W-1:0] fetch;
   logic                          ring_empty;
+  logic                          issue_stop;
   logic                          busy;
   logic                          outstanding;
   logic        [  JOB_PTR_W-1:0] jobs;
@@ -212,7 +213,8 @@ module ank_jobdma
       .o_base         (base),
       .o_head         (head),
       .o_fetch        (fetch),
-      .o_ring_empty   (ring_empty)
+      .o_ring_empty   (ring_empty),
+      .o_issue_stop   (issue_stop)
   );
 
   // Table entries: the ring index at the read, the descriptor at its return
@@ -421,6 +423,7 @@ module ank_jobdma
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_soft_req      (i_soft_req),
+      .i_issue_stop    (issue_stop),
       .i_y_req         (y_req),
       .i_y_burst       (y_burst),
       .o_y_grant       (y_grant),

@@ -734,6 +734,174 @@ task automatic test_random(input int round);
   finish_test();
 endtask
 
+
+// ring writes in the first access after a SOFT_RESET write with the ring enabled
+task automatic test_soft_ring_writes();
+  settings_t list[$];
+  int        ids [$];
+  addr_t     new_base;
+
+  begin_test("soft_ring_writes");
+  setup_ring(addr_t'(40'hC0_0000_0000), 8);
+  list.push_back(sized(64, 8));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  while (!jobs[ids[0]].fetched) @(negedge clk);
+  clocks(50);
+
+  // Setup clock A+1: the soft reset is pending, so the ring may be moved
+  soft_reset();
+  new_base = addr_t'(40'hC1_2345_6000);
+  wr_expect(A_BASE_LO, new_base[31:0], 1'b0, "RING_BASE_LO set up in the first clock of the soft reset");
+  wait_soft_end();
+
+  // Setup clock A+1 of a second soft reset: ENABLE reads as cleared
+  list.delete();
+  list.push_back(sized(64, 8));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  while (!jobs[ids[0]].fetched) @(negedge clk);
+  clocks(50);
+  soft_reset();
+  rd_expect(A_RING_CTRL, 32'h0, "RING_CTRL read set up in the first clock of the soft reset");
+  wr_expect(A_SIZE, 32'h0000_0007, 1'b0, "RING_SIZE during the soft reset");
+  head_reg = 0;
+  tail_model = 0;
+  fetch_model = 0;
+  wait_soft_end();
+  finish_test();
+endtask
+
+// a status response during the drain after RING_SIZE was written in it
+task automatic test_size_in_drain();
+  settings_t list[$];
+  int        ids [$];
+  logic [31:0] data;
+  logic        err;
+
+  begin_test("size_in_drain");
+  setup_ring(addr_t'(40'hC2_0000_0000), 8);
+  list.push_back(sized(1, 1));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  while (!jobs[ids[0]].status_aw) @(negedge clk);
+  u_mem.base_latency = 3000;
+  u_mem.extra_latency = 0;
+  // status AW seen; wait for its W so the long latency applies to its B
+  while (w_beats_owed != 0) @(negedge clk);
+  check(!jobs[ids[0]].status_b, "status response came too early for the case");
+  // A descriptor read that outlives the status response keeps the drain going
+  u_mem.extra_latency = 500;
+  u_mem.extra_fixed = 1'b1;
+  list.delete();
+  list.push_back(sized(4, 4));
+  post_jobs(list, ids);
+  while (!jobs[ids[0]].fetched) @(negedge clk);
+  ids[0] = 0;
+  soft_reset();
+  rd_expect(A_HEAD, 32'h2, "RING_HEAD during the drain");
+  wr_expect(A_SIZE, 32'h0000_0007, 1'b0, "RING_SIZE during the drain");
+  head_reg = 0;
+  tail_model = 0;
+  fetch_model = 0;
+  rd_expect(A_TAIL, 32'h0, "RING_TAIL after the RING_SIZE write");
+  while (!jobs[ids[0]].status_b && soft_req) @(negedge clk);
+  check(soft_req, "drain over before the status response");
+  clocks(2);
+  apb(1'b0, A_TAIL, '0, data, err);
+  check(data <= 32'h0, $sformatf("RING_TAIL %0d passed RING_HEAD 0 and RING_FETCH 0 after a status response in the drain", data));
+  rd_expect(A_HEAD, 32'h0, "RING_HEAD during the drain");
+  rd_expect(A_FETCH, 32'h0, "RING_FETCH during the drain");
+  wait_soft_end();
+  u_mem.base_latency = 200;
+  u_mem.extra_fixed = 1'b0;
+  finish_test();
+endtask
+
+
+// soft reset while an AR, then an LLR AW, then a status AW is presented and not taken
+task automatic test_held_address();
+  settings_t list[$];
+  int        ids [$];
+  int        guard;
+
+  begin_test("held_address");
+  setup_ring(addr_t'(40'hC4_0000_0000), 8);
+
+  // AR held
+  u_mem.pct_ar = 0;
+  list.push_back(sized(3, 3));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  while (arvalid !== 1'b1) @(negedge clk);
+  clocks(5);
+  soft_reset();
+  clocks(300);
+  check(soft_req === 1'b1 && drained === 1'b0, "AR held: drain ended with the read address not taken");
+  u_mem.pct_ar = 80;
+  wait_soft_end();
+  set_enable(1'b1);
+
+  // LLR AW held
+  u_mem.pct_aw = 0;
+  list.delete();
+  list.push_back(sized(40, 5));
+  post_jobs(list, ids);
+  while (!(awvalid === 1'b1 && w_owed.size() != 0 && w_owed[0].kind == KIND_LLR)) @(negedge clk);
+  clocks(5);
+  soft_reset();
+  clocks(300);
+  check(soft_req === 1'b1 && drained === 1'b0, "AW held: drain ended with the write address not taken");
+  u_mem.pct_aw = 80;
+  wait_soft_end();
+  set_enable(1'b1);
+
+  // Status AW held: its response retires the job in the drain
+  list.delete();
+  list.push_back(sized(2, 1));
+  post_jobs(list, ids);
+  guard = 0;
+  while (!(jobs[ids[0]].llr_aw_beats == jobs[ids[0]].llr_beats && awvalid !== 1'b1) && guard < 50000) begin
+    @(negedge clk);
+    guard++;
+  end
+  u_mem.pct_aw = 0;
+  check(!jobs[ids[0]].status_aw, "status AW came before the case could hold it");
+  while (!(awvalid === 1'b1 && jobs[ids[0]].status_aw)) @(negedge clk);
+  clocks(5);
+  soft_reset();
+  clocks(300);
+  check(soft_req === 1'b1, "status AW held: drain ended with the status address not taken");
+  u_mem.pct_aw = 80;
+  wait_soft_end();
+  check(jobs[ids[0]].retired, "status AW held: job not retired by its response in the drain");
+  rd_expect(A_TAIL, 32'(head_reg), "RING_TAIL after the held status write");
+
+  // And the ring runs again
+  set_enable(1'b1);
+  list.delete();
+  list.push_back(sized(5, 3));
+  post_jobs(list, ids);
+  wait_for(retired_count + 1, "held_address last job");
+  check_rest("held_address");
+  finish_test();
+endtask
+
+// a one-slot ring takes no job, and RING_HEAD 1 is refused
+task automatic test_one_slot();
+  int reads_mark;
+  begin_test("one_slot");
+  reads_mark = desc_reads;
+  setup_ring(addr_t'(40'hC5_0000_0000), 1);
+  wr_expect(A_HEAD, 32'h1, 1'b1, "RING_HEAD 1 in a one-slot ring");
+  set_enable(1'b1);
+  clocks(200);
+  check(desc_reads == reads_mark, "descriptor read in an empty one-slot ring");
+  rd_expect(A_FETCH, 32'h0, "RING_FETCH in a one-slot ring");
+  check_rest("one_slot");
+  finish_test();
+endtask
+
 function automatic bit selected(input string name);
   string item = "";
   if (test_list == "") return 1'b1;
@@ -772,6 +940,10 @@ initial begin
   if (selected("r3")) test_r3();
   if (selected("block_reset")) test_block_reset();
   if (selected("same_clock")) test_same_clock();
+  if (selected("soft_ring_writes")) test_soft_ring_writes();
+  if (selected("size_in_drain")) test_size_in_drain();
+  if (selected("held_address")) test_held_address();
+  if (selected("one_slot")) test_one_slot();
   if (selected("random")) begin
     for (int r = 0; r < int'(random_rounds); r++) test_random(r);
   end
