@@ -16,7 +16,7 @@ synth_name    = $(subst =,,$(subst @,_,$(1)))
 synth_module  = $(firstword $(subst @, ,$(1)))
 synth_params  = $(wordlist 2,99,$(subst @, ,$(1)))
 SYNTH_RESULTS = $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(call synth_name,$(unit))/synth.log)
-SYNTH_INPUTS  = $(shell cat rtl/ank_mimo_s.f rtl/ank_mimo_j.f rtl/macros.f | grep -v '^-f' | sort -u) \
+SYNTH_INPUTS  = $(shell cat rtl/ank_core.f rtl/ank_mimo_s.f rtl/ank_mimo_j.f rtl/macros.f | grep -v '^-f' | sort -u) \
                 syn/ank.sdc tools/synth.tcl
 
 .PHONY: synth
