@@ -104,7 +104,7 @@ def main():
     rows = existing[:] if existing else [
         "# Deliberate test bugs: each row is applied to a copy of the RTL, never to the product",
         "id\tunit\tfile\tline\tkind\told\tnew\ttest"]
-    next_id = sum(1 for row in rows if row and row[0].isdigit()) + 1
+    next_id = max((int(row.split("\t")[0]) for row in rows if row and row[0].isdigit()), default=0) + 1
     for entry in control + data:
         unit, file, number, kind = entry.split("\t")
         text = (ROOT / file).read_text().splitlines()[int(number) - 1]
