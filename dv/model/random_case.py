@@ -2,6 +2,8 @@
 
 import numpy as np
 
+from ankmodel.consts import COL_SCALE
+
 QAM_NAMES = ("qpsk", "16qam", "64qam", "256qam")
 STANDARDS = ("802.11", "38.211")
 K_CODE = {4: 0, 8: 1, 16: 2}
@@ -87,10 +89,13 @@ def _packet(rng, kind, limits, room):
 
     # Noise and input level
     # A weak channel is scaled up by the tone exponent, so a received vector near
-    # full scale saturates z
+    # full scale saturates z. The smallest constellation sets the exponent, and
+    # H entries of a few times h_scale keep it at 6 or more.
     if kind == "y_sat":
-        spec["h_scale"] = float(np.round(rng.uniform(32.0, 512.0)))
-        spec["y_gain"] = float(np.round(30000.0 / spec["h_scale"] * rng.uniform(1.0, 3.0), 1))
+        codes = [QAM_NAMES.index(q) for q in (qam if isinstance(qam, list) else [qam])]
+        top = 2.0 ** 24 / (12 * COL_SCALE[min(codes)])
+        spec["h_scale"] = float(np.round(top * rng.uniform(0.5, 1.0), 1))
+        spec["y_gain"] = float(np.round(30000.0 / spec["h_scale"] * rng.uniform(1.5, 3.0), 1))
         spec["snr_db"] = float(np.round(rng.uniform(20.0, 40.0), 1))
     elif kind == "zero_forcing":
         spec["n0reg"] = 0

@@ -562,6 +562,9 @@ task automatic run_segment(int s);
   segment_t segment;
   int next;
   bit taken;
+  bit keep_sink;
+  bit twice;
+  int clocks;
 
   segment = segments[s];
   h_gap = segment.h_gap;
@@ -595,16 +598,21 @@ task automatic run_segment(int s);
            expect_index - packets[segment.first].out_first,
            expect_end - packets[segment.first].out_first);
   account_cut(segment);
+  keep_sink = choice_random.chance(50);
+  twice = choice_random.chance(30);
+  clocks = 1 + choice_random.below(6);
+  if (segment.finish == "hard") $display("i_rst_n low for %0d clocks", clocks);
+  else $display("soft reset, output %s, CTRL written %s", keep_sink ? "ready as before" : "held",
+                twice ? "twice" : "once");
   if (segment.finish == "hard") begin
     cover_hit("hard_reset_cut");
-    hard_reset_into(segments[s+1].first, segments[s+1].last, 1 + choice_random.below(6));
+    hard_reset_into(segments[s+1].first, segments[s+1].last, clocks);
     read_check(REG_STATUS, STATUS_RESET, "STATUS in the first clock after i_rst_n");
     read_check(REG_INT_STATUS, 32'h0, "INT_STATUS cleared by i_rst_n");
     check(h_accepted == 0, "no H beat taken before the commit after i_rst_n");
   end else begin
     cover_hit("soft_reset_cut");
-    soft_reset_into(segments[s+1].first, segments[s+1].last, choice_random.chance(50),
-                    choice_random.chance(30));
+    soft_reset_into(segments[s+1].first, segments[s+1].last, keep_sink, twice);
 
     // Counters are kept, and the flushed block makes no event until the next commit
     check_all_counters();
