@@ -1,0 +1,26 @@
+# Read burst issue of one DMA reader against its landing buffer, unbounded, at
+# a landing buffer of 20 beats and 8 bursts in flight: the beats in flight and
+# the beats held never exceed the buffer, the burst limit holds, and every
+# burst has 1 to 16 beats within its 4 KB page. The cover task shows a full
+# buffer and the burst limit.
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --top fv_jobdma_land ank_pkg.sv ank_job_rdissue.sv fv_jobdma_land.sv
+prep -top fv_jobdma_land
+
+[files]
+rtl/ank_pkg.sv
+rtl/ank_job_rdissue.sv
+dv/formal/jobdma_land/fv_jobdma_land.sv

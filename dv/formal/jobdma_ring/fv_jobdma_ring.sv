@@ -1,0 +1,367 @@
+// Proof harness of the ring registers and the retire unit with a job table and soft resets
+/* verilator lint_off PROCASSINIT */
+// The harness starts from its declared values, the design under proof does not
+/* verilator lint_off UNUSEDSIGNAL */
+// Outputs outside the properties are left open
+module fv_jobdma_ring
+  import ank_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Software
+    input logic                  i_psel,
+    input logic                  i_penable,
+    input logic                  i_pwrite,
+    input logic [APB_ADDR_W-1:0] i_paddr,
+    input logic [APB_DATA_W-1:0] i_pwdata,
+    input logic                  i_soft_start,
+
+    // Fetcher, descriptor data and LLR writer
+    input logic              i_fetch_try,
+    input logic              i_desc_in,
+    input logic              i_desc_illegal,
+    input logic              i_desc_err,
+    input logic              i_llr_finish,
+    input logic [SLOT_W-1:0] i_llr_slot,
+    input logic              i_units_past,
+
+    // Memory
+    input logic i_aw_grant,
+    input logic i_b_in,
+    input logic i_drain_done
+);
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_RING_BASE_LO = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RING_BASE_HI = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RING_SIZE = 12'h088;
+  // Rings of up to 8 slots at base 0: a larger ring or another base only
+  // renames the slots and shifts the status addresses
+  localparam int unsigned RING_SLOTS_MAX = 8;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RING_HEAD = 12'h08C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RING_TAIL = 12'h090;
+  localparam int unsigned RESET_W = $clog2(SOFT_RESET_CYCLES + 1);
+
+  // Reset in the first clock
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  // Soft reset as the register file runs it: pending until the DMA has
+  // drained, then the data path reset for SOFT_RESET_CYCLES clocks, and the
+  // request held one clock past the reset
+  logic               pending_r = 1'b0;
+  logic               soft_pending_r = 1'b0;
+  logic [RESET_W-1:0] reset_count_r = '0;
+  logic               dp_rst_n_r = 1'b0;
+  logic               dp_rst_n;
+  logic               soft_go;
+  logic               soft_rst;
+  logic               soft_req;
+  logic               soft_end;
+
+  assign soft_go  = soft_pending_r && i_drain_done && !pending_r;
+  assign soft_rst = soft_go || (reset_count_r > RESET_W'(1));
+  assign soft_req = soft_pending_r || (reset_count_r != '0);
+  assign soft_end = (reset_count_r == RESET_W'(1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soft_pending_r <= 1'b0;
+      reset_count_r  <= '0;
+      dp_rst_n_r     <= 1'b0;
+    end else begin
+      dp_rst_n_r     <= !soft_rst;
+      soft_pending_r <= (soft_pending_r || (i_soft_start && !soft_req)) && !soft_go;
+      if (soft_go) begin
+        reset_count_r <= RESET_W'(SOFT_RESET_CYCLES);
+      end else if (reset_count_r != '0) begin
+        reset_count_r <= reset_count_r - 1'b1;
+      end
+    end
+  end
+
+  assign dp_rst_n = i_rst_n && dp_rst_n_r;
+
+  // Ring registers
+  logic [ APB_DATA_W-1:0] ext_rdata;
+  logic                   ext_err;
+  logic                   enable;
+  logic [BEAT_ADDR_W-1:0] base;
+  logic [ RING_IDX_W-1:0] head;
+  logic [ RING_IDX_W-1:0] fetch;
+  logic                   ring_empty;
+  logic                   issue_stop;
+  logic                   alloc;
+  logic                   retire;
+  logic [  JOB_PTR_W-1:0] jobs;
+  logic                   busy;
+
+  ank_job_regs regs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .o_ext_rdata    (ext_rdata),
+      .o_ext_err      (ext_err),
+      .i_soft_req     (soft_req),
+      .i_soft_rst     (soft_rst),
+      .i_fetch_advance(alloc),
+      .i_retire       (retire),
+      .i_jobs         (jobs),
+      .i_busy         (busy),
+      .o_enable       (enable),
+      .o_base         (base),
+      .o_head         (head),
+      .o_fetch        (fetch),
+      .o_ring_empty   (ring_empty),
+      .o_issue_stop   (issue_stop)
+  );
+
+  // Job table as the DMA keeps it
+  logic [JOB_PTR_W-1:0] alloc_ptr_r = '0;
+  logic [JOB_PTR_W-1:0] desc_ptr_r = '0;
+  logic [JOB_PTR_W-1:0] retire_ptr;
+  job_t [JOB_SLOTS-1:0] jobs_r;
+  logic [JOB_SLOTS-1:0] ready_r = '0;
+  logic [JOB_SLOTS-1:0] llr_done_r = '0;
+  logic [   SLOT_W-1:0] desc_slot;
+
+  assign jobs = alloc_ptr_r - retire_ptr;
+  assign alloc = i_fetch_try && enable && !soft_req && (fetch != head) && (32'(jobs) < JOB_SLOTS);
+  assign desc_slot = desc_ptr_r[SLOT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      alloc_ptr_r <= '0;
+      desc_ptr_r  <= '0;
+      ready_r     <= '0;
+      llr_done_r  <= '0;
+      jobs_r      <= '0;
+    end else begin
+      if (alloc) begin
+        alloc_ptr_r <= alloc_ptr_r + 1'b1;
+        jobs_r[alloc_ptr_r[SLOT_W-1:0]] <= '0;
+        jobs_r[alloc_ptr_r[SLOT_W-1:0]].ring_idx <= fetch;
+        ready_r[alloc_ptr_r[SLOT_W-1:0]] <= 1'b0;
+        llr_done_r[alloc_ptr_r[SLOT_W-1:0]] <= 1'b0;
+      end
+      if (i_desc_in && (desc_ptr_r != alloc_ptr_r)) begin
+        desc_ptr_r <= desc_ptr_r + 1'b1;
+        ready_r[desc_slot] <= 1'b1;
+        jobs_r[desc_slot].illegal <= i_desc_illegal;
+        jobs_r[desc_slot].desc_err <= i_desc_err;
+      end
+      if (i_llr_finish && (32'(SLOT_W'(i_llr_slot - retire_ptr[SLOT_W-1:0])) < 32'(jobs)) &&
+          ready_r[i_llr_slot] && !jobs_r[i_llr_slot].illegal && !jobs_r[i_llr_slot].desc_err) begin
+        llr_done_r[i_llr_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Retire unit
+  logic                          status_req;
+  logic        [BEAT_ADDR_W-1:0] status_addr;
+  job_status_t                   status_word;
+  logic                          grant;
+  logic                          b_valid;
+
+  ank_job_retire retire_unit (
+      .i_clk       (i_clk),
+      .i_rst_n     (dp_rst_n),
+      .i_alloc_ptr (alloc_ptr_r),
+      .i_job_ready (ready_r),
+      .i_jobs      (jobs_r),
+      .i_h_err     ('0),
+      .i_y_err     ('0),
+      .i_llr_err   ('0),
+      .i_flags     ('0),
+      .i_llr_done  (llr_done_r),
+      .i_base      (base),
+      .i_units_past(i_units_past),
+      .o_req       (status_req),
+      .o_addr      (status_addr),
+      .o_status    (status_word),
+      .i_grant     (grant),
+      .i_b_valid   (b_valid),
+      .o_retire    (retire),
+      .o_retire_ptr(retire_ptr)
+  );
+
+  // Status writes: no address during a soft reset, one response per write
+  assign grant = i_aw_grant && status_req && !soft_req;
+  assign b_valid = i_b_in && pending_r;
+  assign busy = (jobs != '0) || pending_r || grant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+    end else if (grant) begin
+      pending_r <= 1'b1;
+    end else if (b_valid) begin
+      pending_r <= 1'b0;
+    end
+  end
+
+  // Expected ring state from the specification: RING_TAIL advances by one
+  // slot with every status response and takes RING_HEAD, with the writes of
+  // its last clock, when the soft reset ends
+  logic [RING_IDX_W-1:0] size_r = '0;
+  logic [RING_IDX_W-1:0] tail_r = '0;
+  logic [RING_IDX_W-1:0] tail_next;
+  logic [RING_IDX_W-1:0] head_next;
+  logic                  setup;
+  logic                  setup_r = 1'b0;
+  logic                  write_head;
+  logic                  write_size;
+  logic [APB_ADDR_W-1:0] paddr_r = '0;
+  logic                  pwrite_r = 1'b0;
+  logic [APB_DATA_W-1:0] pwdata_r = '0;
+
+  assign setup = i_psel && !i_penable;
+  assign tail_next = (tail_r == size_r) ? '0 : tail_r + 1'b1;
+  assign write_size = setup && i_pwrite && (i_paddr == ADDR_RING_SIZE);
+  assign write_head = setup && i_pwrite && (i_paddr == ADDR_RING_HEAD) &&
+                      (i_pwdata[RING_IDX_W-1:0] <= size_r);
+  assign head_next = (i_psel && i_penable && i_pwrite && (i_paddr == ADDR_RING_HEAD) &&
+                      (i_pwdata[RING_IDX_W-1:0] <= size_r)) ? i_pwdata[RING_IDX_W-1:0] : head;
+
+  function automatic logic [RING_IDX_W:0] ring_distance(
+      logic [RING_IDX_W-1:0] from, logic [RING_IDX_W-1:0] to, logic [RING_IDX_W-1:0] size);
+    return (to >= from) ? {1'b0, to} - {1'b0, from} : {1'b0, to} + {1'b0, size} + 1'b1 - {1'b0, from};
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      size_r  <= '0;
+      tail_r  <= '0;
+      setup_r <= 1'b0;
+    end else begin
+      setup_r  <= setup;
+      paddr_r  <= i_paddr;
+      pwrite_r <= i_pwrite;
+      pwdata_r <= i_pwdata;
+      if (i_psel && i_penable && i_pwrite && (i_paddr == ADDR_RING_SIZE)) begin
+        size_r <= i_pwdata[RING_IDX_W-1:0];
+      end
+      if (soft_end) begin
+        tail_r <= head_next;
+      end else if (retire) begin
+        tail_r <= tail_next;
+      end
+    end
+  end
+
+  // Software keeps APB timing, moves RING_HEAD only forward, and sets the size
+  // only while the ring is idle at slot 0
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+    if (i_penable || setup_r) begin
+      assume (i_psel && i_penable && setup_r && (i_paddr == paddr_r) &&
+              (i_pwrite == pwrite_r) && (i_pwdata == pwdata_r));
+    end
+    if (write_head) begin
+      assume (ring_distance(tail_r, i_pwdata[RING_IDX_W-1:0], size_r) >=
+              ring_distance(tail_r, head, size_r));
+    end
+    if (write_size || (i_psel && i_penable && i_pwrite && (i_paddr == ADDR_RING_SIZE))) begin
+      assume (!enable && !busy && !soft_req && (head == '0) && (tail_r == '0));
+      assume (i_pwdata[RING_IDX_W-1:0] < RING_SLOTS_MAX);
+    end
+    if (i_psel && i_pwrite && ((i_paddr == ADDR_RING_BASE_LO) || (i_paddr == ADDR_RING_BASE_HI))) begin
+      assume (i_pwdata == '0);
+    end
+  end
+
+  // Properties, outside the soft reset where RING_TAIL may follow RING_HEAD early
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      if (!soft_req) begin
+        assert (!(setup && !i_pwrite && (i_paddr == ADDR_RING_TAIL)) ||
+                (ext_rdata == APB_DATA_W'(tail_r)));
+        assert (ring_distance(tail_r, fetch, size_r) <= ring_distance(tail_r, head, size_r));
+      end
+      assert (!retire || b_valid);
+      assert (!grant || (status_addr == base + BEAT_ADDR_W'(tail_r)));
+      assert (!grant || !pending_r);
+      assert (!grant || ready_r[retire_ptr[SLOT_W-1:0]] && (jobs != '0));
+      assert (!grant || jobs_r[retire_ptr[SLOT_W-1:0]].illegal ||
+              jobs_r[retire_ptr[SLOT_W-1:0]].desc_err || llr_done_r[retire_ptr[SLOT_W-1:0]]);
+    end
+  end
+
+  // Lemmas that make the properties inductive: the table holds the jobs from
+  // RING_TAIL on in ring order, and the retire unit's state is the status
+  // write in flight. They hold outside the reset clocks of a soft reset.
+  function automatic logic [RING_IDX_W-1:0] ring_add(
+      logic [RING_IDX_W-1:0] from, logic [JOB_PTR_W:0] count, logic [RING_IDX_W-1:0] size);
+    logic [RING_IDX_W:0] sum;
+    sum = {1'b0, from} + (RING_IDX_W + 1)'(count);
+    return (sum > {1'b0, size}) ? RING_IDX_W'(sum - {1'b0, size} - 1'b1) : sum[RING_IDX_W-1:0];
+  endfunction
+
+  logic [SLOT_W-1:0] oldest;
+
+  assign oldest = retire_ptr[SLOT_W-1:0];
+
+  always_comb begin
+    if (started_r && i_rst_n && dp_rst_n && (reset_count_r == '0)) begin
+      assert (regs.tail_r == tail_r);
+      assert (regs.size_r == size_r);
+      assert (!(soft_req && regs.cancelled_r));
+      assert ((tail_r <= size_r) && (head <= size_r));
+      assert (32'(jobs) <= JOB_SLOTS);
+      assert (fetch == ring_add(tail_r, (JOB_PTR_W + 1)'(jobs), size_r));
+      for (int k = 0; k < JOB_SLOTS; k++) begin
+        if (k < 32'(jobs)) begin
+          assert (jobs_r[SLOT_W'(retire_ptr+JOB_PTR_W'(k))].ring_idx ==
+                  ring_add(tail_r, (JOB_PTR_W + 1)'(k), size_r));
+        end
+      end
+      assert (JOB_PTR_W'(desc_ptr_r - retire_ptr) <= jobs);
+      for (int k = 0; k < JOB_SLOTS; k++) begin
+        if (k < 32'(JOB_PTR_W'(desc_ptr_r - retire_ptr))) begin
+          assert (ready_r[SLOT_W'(retire_ptr+JOB_PTR_W'(k))]);
+        end else if (k < 32'(jobs)) begin
+          assert (!ready_r[SLOT_W'(retire_ptr+JOB_PTR_W'(k))]);
+          assert (!llr_done_r[SLOT_W'(retire_ptr+JOB_PTR_W'(k))]);
+        end
+      end
+      assert (retire_unit.wait_b_r == pending_r);
+      assert (!(retire_unit.req_r && pending_r));
+      assert (!(retire_unit.req_r || pending_r) || (jobs != '0));
+      // RING_BASE writes take effect during a soft reset, when no status
+      // write can be granted
+      assert (soft_req || !(retire_unit.req_r || pending_r) ||
+              (retire_unit.addr_r == base + BEAT_ADDR_W'(tail_r)));
+      assert (!(retire_unit.req_r || pending_r) || ((desc_ptr_r != retire_ptr) && ready_r[oldest] &&
+              (jobs_r[oldest].illegal || jobs_r[oldest].desc_err || llr_done_r[oldest])));
+      assert (!retire_unit.req_r || (ready_r[oldest] && (jobs_r[oldest].illegal ||
+              jobs_r[oldest].desc_err || llr_done_r[oldest])));
+    end
+  end
+
+  // Reached: a wrap of a three-slot ring, and a retire during the drain
+  logic wrapped_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (retire && (tail_r == size_r) && (size_r == 12'd2)) begin
+      wrapped_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      cover (wrapped_r && retire);
+      cover (soft_req && retire);
+    end
+  end
+
+endmodule

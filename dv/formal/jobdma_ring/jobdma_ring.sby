@@ -1,0 +1,30 @@
+# Ring registers and retire unit with a job table and soft resets, bounded at
+# depth 14 (PDR and k-induction stayed undecided after 15 minutes).
+# RING_TAIL advances by one slot per status response, in ring order, never
+# passes RING_FETCH or RING_HEAD, and takes RING_HEAD when a soft reset ends.
+# A status write goes to the oldest job's descriptor, after its LLR writes are
+# answered, with no other status write in flight. Rings of up to 8 slots at
+# base 0. The cover task shows a ring wrap and a retire during the drain.
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 14
+cover: mode cover
+cover: depth 30
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --top fv_jobdma_ring ank_pkg.sv ank_job_regs.sv ank_job_retire.sv fv_jobdma_ring.sv
+prep -top fv_jobdma_ring
+
+[files]
+rtl/ank_pkg.sv
+rtl/ank_job_regs.sv
+rtl/ank_job_retire.sv
+dv/formal/jobdma_ring/fv_jobdma_ring.sv

@@ -1,0 +1,236 @@
+// Ring, AXI and soft reset properties of the DMA for simulation, bound into ank_jobdma
+module jobdma_sva
+  import ank_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_dp_rst_n,
+    input logic i_soft_req,
+    input logic i_drained,
+
+    // AXI handshakes and the fields the properties need
+    input logic                 i_arvalid,
+    input logic                 i_arready,
+    input logic                 i_rvalid,
+    input logic                 i_rready,
+    input logic                 i_rlast,
+    input logic                 i_awvalid,
+    input logic                 i_awready,
+    input logic [AXI_LEN_W-1:0] i_awlen,
+    input logic                 i_wvalid,
+    input logic                 i_wready,
+    input logic                 i_wlast,
+    input logic                 i_bvalid,
+    input logic                 i_bready,
+
+    // Ring registers and the job table
+    input logic [BEAT_ADDR_W-1:0] i_base,
+    input logic [ RING_IDX_W-1:0] i_size,
+    input logic [ RING_IDX_W-1:0] i_head,
+    input logic [ RING_IDX_W-1:0] i_tail,
+    input logic [ RING_IDX_W-1:0] i_fetch,
+    input job_t [  JOB_SLOTS-1:0] i_jobs,
+    input logic [  JOB_SLOTS-1:0] i_legal,
+    input logic [     SLOT_W-1:0] i_oldest,
+    input logic [  JOB_PTR_W-1:0] i_alloc_ptr,
+    input logic [  JOB_PTR_W-1:0] i_retire_ptr,
+    input logic [  JOB_PTR_W-1:0] i_unit_ptrs [6],
+
+    // Writes: grants, the LLR bursts' jobs and lengths, routed responses, retirement
+    input logic                   i_status_grant,
+    input logic [BEAT_ADDR_W-1:0] i_status_addr,
+    input logic                   i_llr_grant,
+    input logic [     SLOT_W-1:0] i_llr_slot,
+    input logic [BURST_LEN_W-1:0] i_llr_len,
+    input logic                   i_b_llr_valid,
+    input logic [     SLOT_W-1:0] i_b_llr_slot,
+    input logic                   i_b_status_valid,
+    input logic                   i_retire,
+
+    // Readers: grants with their lengths and the beats leaving each landing buffer
+    input logic                   i_h_grant,
+    input logic [BURST_LEN_W-1:0] i_h_len,
+    input logic                   i_h_done,
+    input logic                   i_y_grant,
+    input logic [BURST_LEN_W-1:0] i_y_len,
+    input logic                   i_y_done
+);
+
+  logic ar_done;
+  logic r_end;
+  logic aw_done;
+  logic w_done;
+  logic b_done;
+
+  assign ar_done = i_arvalid && i_arready;
+  assign r_end   = i_rvalid && i_rready && i_rlast;
+  assign aw_done = i_awvalid && i_awready;
+  assign w_done  = i_wvalid && i_wready;
+  assign b_done  = i_bvalid && i_bready;
+
+  // Port counts, W lengths in address order, LLR bursts per job, landing beats
+  int unsigned                 reads;
+  int unsigned                 writes;
+  int unsigned                 statuses;
+  int unsigned                 w_beat;
+  logic                        aw_shown_r;
+  logic                        ar_shown_r;
+  logic        [AXI_LEN_W-1:0] w_lens     [        $];
+  int unsigned                 llr_open   [JOB_SLOTS];
+  int unsigned                 llr_beats  [JOB_SLOTS];
+  int unsigned                 h_reserved;
+  int unsigned                 y_reserved;
+  logic                        aw_new;
+  logic        [AXI_LEN_W-1:0] w_len;
+
+  assign aw_new = i_awvalid && !aw_shown_r;
+
+  always_comb begin
+    w_len = i_awlen;
+    if (w_lens.size() > 0) begin
+      w_len = w_lens[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads      <= 0;
+      writes     <= 0;
+      statuses   <= 0;
+      w_beat     <= 0;
+      aw_shown_r <= 1'b0;
+      ar_shown_r <= 1'b0;
+      w_lens.delete();
+    end else begin
+      reads      <= reads + int'(ar_done) - int'(r_end);
+      writes     <= writes + int'(aw_done) - int'(b_done);
+      statuses   <= statuses + int'(i_status_grant) - int'(i_b_status_valid);
+      aw_shown_r <= i_awvalid && !i_awready;
+      ar_shown_r <= i_arvalid && !i_arready;
+      if (aw_new) begin
+        w_lens.push_back(i_awlen);
+      end
+      if (w_done) begin
+        w_beat <= i_wlast ? 0 : w_beat + 1;
+        if (i_wlast) begin
+          void'(w_lens.pop_front());
+        end
+      end
+    end
+  end
+
+  // The readers and the job table are reset with the data path
+  always_ff @(posedge i_clk) begin
+    if (!i_dp_rst_n) begin
+      h_reserved <= 0;
+      y_reserved <= 0;
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        llr_open[s]  <= 0;
+        llr_beats[s] <= 0;
+      end
+    end else begin
+      h_reserved <= h_reserved + (i_h_grant ? int'(i_h_len) : 0) - int'(i_h_done);
+      y_reserved <= y_reserved + (i_y_grant ? int'(i_y_len) : 0) - int'(i_y_done);
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        llr_open[s] <= llr_open[s] + int'(i_llr_grant && (i_llr_slot == SLOT_W'(s))) -
+                       int'(i_b_llr_valid && (i_b_llr_slot == SLOT_W'(s)));
+        if (i_status_grant && (i_oldest == SLOT_W'(s))) begin
+          llr_beats[s] <= 0;
+        end else if (i_llr_grant && (i_llr_slot == SLOT_W'(s))) begin
+          llr_beats[s] <= llr_beats[s] + int'(i_llr_len);
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned ring_distance(
+      logic [RING_IDX_W-1:0] from, logic [RING_IDX_W-1:0] to, logic [RING_IDX_W-1:0] size);
+    return (to >= from) ? int'(to) - int'(from) : int'(to) + int'(size) + 1 - int'(from);
+  endfunction
+
+  // Outstanding limits and the landing buffers
+  a_reads_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reads + int'(i_arvalid) <= READS_OUT_MAX);
+
+  a_writes_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) writes + int'(i_awvalid) <= WRITES_OUT_MAX);
+
+  a_h_landing :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) h_reserved <= H_LAND_BEATS);
+
+  a_y_landing :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) y_reserved <= Y_LAND_BEATS);
+
+  // W behind its address, WLAST on exactly the last beat
+  a_w_after_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wvalid |-> (w_lens.size() > 0) || aw_new);
+
+  a_wlast_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_done |-> (i_wlast == (w_beat == int'(w_len))));
+
+  // Status writes in ring order, after every LLR response of the job and the previous status response
+  a_status_in_ring_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_status_grant |-> (i_status_addr == i_base + BEAT_ADDR_W'(i_tail)));
+
+  a_status_after_llr_responses :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+                   i_status_grant |-> (llr_open[i_oldest] == 0) &&
+                   (!i_legal[i_oldest] || (llr_beats[i_oldest] == int'(i_jobs[i_oldest].llr_beats))));
+
+  a_one_status_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_status_grant |-> (statuses == 0));
+
+  // RING_TAIL moves with a status response only, and stays behind RING_FETCH and RING_HEAD
+  a_retire_on_status_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> i_b_status_valid);
+
+  a_tail_moves_on_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_req)
+                   ##1 !i_soft_req && (i_tail != $past(
+      i_tail
+  )) && (i_size == $past(
+      i_size
+  )) |-> $past(
+      i_retire
+  ));
+
+  a_tail_behind_fetch_and_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_req) ring_distance(
+      i_tail, i_fetch, i_size
+  ) <= ring_distance(
+      i_tail, i_head, i_size
+  ));
+
+  // Every unit pointer stays between the oldest job and the next free entry
+  function automatic logic units_in_table(
+      logic [JOB_PTR_W-1:0] ptrs[6], logic [JOB_PTR_W-1:0] oldest, logic [JOB_PTR_W-1:0] next_free);
+    units_in_table = 1'b1;
+    for (int u = 0; u < 6; u++) begin
+      if (JOB_PTR_W'(ptrs[u] - oldest) > JOB_PTR_W'(next_free - oldest)) begin
+        units_in_table = 1'b0;
+      end
+    end
+  endfunction
+
+  a_units_not_behind_tail :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) units_in_table(
+      i_unit_ptrs, i_retire_ptr, i_alloc_ptr
+  ));
+
+  // No new address during a soft reset, and drained in the clock after the last response
+  a_no_address_in_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_soft_req |-> !(i_arvalid && !ar_shown_r) && !aw_new);
+
+  a_drained_after_last_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_soft_req && (reads == 0) && (writes == 0) && !i_arvalid && !i_awvalid
+                   |-> i_drained);
+
+  a_drained_means_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_drained |-> (reads == 0) && (writes == 0) && !i_arvalid && !i_awvalid &&
+                   (w_lens.size() == 0));
+
+endmodule
