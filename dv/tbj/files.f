@@ -1,4 +1,5 @@
 -f rtl/ank_mimo_j.f
+-f dv/formal/jobdma_sva/files.f
 +incdir+dv/tbj
 dv/tb/tb_pkg.sv
 dv/tb/tb_apb_master.sv

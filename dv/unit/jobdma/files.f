@@ -12,6 +12,8 @@ rtl/ank_job_llrwr.sv
 rtl/ank_job_retire.sv
 rtl/ank_job_axi.sv
 rtl/ank_jobdma.sv
+dv/formal/jobdma_sva/jobdma_sva.sv
+dv/formal/jobdma_sva/jobdma_bind.sv
 +incdir+dv/unit/jobdma
 dv/tb/tb_axis_rules.sv
 dv/tb/tb_axi_mem.sv
