@@ -704,10 +704,12 @@ The ring model checks error responses one channel at a time (descriptor, H,
 y, B), and each model also runs without soft reset, so that the progress check
 cannot lean on the reset's cancel. The models leave out RING_BASE and
 RING_SIZE changes, the 4 KB split of bursts, beat interleaving inside a read
-burst, the VECTORS field and the interrupts. Four planted faults must each be
+burst, the VECTORS field and the interrupts. Five planted faults must each be
 reported: a job without data retiring ahead of an older job (DR5), a status
-response dropped by the drain, a drain that ends before its read data, and a
-burst address issued before its beats are buffered (DR4, found as a hang).
+response dropped by the drain, a drain that ends before its read data, a
+burst address issued before its beats are buffered (DR4, found as a hang) and,
+in the retire model, a status write asked for before the job's last LLR
+response.
 
 The first ring model found that the LLR writer could give the beats of the
 next legal job the LLR address of an illegal job that its pointer had not yet

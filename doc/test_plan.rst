@@ -121,7 +121,24 @@ out_fifo, out_order       no beat lost, duplicated or reordered,      unbounded
                           release bound, credits
 ownership                 the store writes only a FILLING bank        unbounded
 rotate_credit             no admission without a credit               unbounded
+jobdma_axi/limits         at most 16 reads and 16 writes outstanding, unbounded
+                          no address in a soft reset, drained report
+jobdma_axi/wlast          WLAST on exactly the last beat of a burst   unbounded
+jobdma_axi/route          each write response reaches its unit        unbounded
+jobdma_ring               RING_TAIL moves one slot per status         bounded, 14
+                          response in ring order and never passes
+                          RING_FETCH or RING_HEAD, and a status write
+                          follows the job's LLR responses
+jobdma_land               beats in flight and held fit the landing    unbounded
+                          buffer (20 beats), bursts within a page
+jobdma_soft               soft reset ends within SOFT_RESET_CYCLES    unbounded
+                          + 2 clocks of the memory's last answer
 ========================= =========================================== ==============
+
+The DMA proofs run on its units with the rest of the block modelled in the
+harness, and each harness states its assumptions. The same properties are
+concurrent assertions in ``dv/formal/jobdma_sva``, bound into ``ank_jobdma``
+and ``ank_regs`` by the file list there.
 
 Protocol models
 ---------------
