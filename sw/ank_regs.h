@@ -127,4 +127,53 @@
 #define ANK_CFG_RANK_THRESH_SHIFT 0u
 #define ANK_CFG_RANK_THRESH_MASK 0x0000FFFFu
 
+/* Build J: ring registers */
+#define ANK_REG_RING_BASE_LO     0x080u
+#define ANK_REG_RING_BASE_HI     0x084u
+#define ANK_REG_RING_SIZE        0x088u
+#define ANK_REG_RING_HEAD        0x08Cu
+#define ANK_REG_RING_TAIL        0x090u
+#define ANK_REG_RING_CTRL        0x094u
+#define ANK_REG_RING_FETCH       0x098u
+#define ANK_REG_JOB_STATUS       0x09Cu
+
+#define ANK_RING_BASE_LO_MASK    0xFFFFFFC0u
+#define ANK_RING_BASE_HI_MASK    0x000000FFu
+#define ANK_RING_IDX_MASK        0x00000FFFu
+#define ANK_RING_CTRL_ENABLE     0x00000001u
+#define ANK_JOB_STATUS_JOBS_MASK 0x0000000Fu
+#define ANK_JOB_STATUS_BUSY      0x00000100u
+#define ANK_BUILD_J              0x00010000u
+
+/* Build J: descriptor, 64 bytes, little-endian */
+#define ANK_DESC_BYTES           64u
+#define ANK_DESC_H_ADDR          0u
+#define ANK_DESC_Y_ADDR          8u
+#define ANK_DESC_LLR_ADDR        16u
+#define ANK_DESC_MODE            24u
+#define ANK_DESC_QAM             28u
+#define ANK_DESC_N0              32u
+#define ANK_DESC_SIZE            36u
+#define ANK_DESC_RANK_THRESH     40u
+#define ANK_DESC_STATUS          48u
+
+/* Build J: status word at ANK_DESC_STATUS, 64 bits */
+#define ANK_JOB_DONE             0x00000001u
+#define ANK_JOB_ILLEGAL          0x00000002u
+#define ANK_JOB_DESC_ERR         0x00000004u
+#define ANK_JOB_H_ERR            0x00000008u
+#define ANK_JOB_Y_ERR            0x00000010u
+#define ANK_JOB_LLR_ERR          0x00000020u
+#define ANK_JOB_FLAG_RANK        0x00000100u
+#define ANK_JOB_FLAG_ZSAT        0x00000200u
+#define ANK_JOB_FLAG_PEDSAT      0x00000400u
+#define ANK_JOB_FLAG_CLIP        0x00000800u
+#define ANK_JOB_FLAG_PERR        0x00001000u
+#define ANK_JOB_VECTORS_SHIFT    32u
+
+/* Build J: buffer layout */
+#define ANK_H_BEAT_BYTES         64u
+#define ANK_Y_VECTOR_BYTES       16u
+#define ANK_LLR_RECORD_BYTES     32u
+
 #endif /* ANK_REGS_H */
