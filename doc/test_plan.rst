@@ -244,6 +244,20 @@ block_reset     block reset in mid-traffic, an access in its first clock, then
                 traffic
 same_clock      RING_TAIL read back to back while jobs retire, RING_HEAD read
                 in the clock after its write
+illegal_between illegal descriptors between one-tone legal jobs posted together
+                (one, three and two in a row, and one first), at full rate, with
+                AW held until every record is buffered and at random timing, no
+                write in their LLR buffers, status responses in ring order
+status_in_drain soft reset once a status address is accepted, its response at
+                the longest latency, also with its W beat held and for an
+                illegal job: the job retires in the drain, the jobs behind it
+                are cancelled without a status write
+soft_repost     soft reset with descriptor, H and y reads at the longest
+                latency, RING_HEAD moved back or RING_SIZE written in the drain,
+                the same slots posted with new buffers and ENABLE in the first
+                clock after, no access to the cancelled jobs' buffers
+late_llr_b      a job's last LLR response held 2,500 clocks while the next
+                job's bursts go, its status address only after that response
 random          12 rounds of random rings, sizes, latencies, ready rates and
                 errors on fixed seeds
 =============== ================================================================ ========

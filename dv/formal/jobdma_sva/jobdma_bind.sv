@@ -38,6 +38,7 @@ bind ank_jobdma jobdma_sva u_jobdma_sva (
     .i_b_llr_slot    (b_llr_slot),
     .i_b_status_valid(b_status_valid),
     .i_retire        (retire),
+    .i_size_write    (u_regs.write_size),
     .i_h_grant       (h_grant),
     .i_h_len         (h_burst.len),
     .i_h_done        (u_hread.beat_done),

@@ -46,6 +46,7 @@ module jobdma_sva
     input logic [     SLOT_W-1:0] i_b_llr_slot,
     input logic                   i_b_status_valid,
     input logic                   i_retire,
+    input logic                   i_size_write,
 
     // Readers: grants with their lengths and the beats leaving each landing buffer
     input logic                   i_h_grant,
@@ -189,9 +190,9 @@ module jobdma_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_req)
                    ##1 !i_soft_req && (i_tail != $past(
       i_tail
-  )) && (i_size == $past(
-      i_size
-  )) |-> $past(
+  )) && !$past(
+      i_size_write
+  ) |-> $past(
       i_retire
   ));
 

@@ -902,6 +902,580 @@ task automatic test_one_slot();
   finish_test();
 endtask
 
+// Helpers of the ring corner tests below
+
+// Beats that must keep their contents, by address
+beat_t kept_beats[longint unsigned];
+
+function automatic void keep_beats(input addr_t first, input int beats);
+  addr_t addr;
+  for (int b = 0; b < beats; b++) begin
+    addr = first + addr_t'(b * BEAT_BYTES);
+    kept_beats[longint'(addr)] = u_mem.peek_beat(addr);
+  end
+endfunction
+
+function automatic void check_kept(input string what);
+  int changed = 0;
+  foreach (kept_beats[a]) begin
+    if (u_mem.peek_beat(addr_t'(a)) !== kept_beats[a]) begin
+      if (changed < 4) fail($sformatf("%s: beat at 0x%0h changed", what, a));
+      changed++;
+    end
+  end
+  check(changed == 0, $sformatf("%s: %0d of %0d beats changed", what, changed, kept_beats.size()));
+  kept_beats.delete();
+endfunction
+
+// LLR buffer of a job without data, with the guard beats around it
+function automatic void check_llr_untouched(input int j, input string what);
+  addr_t addr;
+  int    changed = 0;
+  for (int b = -1; b <= jobs[j].llr_beats; b++) begin
+    addr = addr_t'(longint'(jobs[j].llr_addr) + longint'(b) * BEAT_BYTES);
+    if (u_mem.peek_beat(addr) !== sentinel(addr)) changed++;
+  end
+  check(changed == 0, $sformatf(
+        "%s: job %0d (slot %0d): %0d beats of its LLR buffer at 0x%0h written",
+        what,
+        j,
+        jobs[j].slot,
+        changed,
+        jobs[j].llr_addr
+        ));
+endfunction
+
+// Buffers of cancelled jobs, which no address may touch once software owns them
+typedef struct {
+  addr_t lo;
+  addr_t hi;
+} span_t;
+
+span_t stale_spans[$];
+bit    stale_watch = 1'b0;
+
+function automatic void add_stale(input addr_t lo, input int beats);
+  span_t span;
+  span.lo = lo;
+  span.hi = lo + addr_t'(beats * BEAT_BYTES);
+  stale_spans.push_back(span);
+endfunction
+
+function automatic bit hits_stale(input addr_t addr, input logic [AXI_LEN_W-1:0] len);
+  addr_t last = addr + addr_t'(BEAT_BYTES) * (addr_t'(len) + addr_t'(1));
+  foreach (stale_spans[i]) begin
+    if (addr < stale_spans[i].hi && last > stale_spans[i].lo) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+always @(posedge clk) begin
+  if (stale_watch && rst_n) begin
+    if (arvalid === 1'b1 && arready && hits_stale(araddr, arlen)) begin
+      fail($sformatf("read at 0x%0h of a cancelled job's buffer", araddr));
+    end
+    if (awvalid === 1'b1 && awready && hits_stale(awaddr, awlen)) begin
+      fail($sformatf("write at 0x%0h into a cancelled job's buffer", awaddr));
+    end
+  end
+end
+
+function automatic bit status_accepted(input int j);
+  foreach (b_wait[i]) begin
+    if (b_wait[i].kind == KIND_STATUS && b_wait[i].job == j) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic bit owes_w(input int j);
+  foreach (w_owed[i]) begin
+    if (w_owed[i].job == j) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic bit status_untouched(input int j);
+  return u_mem.peek_u64(jobs[j].desc_addr + addr_t'(DESC_STATUS)) == (STATUS_SENTINEL | 64'(j));
+endfunction
+
+// Every LLR beat of the job sent on W
+function automatic bit llr_sent(input int j);
+  return jobs[j].llr_aw_beats == jobs[j].llr_beats && !owes_w(j);
+endfunction
+
+// Read beats the memory still owes
+function automatic int reads_owed();
+  int beats = 0;
+  for (int id = 0; id < 3; id++) begin
+    foreach (read_bursts[id][i]) beats += read_bursts[id][i].beats - read_bursts[id][i].done;
+  end
+  return beats;
+endfunction
+
+// Burst whose address the monitor has seen presented and whose W beats are
+// all taken
+function automatic bit w_done_at(input addr_t addr);
+  bit shown = 1'b0;
+  foreach (aw_shown[i]) begin
+    if (aw_shown[i].addr == addr) shown = 1'b1;
+  end
+  foreach (w_owed[i]) begin
+    if (w_owed[i].addr == addr) return 1'b0;
+  end
+  return shown;
+endfunction
+
+// Illegal kinds whose LLR address is still a valid buffer
+function automatic settings_t illegal_with_buffer();
+  int kinds[8] = '{0, 1, 2, 3, 4, 5, 7, 8};
+  return illegal_settings(kinds[$urandom%8]);
+endfunction
+
+// Illegal descriptors between short legal jobs, each group posted by one
+// RING_HEAD write. Timing 0 runs everything at full rate against a short
+// latency, timing 1 holds AW until the last legal job's records are all in
+// the write buffer, and timing 2 keeps the default random timing.
+task automatic test_illegal_between();
+  string       patterns              [3] = '{"LIL", "LIIILIIL", "ILIL"};
+  int          round_pattern         [7] = '{0, 0, 0, 1, 1, 2, 2};
+  int          round_timing          [7] = '{0, 1, 2, 1, 2, 0, 1};
+  int unsigned qrd_saved = qrd_delay;
+  int unsigned llr_saved = llr_delay;
+  settings_t   list                  [$];
+  int          ids                   [$];
+  string       pattern;
+  int          last_legal;
+  int          guard;
+  int          target = 0;
+
+  begin_test("illegal_between");
+  setup_ring(addr_t'(40'hD0_0000_0000), 16);
+  set_enable(1'b1);
+  foreach (round_pattern[r]) begin
+    pattern = patterns[round_pattern[r]];
+
+    // Timing of the round
+    u_mem.base_latency = 200;
+    u_mem.extra_latency = 40;
+    u_mem.pct_ar = 80;
+    u_mem.pct_r = 80;
+    u_mem.pct_aw = 80;
+    u_mem.pct_w = 80;
+    u_mem.pct_b = 80;
+    pct_h = 80;
+    pct_y = 80;
+    pct_llr = 80;
+    qrd_delay = qrd_saved;
+    llr_delay = llr_saved;
+    if (round_timing[r] != 2) begin
+      qrd_delay = 0;
+      llr_delay = 0;
+      pct_h = 100;
+      pct_y = 100;
+      pct_llr = 100;
+      u_mem.pct_ar = 100;
+      u_mem.pct_r = 100;
+      u_mem.pct_w = 100;
+      u_mem.pct_b = 100;
+      u_mem.pct_aw = (round_timing[r] == 1) ? 0 : 100;
+    end
+    if (round_timing[r] == 0) begin
+      u_mem.base_latency  = 4;
+      u_mem.extra_latency = 0;
+    end
+
+    // Jobs of one tone, the first of them 1 x 1
+    list.delete();
+    for (int i = 0; i < pattern.len(); i++) begin
+      if (pattern[i] == "I") list.push_back(illegal_with_buffer());
+      else if (i == 0) list.push_back(sized(1, 1));
+      else list.push_back(sized(1, 1 + $urandom % 3));
+    end
+    post_jobs(list, ids);
+    last_legal = -1;
+    foreach (ids[i]) begin
+      check(jobs[ids[i]].legal == (pattern[i] == "L"), $sformatf(
+            "%s: job %0d legal %0b, pattern %s", pattern, ids[i], jobs[ids[i]].legal, pattern));
+      if (jobs[ids[i]].legal) last_legal = ids[i];
+    end
+
+    // Timing 1: every record of the group buffered before any write address
+    if (round_timing[r] == 1) begin
+      guard = 0;
+      while (jobs[last_legal].llr_in < jobs[last_legal].vectors && guard < 20000) begin
+        @(negedge clk);
+        guard++;
+      end
+      check(jobs[last_legal].llr_in == jobs[last_legal].vectors, $sformatf(
+            "%s: last legal job's records not buffered while AW was held", pattern));
+      u_mem.pct_aw = 100;
+    end
+
+    target += ids.size();
+    wait_for(target, $sformatf("illegal_between %s", pattern));
+
+    // Nothing in the illegal jobs' buffers, status responses in ring order
+    foreach (ids[i]) begin
+      if (!jobs[ids[i]].legal) check_llr_untouched(ids[i], pattern);
+      else
+        check(jobs[ids[i]].llr_aw_beats == jobs[ids[i]].llr_beats, $sformatf(
+              "%s: job %0d: %0d of %0d LLR beats written at its LLR_ADDR",
+              pattern,
+              ids[i],
+              jobs[ids[i]].llr_aw_beats,
+              jobs[ids[i]].llr_beats
+              ));
+      if (i > 0) begin
+        check(jobs[ids[i]].status_b_cycle > jobs[ids[i-1]].status_b_cycle, $sformatf(
+              "%s: status of job %0d answered before that of job %0d", pattern, ids[i], ids[i-1]));
+      end
+    end
+  end
+  qrd_delay = qrd_saved;
+  llr_delay = llr_saved;
+  check_rest("illegal_between");
+  finish_test();
+endtask
+
+// SOFT_RESET once a status write's address is accepted, with its response at
+// the longest latency. The response comes in the drain and retires the job,
+// and the jobs behind it are cancelled without a status write. Round 1 also
+// holds the status W beat until the drain, round 2 retires an illegal job.
+task automatic test_status_in_drain();
+  settings_t list        [$];
+  int        ids         [$];
+  int        more        [$];
+  int        a;
+  int        guard;
+  int        status_mark;
+
+  begin_test("status_in_drain");
+  setup_ring(addr_t'(40'hD1_0000_0000), 8);
+  for (int round = 0; round < 3; round++) begin
+    u_mem.base_latency  = 200;
+    u_mem.extra_latency = 300;
+    u_mem.extra_fixed   = 1'b1;
+    list.delete();
+    list.push_back(round == 2 ? illegal_with_buffer() : sized(2, 2));
+    list.push_back(legal_settings(N_ANT, KCODES - 1, 64, 8));
+    post_jobs(list, ids);
+    set_enable(1'b1);
+    a = ids[0];
+
+    // Round 1: W held from the job's last LLR beat on
+    guard = 0;
+    if (round == 1) begin
+      while (guard < 50000) begin
+        if (llr_sent(a)) break;
+        @(negedge clk);
+        guard++;
+      end
+      u_mem.pct_w = 0;
+    end
+    while (guard < 50000) begin
+      if (status_accepted(a) || jobs[a].status_b) break;
+      @(negedge clk);
+      guard++;
+    end
+    check(status_accepted(a), $sformatf(
+          "round %0d: status address of job %0d not accepted", round, a));
+
+    // Two more jobs, and their read data held so the drain outlasts the
+    // status response
+    list.delete();
+    list.push_back(sized(16, 4));
+    list.push_back(sized(4, 4));
+    post_jobs(list, more);
+    ids   = {ids, more};
+    guard = 0;
+    while (reads_owed() < 2 && guard < 100) begin
+      @(negedge clk);
+      guard++;
+    end
+    u_mem.pct_r = 0;
+    if (round == 1) check(owes_w(a), "round 1: status W beat taken before the soft reset");
+    status_mark = status_writes;
+    soft_reset();
+    u_mem.pct_w = 80;
+    check(!jobs[a].status_b && reads_out > 0, $sformatf(
+          "round %0d: set-up: status response %0b, %0d reads outstanding at the soft reset",
+          round,
+          jobs[a].status_b,
+          reads_out
+          ));
+    guard = 0;
+    while (!jobs[a].status_b && soft_req && guard < 5000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(jobs[a].status_b && soft_req && !soft_rst, $sformatf(
+          "round %0d: status response not in the drain", round));
+    clocks(JOB_DONE_SLACK + 1);
+    check(jobs[a].retired, $sformatf(
+          "round %0d: job %0d not retired by its response in the drain", round, a));
+    check(
+        tail_model == (jobs[a].slot + 1) % ring_n, $sformatf(
+        "round %0d: tail %0d after job %0d in slot %0d retired", round, tail_model, a, jobs[a].slot
+        ));
+    rd_tail($sformatf("round %0d: RING_TAIL in the drain", round));
+    u_mem.pct_r = 80;
+    wait_soft_end();
+
+    // The later jobs are cancelled
+    rd_expect(A_TAIL, 32'(head_reg), $sformatf("round %0d: RING_TAIL after the soft reset", round));
+    clocks(600);
+    check(status_writes == status_mark, $sformatf(
+          "round %0d: %0d status writes after the soft reset", round, status_writes - status_mark));
+    for (int i = 1; i < ids.size(); i++) begin
+      check(jobs[ids[i]].cancelled && !jobs[ids[i]].status_aw, $sformatf(
+            "round %0d: job %0d not cancelled or its status written", round, ids[i]));
+      check(status_untouched(ids[i]), $sformatf(
+            "round %0d: status of cancelled job %0d written", round, ids[i]));
+    end
+  end
+
+  // The ring runs again
+  u_mem.extra_fixed   = 1'b0;
+  u_mem.extra_latency = 40;
+  list.delete();
+  list.push_back(sized(6, 2));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(retired_count + 1, "status_in_drain last job");
+  check_rest("status_in_drain");
+  finish_test();
+endtask
+
+// Soft reset with descriptor, H and y reads at the longest latency, then the
+// same slots posted again with new buffers and ENABLE written in the first
+// clock after the soft reset. Round 0 moves RING_HEAD back to the tail
+// during the drain, round 1 writes RING_SIZE in it.
+task automatic test_soft_repost();
+  settings_t list  [$];
+  int        ids   [$];
+  int        old   [$];
+  int        fresh [$];
+  int        first;
+  int        slot;
+  int        guard;
+
+  begin_test("soft_repost");
+  setup_ring(addr_t'(40'hD2_0000_0000), 8);
+  for (int round = 0; round < 2; round++) begin
+    u_mem.base_latency  = 200;
+    u_mem.extra_latency = 40;
+    u_mem.extra_fixed   = 1'b0;
+    if (round == 0) begin
+      list.delete();
+      list.push_back(sized(3, 2));
+      list.push_back(sized(2, 1));
+      post_jobs(list, ids);
+      set_enable(1'b1);
+      wait_for(2, "soft_repost first jobs");
+    end else begin
+      check_rest("soft_repost round 0");
+      set_enable(1'b0);
+      wr_expect(A_SIZE, 32'(ring_n - 1), 1'b0, "RING_SIZE with the ring idle");
+      head_reg = 0;
+      tail_model = 0;
+      fetch_model = 0;
+      set_enable(1'b1);
+    end
+    first = head_reg;
+
+    // Two jobs reading H and y, then two more whose descriptors are in flight
+    u_mem.extra_latency = 300;
+    u_mem.extra_fixed = 1'b1;
+    list.delete();
+    list.push_back(legal_settings(N_ANT, KCODES - 1, 64, 4));
+    list.push_back(sized(32, 4));
+    post_jobs(list, old);
+    guard = 0;
+    while (!(read_bursts[KIND_H].size() != 0 && read_bursts[KIND_Y].size() != 0) &&
+           guard < 20000) begin
+      @(negedge clk);
+      guard++;
+    end
+    list.delete();
+    list.push_back(sized(8, 2));
+    list.push_back(sized(4, 3));
+    post_jobs(list, ids);
+    old = {old, ids};
+    while (!(read_bursts[KIND_DESC].size() != 0 && read_bursts[KIND_H].size() != 0 &&
+             read_bursts[KIND_Y].size() != 0) && guard < 20000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(
+        read_bursts[KIND_DESC].size() != 0 && read_bursts[KIND_H].size() != 0 &&
+              read_bursts[KIND_Y].size() != 0,
+        $sformatf(
+        "round %0d: %0d descriptor, %0d H and %0d y reads outstanding at the soft reset",
+        round,
+        read_bursts[KIND_DESC].size(),
+        read_bursts[KIND_H].size(),
+        read_bursts[KIND_Y].size()
+        ));
+    soft_reset();
+    if (round == 0) begin
+      wr_expect(A_HEAD, 32'(first), 1'b0, "RING_HEAD back to the tail during the drain");
+    end else begin
+      wr_expect(A_SIZE, 32'(ring_n - 1), 1'b0, "RING_SIZE during the drain");
+      head_reg = 0;
+      tail_model = 0;
+      fetch_model = 0;
+    end
+    check(soft_req && reads_out > 0, $sformatf("round %0d: drain ended too early", round));
+    wait_soft_end();
+
+    // Software owns the cancelled jobs' buffers from this clock on
+    foreach (old[i]) begin
+      check(jobs[old[i]].cancelled, $sformatf("round %0d: job %0d not cancelled", round, old[i]));
+      add_stale(addr_t'(jobs[old[i]].h_addr), jobs[old[i]].h_beats);
+      add_stale(addr_t'(jobs[old[i]].y_addr), jobs[old[i]].y_beats);
+      add_stale(addr_t'(jobs[old[i]].llr_addr) - addr_t'(BEAT_BYTES), jobs[old[i]].llr_beats + 2);
+      keep_beats(addr_t'(jobs[old[i]].llr_addr) - addr_t'(BEAT_BYTES), jobs[old[i]].llr_beats + 2);
+    end
+    stale_watch = 1'b1;
+    u_mem.extra_fixed = 1'b0;
+    u_mem.extra_latency = 40;
+    list.delete();
+    list.push_back(sized(5, 3));
+    list.push_back(sized(20, 2));
+    list.push_back(sized(1, 1));
+    list.push_back(sized(12, 4));
+    fresh.delete();
+    slot = first;
+    foreach (list[i]) begin
+      fresh.push_back(post(list[i], slot));
+      slot = (slot + 1) % ring_n;
+    end
+    set_enable(1'b1);
+    set_head(slot);
+    wait_for(retired_count + fresh.size(), $sformatf("soft_repost round %0d", round));
+    foreach (fresh[i]) begin
+      check(jobs[fresh[i]].slot == jobs[old[i]].slot && jobs[fresh[i]].retired, $sformatf(
+            "round %0d: job %0d in slot %0d, cancelled job %0d in slot %0d",
+            round,
+            fresh[i],
+            jobs[fresh[i]].slot,
+            old[i],
+            jobs[old[i]].slot
+            ));
+    end
+    check_kept($sformatf("round %0d: cancelled jobs' LLR buffers", round));
+    stale_watch = 1'b0;
+    stale_spans.delete();
+  end
+  check_rest("soft_repost");
+  finish_test();
+endtask
+
+// The last LLR response of a job held long while the next job's bursts go.
+// AW is let through one address at a time, and the job's last LLR burst
+// gets its address accepted only after all its W beats, so its response
+// alone takes the long latency.
+task automatic test_late_llr_b();
+  localparam int unsigned LATE = 2500;
+  settings_t list        [$];
+  int        ids         [$];
+  int        a;
+  int        b;
+  addr_t     last_burst;
+  int        offset;
+  int        guard;
+  bit        released;
+  longint    b_seen;
+  longint    status_seen;
+  int        next_beats;
+  int        log_mark;
+  bit        found;
+
+  begin_test("late_llr_b");
+  setup_ring(addr_t'(40'hD3_0000_0000), 8);
+  set_enable(1'b1);
+  for (int round = 0; round < 2; round++) begin
+    u_mem.base_latency = 200;
+    u_mem.extra_latency = 40;
+    u_mem.pct_aw = 0;
+    list.delete();
+    list.push_back(round == 0 ? sized(20, 3) : sized(1, 1));
+    list.push_back(round == 0 ? legal_settings(N_ANT, KCODES - 1, 32, 8) : sized(24, 6));
+    post_jobs(list, ids);
+    a = ids[0];
+    b = ids[1];
+    log_mark = u_mem.write_log.size();
+    offset = 0;
+    while (offset < jobs[a].llr_beats) begin
+      last_burst = addr_t'(jobs[a].llr_addr) + addr_t'(offset * BEAT_BYTES);
+      offset += burst_beats(last_burst, jobs[a].llr_beats - offset);
+    end
+
+    // One AW acceptance at a time until the last burst is through
+    released = 1'b0;
+    guard = 0;
+    while (!released && guard < 50000) begin
+      @(negedge clk);
+      guard++;
+      if (awvalid === 1'b1 && (awaddr != last_burst || w_done_at(last_burst))) begin
+        if (awaddr == last_burst) begin
+          u_mem.pct_ar = 0;
+          clocks(2);
+          u_mem.base_latency = LATE;
+          released = 1'b1;
+        end
+        u_mem.pct_aw = 100;
+        @(negedge clk);
+        u_mem.pct_aw = 0;
+        @(negedge clk);
+        u_mem.base_latency = 200;
+        u_mem.pct_ar = 80;
+      end
+    end
+    u_mem.pct_aw = 80;
+    check(released, $sformatf("round %0d: last LLR burst of job %0d never presented", round, a));
+
+    // Its response, then its status address
+    b_seen = -1;
+    status_seen = -1;
+    next_beats = 0;
+    guard = 0;
+    while (status_seen < 0 && guard < 50000) begin
+      @(negedge clk);
+      guard++;
+      if (b_seen < 0 && jobs[a].llr_b_beats == jobs[a].llr_beats) begin
+        b_seen = longint'(cycle);
+        next_beats = jobs[b].llr_aw_beats;
+      end
+      if (status_seen < 0 && jobs[a].status_aw) status_seen = longint'(cycle);
+    end
+    check(b_seen >= 0 && status_seen > b_seen, $sformatf(
+          "round %0d: job %0d: last LLR response at %0d, status address at %0d",
+          round,
+          a,
+          b_seen,
+          status_seen
+          ));
+    found = 1'b0;
+    for (int i = log_mark; i < u_mem.write_log.size(); i++) begin
+      if (u_mem.write_log[i].addr == last_burst) begin
+        found = 1'b1;
+        check(u_mem.write_log[i].b_cycle - u_mem.write_log[i].aw_cycle >= longint'(LATE), $sformatf(
+              "round %0d: last LLR response came %0d clocks after its address",
+              round,
+              u_mem.write_log[i].b_cycle - u_mem.write_log[i].aw_cycle
+              ));
+      end
+    end
+    check(found, $sformatf("round %0d: no response logged for the last LLR burst", round));
+    check(next_beats > 0, $sformatf(
+          "round %0d: job %0d wrote no LLR burst while job %0d's response was held", round, b, a));
+    wait_for(retired_count + 2, $sformatf("late_llr_b round %0d", round));
+  end
+  check_rest("late_llr_b");
+  finish_test();
+endtask
+
 function automatic bit selected(input string name);
   string item = "";
   if (test_list == "") return 1'b1;
@@ -944,6 +1518,10 @@ initial begin
   if (selected("size_in_drain")) test_size_in_drain();
   if (selected("held_address")) test_held_address();
   if (selected("one_slot")) test_one_slot();
+  if (selected("illegal_between")) test_illegal_between();
+  if (selected("status_in_drain")) test_status_in_drain();
+  if (selected("soft_repost")) test_soft_repost();
+  if (selected("late_llr_b")) test_late_llr_b();
   if (selected("random")) begin
     for (int r = 0; r < int'(random_rounds); r++) test_random(r);
   end
