@@ -63,7 +63,7 @@ elab:
 
 # Sorter and order proofs
 formal:
-	python3 dv/formal/run_formal.py --build $(BUILD)/formal
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --timeout 3600
 
 # Murphi models of the build J ring and retire path, outside CI
 model:

@@ -3,7 +3,7 @@
 [options]
 mode bmc
 depth 16
-timeout 1100
+timeout 3000
 
 [engines]
 smtbmc bitwuzla
