@@ -49,15 +49,17 @@ Findings
      - In build J a soft reset during a half-issued write burst waits forever
        for beats that never come.
      - serious
-     - A write burst is issued only when all its beats are buffered.
-     - build J is not built yet
+     - A write burst is issued only when all its beats are buffered. The
+       soft reset drains issued bursts and outstanding responses before the
+       data path reset.
+     - topj_dr4, DMA unit bench (dr4_write, dr4_read), soft-reset proof
    * - DR5
      - In build J an illegal descriptor behind a long job retires first, so
        software reuses the running job's buffers.
      - serious
      - Jobs retire strictly in ring order, status writes after the previous
        one's response.
-     - build J is not built yet
+     - topj_dr5, DMA unit bench (dr5), ring-order proof (bounded, depth 14), ring model
    * - DR6
      - R rows written in detection order before the later picks are known put
        off-diagonal entries against the wrong symbols (order 2, 3, 0, 1).
@@ -94,14 +96,15 @@ Findings
    * - DR11
      - Build J with six outstanding reads falls behind during every QRD.
      - serious
-     - About 11 reads in flight with y first and landing buffers sized for the
-       peak.
-     - build J is not built yet
+     - Up to 16 reads in flight with y first and landing buffers of 8 KB for
+       each reader.
+     - topj_rate, topj_rate_full (make long)
    * - DR12
      - APB refused during soft reset stalls software polling STATUS.
      - minor
-     - APB stays live and STATUS shows the soft reset.
-     - regs unit bench, top_reset
+     - APB stays live and STATUS shows the soft reset. In build J ring
+       register writes during the soft reset follow the interface's rules.
+     - regs unit benches (both builds), top_reset, topj_dr4, topj_regs
    * - DR13
      - An output FIFO on two alternating one-port banks reads and writes one
        bank in the same clock.
@@ -132,8 +135,7 @@ Findings
      - Soft reset cancels every unretired job, sets RING_TAIL and the fetch
        pointer to RING_HEAD, and keeps fetching off until software enables
        the ring again.
-     - rule in the specification, case in the test plan, build J is not
-       built yet
+     - topj_r3, DMA unit bench (r3)
    * - R4
      - A commit during soft reset is accepted into a queue held empty and
        lost, and the next packet hangs.
