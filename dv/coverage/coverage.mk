@@ -6,4 +6,4 @@ COVERAGE_JOBS ?= 4
 
 coverage:
 	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --seed $(SEED) \
-		--jobs $(COVERAGE_JOBS) $(if $(ONLY),--only $(ONLY))
+		--jobs $(COVERAGE_JOBS) $(if $(ONLY),--only $(ONLY)) $(if $(MERGE_ONLY),--merge-only)
