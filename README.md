@@ -97,7 +97,9 @@ make coverage  # line and branch coverage in Verilator (outside CI)
 ```
 
 `make test` is the test command, and CI runs `bash .ci/run`, which calls lint,
-test, elab and mutants. The simulator, synthesis and the other team tools are
+test, elab and mutants. make model needs the Debian package rumur, which CI
+does not install because the models run outside it. make synth needs
+`FLOW_HOME` to point at OpenROAD-flow-scripts. The simulator, synthesis and the other team tools are
 named only in [tools/](tools/).
 
 ## Measured results
