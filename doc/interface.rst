@@ -4,8 +4,8 @@ Ankogel-MIMO interface
 Build S (``ank_mimo_s``) takes channel matrices and received vectors on two
 AXI4-Stream inputs, returns LLRs on one AXI4-Stream output and is configured
 over APB. Everything runs on ``i_clk``. This document gives what is seen at
-these ports and registers. The number formats are in the specification
-(spec.rst).
+these ports and registers. The number formats are in the detector
+specification.
 
 Ports
 -----
@@ -80,17 +80,20 @@ bits    field     meaning
 31:27   -         zero
 ======= ========= ===============================================
 
-Transfers follow AXI4-Stream: a beat moves when valid and ready are both high.
-``o_llr_tvalid`` and the data hold until accepted. After a stall, a high
+Transfers follow AXI4-Stream, so a beat moves when valid and ready are both
+high. ``o_llr_tvalid`` and the data hold until accepted. After a stall, a high
 ``i_llr_tready`` releases the waiting beat in the same clock and the next
 beat is presented on the next clock.
 
 The two inputs are independent. A source may send the next packet's H while
 the current packet's y is still streaming, which lets the next packet's QRD
-overlap the current packet's detection. H may run at most one packet ahead of
-the y stream's packet. A packet's y beats are held off until its H has been
-decomposed, so a source with one thread must send all of a packet's H before
-its y.
+overlap the current packet's detection. H may run one packet ahead of the y
+stream's packet. A packet's first matrix enters the QRD only when a bank is
+FREE, so the H stream of a packet two ahead stops after at most five beats,
+which fill the ingest pipeline. The first y beat of a packet can be accepted
+from the clock after the packet's first H beat, and the later y beats only
+after its H has been decomposed. A source with one thread must therefore send
+all of a packet's H before its y.
 
 Framing
 -------
@@ -242,7 +245,7 @@ drops ``o_llr_tvalid``. Registers, counters, interrupt state and the settings
 shadow are kept. The stream inputs hold their ready low and the output its
 valid low while the soft reset is in progress. APB stays live, and a commit
 during a soft reset is refused with result 3. Beats of a packet that a soft
-reset cuts off are not resumed: the source starts again with a new packet
+reset cuts off are not resumed. The source starts again with a new packet
 after a new commit.
 
 Idle
@@ -369,7 +372,8 @@ burst whose strobes cover bytes 48 to 55 only.
 bits   field        meaning
 ====== ============ ===========================================================
 0      DONE         always 1
-1      ILLEGAL      the settings or an address were illegal; no data was moved
+1      ILLEGAL      the settings or an address were illegal, and no data was
+                    moved
 2      DESC_ERR     the descriptor read had an error response
 3      H_ERR        an H read had an error response
 4      Y_ERR        a y read had an error response
@@ -396,9 +400,10 @@ so write responses return in the order of the write addresses.
 * Descriptor reads are one beat each.
 * H and y buffers are read in bursts of 16 beats, shorter only at the end of
   the buffer or where a burst would cross a 4 KB boundary. A burst is issued
-  only when its reader's landing buffer has room for all its beats, and at
-  most 16 read bursts are outstanding in all. When several readers could issue
-  in the same clock, y goes first, then H, then descriptors.
+  only when its reader's landing buffer has room for all its beats. At most 8
+  bursts of one reader and 16 read bursts in all are outstanding. When several
+  readers could issue in the same clock, y goes first, then H, then
+  descriptors.
 * LLR bursts follow the same length rule. A burst's address is issued only
   when all its beats are in the write buffer, and its W beats follow in
   address order with ``o_axi_wvalid`` high from the clock its address is first
@@ -406,7 +411,8 @@ so write responses return in the order of the write addresses.
   is later, until its last beat is accepted. A W beat can thus be accepted
   before its address. ``o_axi_wlast`` marks the last beat of every
   burst. At most 16 write bursts, status writes included, wait for their
-  responses.
+  responses. When a status write and an LLR burst could issue in the same
+  clock, the status write goes first.
 * Every valid, once high, stays high with stable payload until accepted.
 * ``o_axi_rready`` and ``o_axi_bready`` are high whenever the block is out of
   reset.
@@ -503,8 +509,8 @@ signal              dir   width  function
 ``o_soft_req``      out   1      high from clock ``A + 1`` until the soft reset ends
 =================== ===== ====== =======================================================
 
-In build S the core ties ``i_dma_drained`` and ``i_ext_err`` high and the
-other two inputs low. The soft reset then keeps the timing of the Resets
+In build S, ``ank_mimo_s`` ties ``i_dma_drained`` and ``i_ext_err`` high and
+the other two inputs low. The soft reset then keeps the timing of the Resets
 section.
 
 Ring registers
@@ -576,8 +582,8 @@ accepted), the W beats of every write burst whose address was issued are
 sent, read data is accepted and dropped and every outstanding response is
 awaited. Once nothing is outstanding the data path is reset for
 ``SOFT_RESET_CYCLES`` clocks as in build S. Every job that has not retired is
-then cancelled: a read of ``RING_TAIL`` or ``RING_FETCH`` set up in any clock
-from the first clock of the data path reset to the end of the soft reset
+then cancelled, so a read of ``RING_TAIL`` or ``RING_FETCH`` set up in any
+clock from the first clock of the data path reset to the end of the soft reset
 returns the value of ``RING_HEAD``. Cancelled jobs get no status write, so
 software owns their descriptors and buffers as soon as the soft reset ends.
 Fetching stays disabled until software sets ENABLE again.
@@ -587,7 +593,7 @@ burst's last beat has been accepted, the soft reset ends within
 ``SOFT_RESET_CYCLES + 2`` clocks. APB stays live throughout. RING_HEAD,
 RING_BASE and RING_SIZE writes during the soft reset take effect, and a new
 RING_HEAD value is also taken by RING_TAIL at the end. A RING_SIZE write
-during the drain starts the cancel at once: from then on RING_TAIL and
+during the drain starts the cancel at once. From then on RING_TAIL and
 RING_FETCH read as RING_HEAD, and a status response that still arrives
 leaves them there and raises no RING_EMPTY event.
 
