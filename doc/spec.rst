@@ -12,7 +12,7 @@ decomposition of the next packet fills the other bank of the store.
 
 This document gives every number that the bit-true model and the RTL must
 share. What is seen at the ports and registers is in the interface
-specification (interface.rst). The algorithm follows the paper "VLSI
+specification. The algorithm follows the paper "VLSI
 architecture of a K-best detector for MIMO-OFDM wireless communication
 systems" (Jian and Shi, Journal of Semiconductors 30(7), 2009), sections 3.2
 and 4.
@@ -35,12 +35,13 @@ The core is parameterized by antenna count, largest constellation and largest
 K. The shipped builds are below. Types in ``ank_pkg`` are sized for the
 largest build, and a smaller build drives the unused fields with zero.
 
-============== ============ ================ ======== =========================
+============== ============ ================ ======== ================================
 build          ``N_ANT``    ``QAM_MAX``      ``KMAX`` use
-============== ============ ================ ======== =========================
-full           4            256-QAM (code 3) 16       make synth, all tests
-small          2            16-QAM (code 1)  4        layout, all tests
-============== ============ ================ ======== =========================
+============== ============ ================ ======== ================================
+full           4            256-QAM (code 3) 16       make synth, full-size tests
+small          2            16-QAM (code 1)  4        layout (not yet run), small-size
+                                                      tests
+============== ============ ================ ======== ================================
 
 The receive antenna count equals ``N_ANT``. A build reads H rows and y
 antennas 0 to ``N_ANT - 1`` only and ignores the others on its ports.
@@ -201,8 +202,8 @@ is below 1.65.
 Stages
 ~~~~~~
 
-Stage ``i`` (0 to ``N_ANT - 1``) picks the pivot ``p_i``: the unpicked
-column of an active stream with the least ``n``, the lowest index on a tie.
+Stage ``i`` (0 to ``N_ANT - 1``) picks as pivot ``p_i`` the unpicked column
+of an active stream with the least ``n``, and the lowest index on a tie.
 When every active column has been picked, the lowest unpicked index is taken,
 so absent streams come last. The stage works on the active row list of
 ``N_ANT + 1`` slots::
@@ -243,8 +244,8 @@ first row holds the folded value. ``L0`` is slot ``i``, which becomes row
 Then the norms of unpicked columns are downdated with the 16-bit values,
 ``n[c] = max(0, n[c] - Re R[i][c]^2 - Im R[i][c]^2)``.
 
-After the last stage, row ``m`` of R is in the detection frame: its diagonal
-``R_mm = R[m][p_m]`` and its entries ``R[m][p_j]`` for ``j > m``. The stream
+After the last stage, row ``m`` of R is in the detection frame. Its diagonal
+is ``R_mm = R[m][p_m]`` and its entries are ``R[m][p_j]`` for ``j > m``. The stream
 detected on row ``m`` is ``perm[m] = p_m``. The rank flag of the tone is set
 when any row ``m < N`` has ``R_mm < RANK_THRESH``.
 
