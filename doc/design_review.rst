@@ -44,7 +44,9 @@ Findings
      - serious
      - Merges keep 16 entries and a halves node merges the two 16-lists. K=4
        and K=8 pass a matching delay.
-     - sorter proof, sorter unit bench, top_kmix
+     - sorter proof on two-valued keys (bounded, depth 18), merge-node
+       proofs (bounded, depth 6), sorter unit bench, top_kmix. The sorter
+       proof on distinct keys stays undecided.
    * - DR4
      - In build J a soft reset during a half-issued write burst waits forever
        for beats that never come.
