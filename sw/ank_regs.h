@@ -143,7 +143,6 @@
 #define ANK_RING_CTRL_ENABLE     0x00000001u
 #define ANK_JOB_STATUS_JOBS_MASK 0x0000000Fu
 #define ANK_JOB_STATUS_BUSY      0x00000100u
-#define ANK_BUILD_J              0x00010000u
 
 /* Build J: descriptor, 64 bytes, little-endian */
 #define ANK_DESC_BYTES           64u
