@@ -176,11 +176,28 @@ bit     event             raised when
 ======= ================= ===========================================================
 
 An event sets its bit at the end of the clock in which it reaches the
-register file. Protocol errors reach it one clock after the faulty beat, so a
-faulty beat transferred in clock ``c`` (valid and ready high) sets PROTO_ERR
-at the end of clock ``c + 1``, and ``o_irq`` and a read of INT_STATUS set up
-in clock ``c + 2`` see it. This holds for every beat, however many errors come
-before it.
+register file. The events that follow a transfer at the ports reach it in the
+clocks below, where ``c`` is the clock of the transfer.
+
+=========================== ============================================ =========
+event                       transfer in clock ``c``                      reaches
+=========================== ============================================ =========
+CTX_TAKEN                   first H beat of a packet                     ``c``
+PROTO_ERR, CNT_PROTO_ERR    faulty beat on either input                  ``c + 1``
+PACKET_DONE, CNT_PACKETS    last LLR beat of a packet                    ``c + 1``
+CNT_VECTORS                 any LLR beat                                 ``c + 1``
+CNT_STALL                   ``o_llr_tvalid`` high and ``i_llr_tready``   ``c + 1``
+                            low
+COMMIT_REFUSED, CNT_REFUSED access clock of the refused COMMIT write     ``c``
+=========================== ============================================ =========
+
+So a faulty beat transferred in clock ``c`` (valid and ready high) sets
+PROTO_ERR at the end of clock ``c + 1``, and ``o_irq`` and a read of
+INT_STATUS set up in clock ``c + 2`` see it. This holds for every beat,
+however many errors come before it. CNT_RANK_DEF, CNT_PED_SAT, CNT_LLR_CLIP
+and CNT_ZSAT count events inside the pipeline, whose clocks are not given
+here. Every count of a packet is in place for a counter read that follows a
+STATUS read with IDLE set.
 
 Writing 1 to an INT_STATUS bit clears it. An event in the access clock of the
 clearing write leaves the bit set, and an event in its setup clock is cleared
@@ -192,11 +209,10 @@ Counters
 
 Counters are 32 bits and stop at their largest value. A counter adds the
 events that reach the register file in a clock at the end of that clock, the
-same clock in which the event's interrupt bit is set, so CNT_PROTO_ERR counts
-a faulty beat of clock ``c`` at the end of clock ``c + 1``. Reading a counter returns its value at
-the start of the read's setup clock and clears it (RC). The events of either
-clock of the read are kept, so a counter read while one event arrives reads 1
-afterwards. Writes to a counter are ignored.
+same clock in which the event's interrupt bit is set. Reading a counter
+returns its value at the start of the read's setup clock and clears it (RC).
+The events of either clock of the read are kept, so a counter read while one
+event arrives reads 1 afterwards. Writes to a counter are ignored.
 
 Protocol errors count one per faulty beat of each stream, so a clock with a
 faulty beat on both streams adds 2, and no count is lost at any error rate.
