@@ -114,14 +114,14 @@ Findings
      - The FIFO uses 1R1W register files.
      - out unit bench, top_stall
    * - R1
-     - The final PED holds N0 sum |s_j|^2 / E_j from the extension rows. Four
+     - The final PED holds ``N0 sum |s_j|^2 / E_j`` from the extension rows. Four
        16-QAM streams with nearly cancelling columns give an LLR of the wrong
        sign above magnitude 2, and a floating-point model of the same
        algorithm shares the error.
      - serious
      - ank_llr subtracts the term, in PED scale, from every final path before
        the minimum search. The floating-point reference LLRs use
-       ||y - Hs||^2 alone.
+       ``||y - Hs||^2`` alone.
      - llr unit bench, model test of the case
    * - R2
      - One surplus y beat pairs every later packet's y with the wrong H, and
