@@ -578,9 +578,12 @@ Interrupt events
 ~~~~~~~~~~~~~~~~
 
 ``RING_TAIL`` advances at the end of the clock in which the status write's
-response is accepted, and JOB_DONE is raised in that clock. RING_EMPTY is raised when
-``RING_TAIL`` advances to equal ``RING_HEAD`` and no fetched job is left.
-BUS_ERR is raised with every error response.
+response is accepted, and JOB_DONE is raised in that clock. RING_EMPTY is
+raised in the same clock when ``RING_TAIL`` advances to equal ``RING_HEAD``
+and no fetched job is left.
+BUS_ERR is raised in the clock after every R beat or B response with an
+error (SLVERR or DECERR), so the bit is set at the end of clock ``c + 1`` for
+a response transferred in clock ``c``.
 
 The counters of build S count the same events in build J. The LLR stream is
 then internal, so CNT_STALL counts the clocks in which the core offers an LLR
