@@ -505,8 +505,9 @@ rotator and layers read only an ACTIVE one. A bank's context is constant from
 its claim to its release. The one exception is the
 rotator's read of Q^H and meta for a packet's first vector, which is issued in
 the clock that takes the bank from READY to ACTIVE. The store drops any write
-to a bank that is not FILLING, and an assertion flags it. ank_llr and ank_out read the
-bank's context until it returns to FREE.
+to a bank that is not FILLING, and an assertion flags it. ank_llr reads the
+bank's context, which holds until the packet's last vector has entered the
+output FIFO. ank_out takes the packet's settings from the vector sideband.
 
 Framing
 -------
