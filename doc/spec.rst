@@ -480,10 +480,11 @@ from the output FIFO, which has 256 entries, more than the vectors in flight
 between admission and the FIFO. The FIFO is a 256-entry 1R1W RAM with a
 two-entry head register in front of the port. A beat written into an empty
 FIFO is presented on tvalid 3 clocks later. Credit returns, bank releases and
-events come one clock after their handshake or write. A K=16 vector takes two consecutive admission
-slots. When ready returns after a stall the FIFO head is presented on the
-next clock, and a full-rate stream resumes without a gap. The release bound is
-therefore one clock.
+events come one clock after their handshake or write. A K=16 vector takes two
+consecutive admission slots. When ready returns after a stall, the waiting
+beat leaves in that clock and the next beat is presented in the clock after,
+so a full-rate stream resumes without a gap. The release bound is therefore
+one clock.
 
 Store ownership
 ---------------
