@@ -253,11 +253,12 @@ bank and pipeline. All ready outputs and ``o_llr_tvalid`` are low while it is
 low. APB transfers are not accepted while it is low. The first access after
 it rises is served normally.
 
-Writing 1 to CTRL.SOFT_RESET resets the data path for the 4 clocks after the
-write's access clock, and then the bit clears itself. Writing it again during
-a soft reset starts the 4 clocks again. STATUS.SOFT_RESET is high for those clocks. It empties the
-context queue, frees both banks, flushes the pipeline and the output FIFO and
-drops ``o_llr_tvalid``. Registers, counters, interrupt state and the settings
+Writing 1 to CTRL.SOFT_RESET resets the data path for the
+``SOFT_RESET_CYCLES`` (4) clocks after the write's access clock, and then the
+bit clears itself. Writing it again during a soft reset starts the 4 clocks
+again. CTRL.SOFT_RESET and STATUS.SOFT_RESET read 1 in a read set up in any of
+those clocks. The soft reset empties the context queue, frees both banks,
+flushes the pipeline and the output FIFO and drops ``o_llr_tvalid``. Registers, counters, interrupt state and the settings
 shadow are kept. The stream inputs hold their ready low and the output its
 valid low while the soft reset is in progress. APB stays live, and a commit
 during a soft reset is refused with result 3. Beats of a packet that a soft
