@@ -570,6 +570,9 @@ Same-clock outcomes
 
 * A read returns the value that the register holds in the read's setup clock.
   A job that retires in that clock shows in the next read of RING_TAIL.
+* Whether a write is refused is decided from ENABLE, BUSY, RING_SIZE and the
+  soft reset state in the write's setup clock. A write that the state of that
+  clock allows lands at the end of its access clock.
 * A RING_HEAD write lands at the end of its access clock. The fetcher compares
   with the old value in that clock and with the new one from the next clock.
 * A job-done, ring-empty or bus-error event and a W1C of the same bit follow
