@@ -186,6 +186,8 @@ def main():
     parser.add_argument("--list", default="dv/tb/tests.txt,dv/tbj/tests.txt",
                         help="comma-separated top-level test lists")
     parser.add_argument("--no-units", action="store_true", help="only the listed top-level tests")
+    parser.add_argument("--files", default="",
+                        help="file list in place of each bench's files.f, such as a netlist's")
     args = parser.parse_args()
 
     sim = os.environ.get("SIM")
@@ -198,6 +200,10 @@ def main():
     tests = [] if args.no_units else unit_tests()
     for listing in args.list.split(","):
         tests += top_tests(ROOT / listing)
+    if args.files:
+        for test in tests:
+            if "case" in test:
+                test["files"] = Path(args.files)
     only = {name for name in args.only.split(",") if name}
     run_model = not args.no_units and (not only or "model" in only)
     if only:
@@ -228,6 +234,9 @@ def main():
         print(f"failed: {name} ({note}), log in {build / name / 'run.log'}")
     print(f"{len(known)} known issues failing, not counted below")
     print(f"test: {len(passed)} passed, {len(failed)} failed")
+    if not results:
+        print("no test ran")
+        return 1
     return 1 if failed else 0
 
 
