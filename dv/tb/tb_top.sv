@@ -74,11 +74,16 @@ module tb_top #(
 
   logic                  irq;
 
-  ank_mimo_s #(
+  // A netlist is built for one parameter set and takes no overrides
+  ank_mimo_s
+`ifndef GATE_LEVEL
+  #(
       .N_ANT  (N_ANT),
       .QAM_MAX(QAM_MAX),
       .KMAX   (KMAX)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_psel      (psel),
@@ -175,6 +180,23 @@ module tb_top #(
   else begin
     quiet_failures++;
     $error("o_irq is X");
+  end
+
+  // Control outputs known in every clock out of reset, on request
+  bit          x_check = 1'b0;
+  int unsigned x_checked = 0;
+  int unsigned x_failures = 0;
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n || !x_check)
+    !$isunknown({h_ready, y_ready, llr_valid, irq, pready, pslverr}))
+    x_checked++;
+  else begin
+    x_failures++;
+    if (x_failures <= 10)
+      $error("X on a control output at clock %0d: H ready %b, y ready %b, LLR valid %b, irq %b, PREADY %b, PSLVERR %b",
+             cycle, $sampled(h_ready), $sampled(y_ready), $sampled(llr_valid), $sampled(irq),
+             $sampled(pready), $sampled(pslverr));
   end
 
   // Checks and results
@@ -1377,6 +1399,7 @@ module tb_top #(
     void'($value$plusargs("rate_total_min=%d", rate_total_min));
     void'($value$plusargs("cover_require=%s", cover_require));
     void'($value$plusargs("irq_exact=%d", irq_exact));
+    void'($value$plusargs("x_check=%d", x_check));
     stall_next = stall_at;
     foreach (cover_names[i]) cover_count[cover_names[i]] = 0;
 
@@ -1415,6 +1438,11 @@ module tb_top #(
 
     report_stats();
     cover_report();
+    if (x_check) begin
+      $display("STAT %s: control outputs checked for X in %0d clocks out of reset, X in %0d",
+               test_name, x_checked + x_failures, x_failures);
+      check(x_checked > 0 && x_failures == 0, "control outputs known in every clock out of reset");
+    end
     failed += u_h_rules.failures + u_y_rules.failures + u_llr_rules.failures + quiet_failures;
     failed += irq_mismatches;
     $display("RESULT: %0d passed, %0d failed", passed, failed);
