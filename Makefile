@@ -9,6 +9,7 @@ JOBS   ?= $(shell nproc)
 
 include tools/tools.mk
 include tools/targets.mk
+include tools/gatesim.mk
 include dv/coverage/coverage.mk
 
 # The build J tests start their own top from a random state
