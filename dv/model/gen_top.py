@@ -23,7 +23,7 @@ FULL_SCALE = 32767
 H_TUSER_MASK = (1 << 10) - 1
 Y_TUSER_MASK = (1 << 22) - 1
 
-CASE_KEYS = {"name", "seed", "build", "comment", "packets", "schedule", "random", "budget"}
+CASE_KEYS = {"name", "seed", "build", "comment", "packets", "schedule", "random", "budget", "accuracy"}
 PACKET_KEYS = {
     "streams", "qam", "k", "std", "clip", "rank_thresh", "tones", "symbols", "snr_db", "n0reg",
     "noise", "h_scale", "y_gain", "channel", "zero_tone", "singular_cols", "singular_eps", "perm",
@@ -214,14 +214,17 @@ def build_packet(spec, rng, antennas_qam_k):
 
     # y beats, all tones of a symbol together
     y_beats = []
+    sent = []
     gain = spec.get("y_gain", 1.0)
     noisy = spec.get("noise", True)
     for symbol in range(settings.symbols):
         for t, h in enumerate(hs):
             x = np.zeros(4, dtype=complex)
+            indices = [0] * 8
             for j in range(settings.nstreams):
                 levels = pam_levels(settings.qam[j])
                 s = 2 * rng.integers(0, levels, 2) - (levels - 1)
+                indices[2 * j:2 * j + 2] = [int(v + levels - 1) // 2 for v in s]
                 x[j] = (s[0] + 1j * s[1]) * COL_SCALE[settings.qam[j]] / 65536.0
             y = h @ x * gain
             if noisy:
@@ -232,6 +235,7 @@ def build_packet(spec, rng, antennas_qam_k):
             y_im = np.clip(np.round(y.imag), -32768, 32767).astype(np.int64)
             tuser = (symbol << 10) | t
             y_beats.append(framing.Beat(framing.y_beat_of(y_re, y_im), tuser, 0))
+            sent.append(indices)
     y_beats[-1].tlast = 1
     y_faults = [f for f in faults if f["stream"] == "y"]
     y_beats = apply_faults(y_beats, y_faults, settings.tones * settings.symbols, framing.y_index,
@@ -245,7 +249,7 @@ def build_packet(spec, rng, antennas_qam_k):
             marks[t] |= 1 << NOTE_SINGULAR
         elif kind == "near_singular":
             marks[t] |= 1 << NOTE_NEAR_SINGULAR
-    return settings, h_beats, y_beats, marks
+    return settings, h_beats, y_beats, marks, sent
 
 
 def error_beats(beats, counts, tones, index):
@@ -334,13 +338,17 @@ def generate(case, out_dir):
     h_beats = []
     y_beats = []
     tone_marks = []
+    symbols = []
     for spec in case["packets"]:
-        settings, h, y, marks = build_packet(spec, rng, limits)
+        settings, h, y, marks, indices = build_packet(spec, rng, limits)
         packets.append(settings)
         sent.append((len(h), len(y)))
         h_beats += h
         y_beats += y
         tone_marks.append(marks)
+        symbols += indices
+    if case.get("accuracy") and any(spec.get("faults") for spec in case["packets"]):
+        raise ValueError("an accuracy case sends every y beat as drawn, so it takes no faults")
 
     # A reset between segments restarts the framing of both streams
     segments = [len(packets)]
@@ -409,6 +417,10 @@ def generate(case, out_dir):
             f.write(f"y {place}\n")
     if "schedule" in case:
         write_schedule(os.path.join(out_dir, "schedule.txt"), case)
+    if case.get("accuracy"):
+        with open(os.path.join(out_dir, "sent.txt"), "w") as f:
+            for indices in symbols:
+                f.write(" ".join(str(v) for v in indices) + "\n")
     return results
 
 

@@ -386,7 +386,7 @@ class SmallTop(unittest.TestCase):
     def test_spare_rows_are_not_read(self):
         # Noise in H rows 2 and 3 and on y antennas 2 and 3 changes no output bit
         spec = dict(self.CASE["packets"][0], spare_rows=True)
-        settings, h, y, _ = gen_top.build_packet(spec, np.random.default_rng(5), gen_top.BUILDS["small"])
+        settings, h, y, _, _ = gen_top.build_packet(spec, np.random.default_rng(5), gen_top.BUILDS["small"])
         h_rows = sum(0xFFFFFFFF << (32 * slot) for slot in (0, 1, 4, 5))
         y_rows = (1 << 64) - 1
         self.assertTrue(all(b.tdata & ~h_rows for b in h) and all(b.tdata & ~y_rows for b in y))
