@@ -31,6 +31,8 @@ module tb_top #(
   int unsigned     rate_total_min = 0;
   string           cover_require = "";
   bit              irq_exact = 0;
+  string           llr_dump = "";
+  int              llr_dump_fd = 0;
 
   // Clock and reset
   logic            clk = 1'b0;
@@ -721,6 +723,8 @@ module tb_top #(
       seen.user = llr_user;
       seen.last = llr_last;
       score_beat(seen);
+      if (llr_dump_fd != 0)
+        $fdisplay(llr_dump_fd, "%064h %08h %08h %0h", seen.data, seen.keep, seen.user, seen.last);
       out_beats++;
       total_vectors++;
       if (llr_last) begin
@@ -1377,6 +1381,7 @@ module tb_top #(
     void'($value$plusargs("rate_total_min=%d", rate_total_min));
     void'($value$plusargs("cover_require=%s", cover_require));
     void'($value$plusargs("irq_exact=%d", irq_exact));
+    void'($value$plusargs("llr_dump=%s", llr_dump));
     stall_next = stall_at;
     foreach (cover_names[i]) cover_count[cover_names[i]] = 0;
 
@@ -1388,6 +1393,12 @@ module tb_top #(
              y_gap, ready_pct);
     load_vectors();
     aim_sources(0, packets.size() - 1);
+
+    // Every accepted LLR beat as seen at the port, for the accuracy figures
+    if (llr_dump != "") begin
+      llr_dump_fd = $fopen({vecdir, "/", llr_dump}, "w");
+      if (llr_dump_fd == 0) $fatal(1, "cannot write %s/%s", vecdir, llr_dump);
+    end
     // A small-build case runs the flow of the full-build test it is named after
     if (test_name.len() > 10 && test_name.substr(0, 9) == "top_small_")
       test_name = {"top_", test_name.substr(10, test_name.len() - 1)};
@@ -1408,7 +1419,7 @@ module tb_top #(
       "top_proto_both": test_proto_both();
       "top_random": test_random();
       "top_stall", "top_dr2", "top_dr6", "top_dr7", "top_dr8", "top_dr9", "top_kmix", "top_rate",
-      "top_rate_full", "top_spare":
+      "top_rate_full", "top_spare", "top_accuracy":
       test_stream();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -1417,6 +1428,7 @@ module tb_top #(
     cover_report();
     failed += u_h_rules.failures + u_y_rules.failures + u_llr_rules.failures + quiet_failures;
     failed += irq_mismatches;
+    if (llr_dump_fd != 0) $fclose(llr_dump_fd);
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
   end
