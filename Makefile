@@ -51,9 +51,10 @@ long:
 		--build $(BUILD)/long --seed $(SEED) --no-units \
 		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200
 
-# Error-rate and LLR agreement targets on the models, outside CI
+# Error-rate and LLR agreement targets on the RTL, outside CI. SNR=dB skips the search.
 accuracy:
-	python3 dv/model/accuracy.py --vectors 200000
+	SIM="$(SIM)" python3 dv/model/accuracy.py --vectors 200000 --jobs $(JOBS) \
+		--build $(BUILD)/accuracy $(if $(SNR),--snr $(SNR))
 
 # Synthesis reads the whole design: no latch, loop, undriven or multiply driven net
 elab:

@@ -35,8 +35,20 @@ top_proto_both   wrong indices on both streams in the same clocks for hundreds
                  clock by clock through W1C writes
 top_random_N     constrained-random run of seed N, with commit races, soft
                  and block resets in mid-traffic and every cover point below
+top_accuracy     error-rate and LLR agreement targets on the LLRs seen at the
+                 output port, one packet of 1,024 tones by 8 symbols
 top_rate_full    throughput target load, outside CI (make long)
 ================ ===============================================================
+
+The error-rate and LLR agreement targets are measured on the RTL by make
+accuracy, outside CI, over 25 packets of 1,024 tones by 8 symbols (204,800
+vectors) of 4x4 64-QAM Rayleigh channels at the SNR where the floating-point
+K=8 model reaches an uncoded BER of 1e-2. Each packet runs through the
+top-level testbench, and the LLRs that it accepted at the output port are
+scored against the floating-point K=8 model and its max-log LLRs. The BER
+ratio must be at most 1.1 and the sign agreement on bits whose float LLR
+magnitude exceeds 2 at least 99.5%. ``top_accuracy`` checks both on one packet
+in make test.
 
 The random runs draw their packets and schedule from the seed with
 ``dv/model/random_case.py``. Five seeds run in CI (one from a random register

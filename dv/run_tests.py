@@ -4,7 +4,8 @@
 A top-level test named CASE@random runs CASE from a random register state.
 Each test list belongs to the bench in its folder (dv/tb for build S, dv/tbj
 for build J). A case whose build is small runs on its bench built with the
-small build's parameters.
+small build's parameters. A case marked accuracy is scored after its
+simulation by dv/model/accuracy.py on the LLR beats the bench saw.
 """
 
 import argparse
@@ -20,6 +21,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
+ACCURACY_RE = re.compile(r"^(RTL BER over float BER [0-9.]+|RTL sign agreement [0-9.]+)", re.M)
+ACCURACY_DUMP = "llr_seen.hex"
 UNITTEST_RE = re.compile(r"^Ran (\d+) tests? in .*\n\n(OK.*|FAILED.*)$", re.M)
 
 
@@ -63,12 +66,18 @@ BUILD_OPTIONS = {"small": "SIM_SMALL"}
 SMALL_BUILD = {"n_ant": 2, "qam_max": 1, "kmax": 4}
 
 
-def case_build(case):
-    """The build a case asks for, by name. A missing or unreadable case fails later."""
+def case_keys(case):
+    """The case's keys. A missing or unreadable case fails later."""
     try:
-        build = json.loads(case.read_text()).get("build", "full")
-    except (OSError, ValueError, AttributeError):
-        return "full"
+        keys = json.loads(case.read_text())
+    except (OSError, ValueError):
+        return {}
+    return keys if isinstance(keys, dict) else {}
+
+
+def case_build(case):
+    """The build a case asks for, by name."""
+    build = case_keys(case).get("build", "full")
     if build == SMALL_BUILD:
         return "small"
     return build if isinstance(build, str) else "unnamed"
@@ -105,6 +114,7 @@ def top_tests(listing):
             "top": top,
             "build": build,
             "args": params + start + [f"+test={case}"] + words[1:],
+            "accuracy": bool(case_keys(case_file).get("accuracy")),
         })
     return tests
 
@@ -142,18 +152,32 @@ def run_sim_test(test, sim, build, seed, timeout):
             return test["name"], "FAIL", "model generation failed", time.time() - start
     cmd = shlex.split(sim) + ["-f", str(test["files"]), "--top", test["top"],
                               "--seed", str(seed), f"+vecdir={out}"] + test["args"]
+    if test.get("accuracy"):
+        (out / ACCURACY_DUMP).unlink(missing_ok=True)
     code = run(cmd, log, timeout)
     text = log.read_text(errors="replace")
     results = RESULT_RE.findall(text)
+
+    # Accuracy figures from the LLRs the bench saw, scored even when a beat mismatched
+    figures = ""
+    accuracy_failed = False
+    if test.get("accuracy"):
+        score = run([sys.executable, str(ROOT / "dv" / "model" / "accuracy.py"), "--score", str(out)],
+                    log, timeout)
+        found = ACCURACY_RE.findall(log.read_text(errors="replace"))
+        figures = ", " + "; ".join(found) if found else ", no accuracy figures"
+        accuracy_failed = score != 0 or len(found) != 2
     elapsed = time.time() - start
     if code != 0:
-        return test["name"], "FAIL", f"exit code {code}", elapsed
+        return test["name"], "FAIL", f"exit code {code}{figures}", elapsed
     if not results:
-        return test["name"], "FAIL", "no RESULT line", elapsed
+        return test["name"], "FAIL", f"no RESULT line{figures}", elapsed
     passed, failed = (int(v) for v in results[-1])
     if failed or passed == 0:
-        return test["name"], "FAIL", f"{passed} passed, {failed} failed", elapsed
-    return test["name"], "PASS", f"{passed} checks", elapsed
+        return test["name"], "FAIL", f"{passed} passed, {failed} failed{figures}", elapsed
+    if accuracy_failed:
+        return test["name"], "FAIL", f"{passed} checks, accuracy missed{figures}", elapsed
+    return test["name"], "PASS", f"{passed} checks{figures}", elapsed
 
 
 def run_model_tests(build, timeout):

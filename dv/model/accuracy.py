@@ -1,27 +1,55 @@
 #!/usr/bin/env python3
-"""BER and LLR sign agreement of the bit-true model against the floating-point model."""
+"""BER and LLR sign agreement of the RTL, or of the bit-true model, against the floating-point model."""
 
 import argparse
+import concurrent.futures
+import json
 import os
+import re
+import shlex
+import subprocess
 import sys
 import time
+from pathlib import Path
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from ankmodel import floating, ingest, kbest, llr, qrd, rotate  # noqa: E402
-from ankmodel.consts import bits_per_dim, pam_levels  # noqa: E402
+from ankmodel import floating, framing, ingest, kbest, llr, qrd, rotate  # noqa: E402
+from ankmodel.consts import K_CODES, bits_per_dim, pam_levels  # noqa: E402
+from ankmodel.fixed import to_signed  # noqa: E402
 
+ROOT = Path(__file__).resolve().parent.parent.parent
 H_SCALE = 2048.0
 BER_TARGET = 1e-2
 BER_RATIO = 1.1
 AGREEMENT = 0.995
 CONFIDENT = 2.0
 
+# The float BER of a run must lie within this factor of BER_TARGET, or the run
+# did not measure at the operating point that the targets name
+OPERATING_SPAN = 2.0
+
+# The RTL run: full build, 4x4 64-QAM, K=8, packets of 1,024 tones by 8 symbols
+FULL_BUILD = (4, 3, 16)
+TONES = 1024
+SYMBOLS = 8
+TEST = "top_accuracy"
+DUMP = "llr_seen.hex"
+RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
+COUNTS = ("vectors", "bits", "float_errors", "rtl_errors", "model_errors", "confident", "agree",
+          "mismatches", "missing", "misplaced", "keep_errors", "clip", "zsat", "ped_sat")
+
 
 def port(values):
     return np.clip(np.round(values), -32768, 32767).astype(np.int64)
+
+
+def n0reg_of(snr_db, nstreams):
+    """CFG_N0 of an SNR, received power per antenna over N0."""
+    n0 = nstreams * H_SCALE ** 2 / 10 ** (snr_db / 10)
+    return max(1, int(round(16 * n0)))
 
 
 def tx_bits(idx, qam, nstreams, std):
@@ -40,10 +68,39 @@ def errors(values, bits):
     return count, total
 
 
+def agreement(reference, values, qam, nstreams):
+    """Bits whose reference LLR exceeds CONFIDENT, and how many of them agree in sign."""
+    confident = 0
+    agree = 0
+    for j in range(nstreams):
+        for d in (0, 1):
+            for b in range(bits_per_dim(qam[j])):
+                if abs(reference[j][d][b]) > CONFIDENT:
+                    confident += 1
+                    agree += (reference[j][d][b] > 0) == (values[j][d][b] > 0)
+    return confident, agree
+
+
+def float_llr(h_port, y_port, decomposition, qam, nstreams, n0, k, std):
+    """Float K-best LLRs of one received vector, [stream][dim][bit]."""
+    qh_f, r_f, perm_f = decomposition
+    z = qh_f[:nstreams] @ y_port
+    paths = floating.kbest(z, r_f, [qam[p] for p in perm_f], nstreams, k)
+    candidates = []
+    for _, row_symbols, _ in paths:
+        cand = [0j] * nstreams
+        for m in range(nstreams):
+            cand[perm_f[m]] = row_symbols[m]
+        candidates.append(cand)
+    metrics = [floating.metric(y_port, h_port, qam, nstreams, c) for c in candidates]
+    return floating.maxlog(candidates, metrics, qam, nstreams, n0, std)
+
+
+# Bit-true model against the float model, without the RTL
+
 def run(vectors, snr_db, qam, nstreams, k, std=0, symbols=8, seed=1, bit_true=True, reference="kbest"):
     rng = np.random.default_rng(seed)
-    n0 = nstreams * H_SCALE ** 2 / 10 ** (snr_db / 10)
-    n0reg = max(1, int(round(16 * n0)))
+    n0reg = n0reg_of(snr_db, nstreams)
     n0 = n0reg / 16
     derived = ingest.derive(n0reg)
     stats = dict(vectors=0, bits=0, float_errors=0, model_errors=0, confident=0, agree=0,
@@ -56,7 +113,7 @@ def run(vectors, snr_db, qam, nstreams, k, std=0, symbols=8, seed=1, bit_true=Tr
         h_port = h_re + 1j * h_im
 
         # One QRD per tone for both models
-        qh_f, r_f, perm_f = floating.sqrd(h_port, qam, nstreams, n0)
+        decomposition = floating.sqrd(h_port, qam, nstreams, n0)
         if bit_true:
             a_re, a_im, x, e_t = ingest.ingest_tone(h_re, h_im, qam, nstreams, derived[0])
             tone = qrd.qrd_tone(a_re, a_im, x, nstreams, 0)
@@ -76,21 +133,10 @@ def run(vectors, snr_db, qam, nstreams, k, std=0, symbols=8, seed=1, bit_true=Tr
             bits = tx_bits(idx, qam, nstreams, std)
 
             # Floating-point model
-            z = qh_f[:nstreams] @ y_port
-            paths = floating.kbest(z, r_f, [qam[p] for p in perm_f], nstreams, k)
-            candidates = []
-            for _, row_symbols, _ in paths:
-                cand = [0j] * nstreams
-                for m in range(nstreams):
-                    cand[perm_f[m]] = row_symbols[m]
-                candidates.append(cand)
-            metrics = [floating.metric(y_port, h_port, qam, nstreams, c) for c in candidates]
-            float_llr = floating.maxlog(candidates, metrics, qam, nstreams, n0, std)
+            reference_llr = float_llr(h_port, y_port, decomposition, qam, nstreams, n0, k, std)
+            count, total = errors(reference_llr, bits)
             if reference == "exact":
-                ref_llr = floating.exact(y_port, h_port, qam, nstreams, n0, std)
-            else:
-                ref_llr = float_llr
-            count, total = errors(float_llr, bits)
+                reference_llr = floating.exact(y_port, h_port, qam, nstreams, n0, std)
             stats["float_errors"] += count
             stats["bits"] += total
             stats["vectors"] += 1
@@ -109,27 +155,366 @@ def run(vectors, snr_db, qam, nstreams, k, std=0, symbols=8, seed=1, bit_true=Tr
             stats["zsat"] += zsat
             stats["ped_sat"] += out.ped_sat
             stats["llr_clip"] += out.llr_clip
-            for j in range(nstreams):
-                for d in (0, 1):
-                    for b in range(bits_per_dim(qam[j])):
-                        if abs(ref_llr[j][d][b]) > CONFIDENT:
-                            stats["confident"] += 1
-                            stats["agree"] += (ref_llr[j][d][b] > 0) == (model_llr[j][d][b] > 0)
+            confident, agree = agreement(reference_llr, model_llr, qam, nstreams)
+            stats["confident"] += confident
+            stats["agree"] += agree
     return stats
 
 
-def find_snr(vectors, qam, nstreams, k, seed):
+def float_ber(snr_db, vectors, qam, nstreams, k, seed, jobs):
+    """Float BER at one SNR, the vectors split over jobs processes with seeds of their own."""
+    parts = [vectors // jobs + (1 if p < vectors % jobs else 0) for p in range(jobs)]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run, count, snr_db, qam, nstreams, k, seed=[seed, p], bit_true=False)
+                   for p, count in enumerate(parts) if count]
+        results = [f.result() for f in futures]
+    return sum(r["float_errors"] for r in results) / sum(r["bits"] for r in results)
+
+
+def find_snr(vectors, qam, nstreams, k, seed, jobs=1):
+    """Bisection on the float BER, then log-linear interpolation between the closest points
+    measured on either side of the target."""
     low, high = 5.0, 45.0
+    above = None
+    below = None
     for _ in range(7):
         mid = (low + high) / 2
-        stats = run(vectors, mid, qam, nstreams, k, seed=seed, bit_true=False)
-        ber = stats["float_errors"] / stats["bits"]
+        ber = float_ber(mid, vectors, qam, nstreams, k, seed, jobs)
         print(f"  {mid:6.2f} dB: float BER {ber:.4g}", flush=True)
         if ber > BER_TARGET:
             low = mid
+            above = (mid, ber)
         else:
             high = mid
-    return (low + high) / 2
+            below = (mid, ber)
+    if above is None or below is None or below[1] <= 0:
+        return (low + high) / 2
+    slope = (np.log(below[1]) - np.log(above[1])) / (below[0] - above[0])
+    return above[0] + (np.log(BER_TARGET) - np.log(above[1])) / slope
+
+
+# RTL run: vectors from the generator, LLRs as the testbench saw them at the port
+
+def read_lines(path):
+    with open(path) as f:
+        return [line.split() for line in f if line.strip()]
+
+
+def packet_settings(words):
+    """Settings of one packets.txt line, decoded as the interface's registers give them."""
+    mode, qam_word, n0reg, size = (int(w, 16) for w in words[:4])
+    nstreams = mode & 0x7
+    return dict(
+        nstreams=nstreams,
+        k=K_CODES[(mode >> 4) & 0x3],
+        std=(mode >> 8) & 0x1,
+        clip=(mode >> 16) & 0x7F,
+        qam=[(qam_word >> (4 * j)) & 0x3 for j in range(4)],
+        n0reg=n0reg,
+        tones=(size & 0x3FF) + 1,
+        symbols=((size >> 16) & 0xFFF) + 1,
+    )
+
+
+def beat_llrs(tdata, qam, nstreams, std):
+    """Signed LLRs of one output beat in LLR units, [stream][dim][bit], by the output bit order."""
+    values = []
+    for j in range(nstreams):
+        q = bits_per_dim(qam[j])
+        per_dim = [[], []]
+        for b in range(q):
+            if std == 0:
+                places = (8 * j + b, 8 * j + q + b)
+            else:
+                places = (8 * j + 2 * b, 8 * j + 2 * b + 1)
+            for d, byte in enumerate(places):
+                per_dim[d].append(to_signed(tdata >> (8 * byte), 8) / 4)
+        values.append(per_dim)
+    return values
+
+
+def keep_of(qam, nstreams):
+    keep = 0
+    for j in range(nstreams):
+        keep |= ((1 << (2 * bits_per_dim(qam[j]))) - 1) << (8 * j)
+    return keep
+
+
+def parse_beat(words):
+    """(tdata, tkeep, tuser, tlast) of a beat line, or None where it holds X or Z."""
+    try:
+        return tuple(int(w, 16) for w in words[:4]) if len(words) >= 4 else None
+    except ValueError:
+        return None
+
+
+def score(folder):
+    """Counts of one simulated folder: the float model on its inputs against the LLRs seen."""
+    folder = Path(folder)
+    build = tuple(int(v) for v in read_lines(folder / "build.txt")[0])
+    if build != FULL_BUILD:
+        raise ValueError(f"{folder} holds vectors of build {build}, not the full build")
+    packets = [packet_settings(words) for words in read_lines(folder / "packets.txt")]
+    h_lines = read_lines(folder / "h.hex")
+    y_lines = read_lines(folder / "y.hex")
+    sent = read_lines(folder / "sent.txt")
+    expected = read_lines(folder / "llr.hex")
+    seen = read_lines(folder / DUMP)
+    vectors_total = sum(p["tones"] * p["symbols"] for p in packets)
+    if len(y_lines) != vectors_total or len(sent) != vectors_total or len(expected) != vectors_total:
+        raise ValueError(f"{folder}: y beats, sent symbols and expected beats do not match the packets")
+
+    stats = dict.fromkeys(COUNTS, 0)
+    stats["missing"] = max(0, vectors_total - len(seen))
+    h_pos = 0
+    y_pos = 0
+    for p in packets:
+        qam, nstreams, k, std = p["qam"], p["nstreams"], p["k"], p["std"]
+        n0 = p["n0reg"] / 16
+        keep = keep_of(qam, nstreams)
+        decompositions = []
+        h_ports = []
+        for t in range(p["tones"]):
+            h_re, h_im = framing.h_matrix(int(h_lines[h_pos][0], 16), int(h_lines[h_pos + 1][0], 16))
+            h_pos += 2
+            h_port = h_re + 1j * h_im
+            h_ports.append(h_port)
+            decompositions.append(floating.sqrd(h_port, qam, nstreams, n0))
+
+        for _ in range(p["tones"] * p["symbols"]):
+            y_re, y_im = framing.y_vector(int(y_lines[y_pos][0], 16))
+            tuser_in = int(y_lines[y_pos][1], 16)
+            tone = tuser_in & 0x3FF
+            y_port = np.array(y_re) + 1j * np.array(y_im)
+            indices = [int(v) for v in sent[y_pos]]
+            bits = tx_bits([indices[2 * j:2 * j + 2] for j in range(nstreams)], qam, nstreams, std)
+            reference = float_llr(h_ports[tone], y_port, decompositions[tone], qam, nstreams, n0, k, std)
+            count, total = errors(reference, bits)
+            stats["float_errors"] += count
+            stats["bits"] += total
+            stats["vectors"] += 1
+
+            model = parse_beat(expected[y_pos])
+            stats["model_errors"] += errors(beat_llrs(model[0], qam, nstreams, std), bits)[0]
+
+            # A missing or unreadable beat counts every bit as an error
+            beat = parse_beat(seen[y_pos]) if y_pos < len(seen) else None
+            if beat is None:
+                stats["rtl_errors"] += total
+                stats["mismatches"] += y_pos < len(seen)
+                y_pos += 1
+                continue
+            tdata, tkeep, tuser, _ = beat
+            values = beat_llrs(tdata, qam, nstreams, std)
+            stats["rtl_errors"] += errors(values, bits)[0]
+            confident, agree = agreement(reference, values, qam, nstreams)
+            stats["confident"] += confident
+            stats["agree"] += agree
+            stats["mismatches"] += beat != model
+            stats["misplaced"] += (tuser & 0x3FFFFF) != tuser_in
+            stats["keep_errors"] += tkeep != keep or (tdata & ~byte_mask(keep)) != 0
+            stats["zsat"] += (tuser >> 23) & 1
+            stats["ped_sat"] += (tuser >> 24) & 1
+            stats["clip"] += (tuser >> 25) & 1
+            y_pos += 1
+    stats["extra"] = max(0, len(seen) - vectors_total)
+    return stats
+
+
+def byte_mask(keep):
+    mask = 0
+    for byte in range(32):
+        if (keep >> byte) & 1:
+            mask |= 0xFF << (8 * byte)
+    return mask
+
+
+def figures(stats):
+    float_rate = stats["float_errors"] / stats["bits"] if stats["bits"] else 0.0
+    rtl_rate = stats["rtl_errors"] / stats["bits"] if stats["bits"] else 0.0
+    model_rate = stats["model_errors"] / stats["bits"] if stats["bits"] else 0.0
+    ratio = rtl_rate / float_rate if float_rate else float("inf")
+    agree = stats["agree"] / stats["confident"] if stats["confident"] else 0.0
+    return float_rate, rtl_rate, model_rate, ratio, agree
+
+
+def verdict(stats, sim_failures=0):
+    """Printed lines and the failures, from the summed counts of a run."""
+    float_rate, rtl_rate, model_rate, ratio, agree = figures(stats)
+    lines = [
+        f"{stats['vectors']} vectors, {stats['bits']} bits",
+        f"float BER {float_rate:.4g}, RTL BER {rtl_rate:.4g}, bit-true model BER {model_rate:.4g}",
+        f"RTL BER over float BER {ratio:.4f} (target at most {BER_RATIO})",
+        f"RTL sign agreement {agree:.5f} on {stats['confident']} bits over |LLR| {CONFIDENT} "
+        f"(target at least {AGREEMENT})",
+        f"beats unlike the bit-true model {stats['mismatches']}, missing {stats['missing']}, "
+        f"extra {stats['extra']}, out of place {stats['misplaced']}, wrong tkeep or filler "
+        f"{stats['keep_errors']}; flags seen: clip {stats['clip']}, zsat {stats['zsat']}, "
+        f"ped_sat {stats['ped_sat']}",
+    ]
+    failures = []
+    if stats["vectors"] == 0 or stats["confident"] == 0:
+        failures.append("no vector scored")
+    if ratio > BER_RATIO:
+        failures.append(f"BER ratio {ratio:.4f} above {BER_RATIO}")
+    if agree < AGREEMENT:
+        failures.append(f"sign agreement {agree:.5f} below {AGREEMENT}")
+    if not BER_TARGET / OPERATING_SPAN <= float_rate <= BER_TARGET * OPERATING_SPAN:
+        failures.append(f"float BER {float_rate:.4g} is not within a factor {OPERATING_SPAN} "
+                        f"of the operating point {BER_TARGET}")
+    for name in ("mismatches", "missing", "extra", "misplaced", "keep_errors"):
+        if stats[name]:
+            failures.append(f"{stats[name]} {name.replace('_', ' ')}")
+    if sim_failures:
+        failures.append(f"{sim_failures} simulations failed")
+    return lines, failures
+
+
+def test_plusargs():
+    """Plusargs of the accuracy test in the top-level test list, so both runs share them."""
+    for line in (ROOT / "dv" / "tb" / "tests.txt").read_text().splitlines():
+        words = shlex.split(line)
+        if words and words[0] == TEST:
+            return words[1:]
+    raise ValueError(f"{TEST} is not in dv/tb/tests.txt")
+
+
+def run_chunk(chunk, folder, packets, n0reg, seed, sim):
+    """Generates, simulates and scores one simulation's packets. Returns (counts, failure notes)."""
+    folder.mkdir(parents=True, exist_ok=True)
+    for stale in (DUMP, "score.json"):
+        (folder / stale).unlink(missing_ok=True)
+    spec = {"streams": 4, "qam": "64qam", "k": 8, "tones": TONES, "symbols": SYMBOLS, "n0reg": n0reg}
+    case = {"seed": f"accuracy_{seed}_{chunk}", "accuracy": True, "packets": [spec] * packets}
+    (folder / "case.json").write_text(json.dumps(case, indent=1) + "\n")
+    plusargs = [f"+test={TEST}", f"+vecdir={folder}"] + test_plusargs()
+    steps = [
+        ("generation", [sys.executable, str(ROOT / "dv" / "model" / "gen_top.py"), "--case",
+                        str(folder / "case.json"), "--out", str(folder)]),
+        ("simulation", shlex.split(sim) + ["-f", "dv/tb/files.f", "--top", "tb_top", "--seed",
+                                           str(seed + chunk)] + plusargs),
+        ("scoring", [sys.executable, __file__, "--score", str(folder)]),
+    ]
+    notes = []
+    for name, cmd in steps:
+        log = folder / f"{name}.log"
+        with open(log, "w") as handle:
+            handle.write("$ " + " ".join(cmd) + "\n")
+            handle.flush()
+            code = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode
+        if name == "generation" and code != 0:
+            return None, [f"generation exit code {code}"]
+        if name == "simulation":
+            results = RESULT_RE.findall(log.read_text(errors="replace"))
+            passed, failed = (int(v) for v in results[-1]) if results else (0, 0)
+            if code != 0 or not results or failed or not passed:
+                outcome = f"{passed} passed, {failed} failed" if results else "no RESULT line"
+                notes.append(f"simulation exit code {code}, {outcome}")
+
+    # The scoring's own verdict is per simulation; the run's verdict is on the sums
+    counts = folder / "score.json"
+    if not counts.exists():
+        return None, notes + ["no score"]
+    return json.loads(counts.read_text()), notes
+
+
+def rtl_run(args, qam):
+    sim = os.environ.get("SIM")
+    if not sim:
+        print("SIM is not set; run through make accuracy")
+        return 2
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    cpu_start = cpu_seconds()
+
+    snr = args.snr
+    if snr is None:
+        print(f"Searching the SNR of float BER {BER_TARGET} over {args.search_vectors} vectors", flush=True)
+        snr = find_snr(args.search_vectors, qam, 4, 8, args.seed, args.jobs)
+    n0reg = n0reg_of(snr, 4)
+    search_time = time.time() - start
+
+    # Whole packets only, so the run may go a little past the vectors asked for
+    per_packet = TONES * SYMBOLS
+    packets = -(-args.vectors // per_packet)
+    count = -(-packets // args.packets_per_sim)
+    count = min(packets, -(-count // args.jobs) * args.jobs)
+    chunks = [packets // count + (1 if c < packets % count else 0) for c in range(count)]
+    print(f"SNR {snr:.2f} dB (CFG_N0 {n0reg}), {packets} packets of {TONES} tones by {SYMBOLS} symbols "
+          f"in {len(chunks)} simulations, {args.jobs} at a time", flush=True)
+
+    total = dict.fromkeys(COUNTS + ("extra",), 0)
+    failed = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_chunk, c, build / f"sim_{c:03d}", count, n0reg, args.seed + 1, sim): c
+                   for c, count in enumerate(chunks)}
+        for future in concurrent.futures.as_completed(futures):
+            chunk = futures[future]
+            counts, notes = future.result()
+            if counts is None or notes:
+                failed.append(chunk)
+            if counts is not None:
+                for name in total:
+                    total[name] += counts.get(name, 0)
+            state = "; ".join(notes) if notes else "passed"
+            vectors = counts["vectors"] if counts else 0
+            print(f"  simulation {chunk}: {vectors} vectors, {state}, logs in "
+                  f"{build / f'sim_{chunk:03d}'}", flush=True)
+
+    lines, failures = verdict(total, len(failed))
+    print(f"SNR {snr:.2f} dB, {len(chunks)} simulations, wall {time.time() - start:.0f} s "
+          f"(SNR search {search_time:.0f} s), CPU {cpu_seconds() - cpu_start:.0f} s")
+    for line in lines:
+        print(line)
+    (build / "summary.json").write_text(json.dumps(dict(total, snr_db=snr, n0reg=n0reg), indent=1) + "\n")
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    print("accuracy: " + ("FAIL" if failures else "PASS"))
+    return 1 if failures else 0
+
+
+def cpu_seconds():
+    own = os.times()
+    return own.user + own.system + own.children_user + own.children_system
+
+
+def score_folder(folder):
+    try:
+        stats = score(folder)
+    except (OSError, ValueError, IndexError) as error:
+        print(f"scoring failed: {error}")
+        return 1
+    (Path(folder) / "score.json").write_text(json.dumps(stats, indent=1) + "\n")
+    lines, failures = verdict(stats)
+    for line in lines:
+        print(line)
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    print("accuracy: " + ("FAIL" if failures else "PASS"))
+    return 1 if failures else 0
+
+
+def model_run(args, qam):
+    start = time.time()
+    snr = args.snr
+    if snr is None:
+        print(f"Searching the SNR of float BER {BER_TARGET} over {args.search_vectors} vectors")
+        snr = find_snr(args.search_vectors, qam, args.streams, args.k, args.seed, args.jobs)
+    stats = run(args.vectors, snr, qam, args.streams, args.k, args.std, seed=args.seed + 1,
+                reference=args.reference)
+
+    float_rate = stats["float_errors"] / stats["bits"]
+    model_rate = stats["model_errors"] / stats["bits"]
+    ratio = model_rate / float_rate if float_rate else float("inf")
+    agree = stats["agree"] / stats["confident"] if stats["confident"] else 1.0
+    print(f"SNR {snr:.2f} dB, {stats['vectors']} vectors, {stats['bits']} bits, {time.time() - start:.0f} s")
+    print(f"float BER {float_rate:.4g}, bit-true BER {model_rate:.4g}, ratio {ratio:.3f} (target {BER_RATIO})")
+    print(f"sign agreement {agree:.5f} on {stats['confident']} bits over |LLR| {CONFIDENT} "
+          f"(target {AGREEMENT})")
+    print(f"vectors with zsat {stats['zsat']}, PED saturation {stats['ped_sat']}, "
+          f"clipped LLR {stats['llr_clip']}; rank-deficient tones {stats['rank_def']}")
+    return 0 if ratio <= BER_RATIO and agree >= AGREEMENT else 1
 
 
 def main():
@@ -137,34 +522,25 @@ def main():
     parser.add_argument("--vectors", type=int, default=200000)
     parser.add_argument("--snr", type=float, help="SNR in dB, received power per antenna over N0")
     parser.add_argument("--search-vectors", type=int, default=20000)
-    parser.add_argument("--qam", type=int, default=2, help="QAM code of every stream")
-    parser.add_argument("--streams", type=int, default=4)
-    parser.add_argument("--k", type=int, default=8)
-    parser.add_argument("--std", type=int, default=0)
     parser.add_argument("--seed", type=int, default=2026)
-    parser.add_argument("--reference", choices=("kbest", "exact"), default="kbest")
+    parser.add_argument("--jobs", type=int, default=1, help="simulations or model processes at once")
+    parser.add_argument("--build", default="build/accuracy", help="folder of the RTL run")
+    parser.add_argument("--packets-per-sim", type=int, default=5)
+    parser.add_argument("--score", metavar="FOLDER", help="score one simulated folder and stop")
+    parser.add_argument("--model-only", action="store_true",
+                        help="bit-true model against the float model, without the RTL")
+    parser.add_argument("--qam", type=int, default=2, help="QAM code of every stream (model only)")
+    parser.add_argument("--streams", type=int, default=4, help="model only")
+    parser.add_argument("--k", type=int, default=8, help="model only")
+    parser.add_argument("--std", type=int, default=0, help="model only")
+    parser.add_argument("--reference", choices=("kbest", "exact"), default="kbest", help="model only")
     args = parser.parse_args()
-    qam = [args.qam] * 4
 
-    start = time.time()
-    snr = args.snr
-    if snr is None:
-        print(f"Searching the SNR of float BER {BER_TARGET} over {args.search_vectors} vectors")
-        snr = find_snr(args.search_vectors, qam, args.streams, args.k, args.seed)
-    stats = run(args.vectors, snr, qam, args.streams, args.k, args.std, seed=args.seed + 1,
-                reference=args.reference)
-
-    float_ber = stats["float_errors"] / stats["bits"]
-    model_ber = stats["model_errors"] / stats["bits"]
-    ratio = model_ber / float_ber if float_ber else float("inf")
-    agreement = stats["agree"] / stats["confident"] if stats["confident"] else 1.0
-    print(f"SNR {snr:.2f} dB, {stats['vectors']} vectors, {stats['bits']} bits, {time.time() - start:.0f} s")
-    print(f"float BER {float_ber:.4g}, bit-true BER {model_ber:.4g}, ratio {ratio:.3f} (target {BER_RATIO})")
-    print(f"sign agreement {agreement:.5f} on {stats['confident']} bits over |LLR| {CONFIDENT} "
-          f"(target {AGREEMENT})")
-    print(f"vectors with zsat {stats['zsat']}, PED saturation {stats['ped_sat']}, "
-          f"clipped LLR {stats['llr_clip']}; rank-deficient tones {stats['rank_def']}")
-    return 0 if ratio <= BER_RATIO and agreement >= AGREEMENT else 1
+    if args.score:
+        return score_folder(args.score)
+    if args.model_only:
+        return model_run(args, [args.qam] * 4)
+    return rtl_run(args, [2] * 4)
 
 
 if __name__ == "__main__":
