@@ -218,7 +218,7 @@ module ank_job_fetch
   logic                 push_avail;
 
   assign push_slot = push_ptr_r[SLOT_W-1:0];
-  assign push_avail = (push_ptr_r != i_alloc_ptr) && i_job_ready[push_slot];
+  assign push_avail = job_waiting(push_ptr_r, i_alloc_ptr, i_job_ready);
   assign o_ctx_push = push_avail && i_job_legal[push_slot] && !i_soft_req &&
                       (i_ctx_level < 2'(CTX_QUEUE_DEPTH));
   assign o_ctx = i_jobs[push_slot].ctx;

@@ -110,7 +110,7 @@ module ank_job_hread
   logic                 tone_last;
 
   assign slot = ptr_r[SLOT_W-1:0];
-  assign avail = (ptr_r != i_alloc_ptr) && i_job_ready[slot];
+  assign avail = job_waiting(ptr_r, i_alloc_ptr, i_job_ready);
   assign o_stream_ptr = ptr_r;
 
   assign o_h_tvalid = loaded_r && land_valid && !i_soft_req;

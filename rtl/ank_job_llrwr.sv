@@ -80,24 +80,16 @@ module ank_job_llrwr
   logic [     SLOT_W-1:0] job_slot_r;
   logic [VEC_COUNT_W-1:0] vec_left_r;
 
-  assign slot  = ptr_r[SLOT_W-1:0];
-  assign avail = (ptr_r != i_alloc_ptr) && i_job_ready[slot];
-  assign o_ptr = ptr_r;
-
   // Burst being assembled
   logic [BEAT_ADDR_W-1:0] bur_addr_r;
   logic [JOB_BEATS_W-1:0] bur_remain_r;
   logic [BURST_LEN_W-1:0] bur_len_r;
   logic                   len_ok_r;
   logic [BURST_LEN_W-1:0] bur_count_r;
-  logic [   PAGE_OFF_W:0] page_room;
-  logic [BURST_LEN_W-1:0] len_buf;
-  logic [BURST_LEN_W-1:0] len_next;
 
-  assign page_room = (PAGE_OFF_W + 1)'(PAGE_BEATS) - (PAGE_OFF_W + 1)'(bur_addr_r[PAGE_OFF_W-1:0]);
-  assign len_buf = (bur_remain_r >= JOB_BEATS_W'(BURST_BEATS_MAX)) ?
-                   BURST_LEN_W'(BURST_BEATS_MAX) : BURST_LEN_W'(bur_remain_r);
-  assign len_next = ((PAGE_OFF_W + 1)'(len_buf) > page_room) ? BURST_LEN_W'(page_room) : len_buf;
+  assign slot  = ptr_r[SLOT_W-1:0];
+  assign avail = job_waiting(ptr_r, i_alloc_ptr, i_job_ready);
+  assign o_ptr = ptr_r;
 
   // Write buffer and burst queue
   logic                        buf_push;
@@ -178,7 +170,7 @@ module ank_job_llrwr
       end
 
       if (loaded_r && !len_ok_r) begin
-        bur_len_r <= len_next;
+        bur_len_r <= burst_len(bur_addr_r[PAGE_OFF_W-1:0], bur_remain_r);
         len_ok_r  <= 1'b1;
       end
 

@@ -47,22 +47,12 @@ module ank_job_rdissue
   logic [     SLOT_W-1:0] active_slot_r;
   logic [BEAT_ADDR_W-1:0] addr_r;
   logic [JOB_BEATS_W-1:0] remain_r;
-
-  assign slot  = ptr_r[SLOT_W-1:0];
-  assign avail = (ptr_r != i_alloc_ptr) && i_job_ready[slot];
-  assign o_ptr = ptr_r;
-
-  // Next burst length: at most 16, the rest of the buffer and the rest of the page
-  logic [BURST_LEN_W-1:0] len;
   logic [BURST_LEN_W-1:0] len_r;
   logic                   len_ok_r;
-  logic [   PAGE_OFF_W:0] page_room;
-  logic [BURST_LEN_W-1:0] len_buf;
 
-  assign page_room = (PAGE_OFF_W + 1)'(PAGE_BEATS) - (PAGE_OFF_W + 1)'(addr_r[PAGE_OFF_W-1:0]);
-  assign len_buf = (remain_r >= JOB_BEATS_W'(BURST_BEATS_MAX)) ? BURST_LEN_W'(BURST_BEATS_MAX) :
-                   BURST_LEN_W'(remain_r);
-  assign len = ((PAGE_OFF_W + 1)'(len_buf) > page_room) ? BURST_LEN_W'(page_room) : len_buf;
+  assign slot  = ptr_r[SLOT_W-1:0];
+  assign avail = job_waiting(ptr_r, i_alloc_ptr, i_job_ready);
+  assign o_ptr = ptr_r;
 
   // Offered burst
   logic                   req_r;
@@ -102,7 +92,7 @@ module ank_job_rdissue
       end
 
       if (active_r && !len_ok_r) begin
-        len_r    <= len;
+        len_r    <= burst_len(addr_r[PAGE_OFF_W-1:0], remain_r);
         len_ok_r <= 1'b1;
       end
 

@@ -47,7 +47,7 @@ module ank_job_retire
   job_status_t                   status;
 
   assign slot = ptr_r[SLOT_W-1:0];
-  assign avail = (ptr_r != i_alloc_ptr) && i_job_ready[slot];
+  assign avail = job_waiting(ptr_r, i_alloc_ptr, i_job_ready);
   assign no_data = i_jobs[slot].illegal || i_jobs[slot].desc_err;
   assign finished = avail && i_units_past && (no_data || i_llr_done[slot]);
 

@@ -115,7 +115,7 @@ module ank_job_yread
   logic                 vector_last;
 
   assign slot = ptr_r[SLOT_W-1:0];
-  assign avail = (ptr_r != i_alloc_ptr) && i_job_ready[slot];
+  assign avail = job_waiting(ptr_r, i_alloc_ptr, i_job_ready);
   assign o_stream_ptr = ptr_r;
 
   assign tone_last = (tone_r == tones_m1_r);

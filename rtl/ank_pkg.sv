@@ -481,6 +481,23 @@ package ank_pkg;
     logic [BURST_LEN_W-1:0] len;
   } burst_t;
 
+  // Next burst of a buffer: at most 16 beats, the rest of the buffer and the rest of the page
+  function automatic logic [BURST_LEN_W-1:0] burst_len(logic [PAGE_OFF_W-1:0] page_off,
+                                                       logic [JOB_BEATS_W-1:0] remain);
+    logic [PAGE_OFF_W:0] page_room;
+    logic [BURST_LEN_W-1:0] len_buf;
+    page_room = (PAGE_OFF_W + 1)'(PAGE_BEATS) - (PAGE_OFF_W + 1)'(page_off);
+    len_buf = (remain >= JOB_BEATS_W'(BURST_BEATS_MAX)) ? BURST_LEN_W'(BURST_BEATS_MAX) :
+              BURST_LEN_W'(remain);
+    return ((PAGE_OFF_W + 1)'(len_buf) > page_room) ? BURST_LEN_W'(page_room) : len_buf;
+  endfunction
+
+  // Job at a walk pointer: allocated and its descriptor in
+  function automatic logic job_waiting(logic [JOB_PTR_W-1:0] ptr, logic [JOB_PTR_W-1:0] alloc_ptr,
+                                       logic [JOB_SLOTS-1:0] ready);
+    return (ptr != alloc_ptr) && ready[ptr[SLOT_W-1:0]];
+  endfunction
+
   // A job as its descriptor gave it; beat counts are those of the three buffers
   typedef struct packed {
     logic [RING_IDX_W-1:0]  ring_idx;
