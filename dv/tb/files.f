@@ -1,6 +1,7 @@
 -f rtl/ank_mimo_s.f
 +incdir+dv/tb
 dv/tb/tb_pkg.sv
+dv/tb/tb_apb_master.sv
 dv/tb/tb_axis_rules.sv
 dv/formal/ownership/ownership_sva.sv
 dv/formal/ownership/ownership_bind.sv

@@ -34,7 +34,7 @@ task automatic test_dr1();
   write_settings(0);
   check(h_valid === 1'b1 && h_accepted == 0, "H beat 0 waits while no context is committed");
   apb_write(REG_COMMIT, 32'h1);
-  last_commit_cycle = apb_done_cycle;
+  last_commit_cycle = u_apb.access_cycle;
   while (h_accepted == 0) @(posedge clk);
   // Derivation may take 40 clocks, and we allow four more for the hand-over
   // from the queue to the waiting beat
@@ -331,7 +331,7 @@ task automatic test_regs();
   fork
     begin
       apb_write(REG_COMMIT, 32'h1);
-      last_commit_cycle = apb_done_cycle;
+      last_commit_cycle = u_apb.access_cycle;
     end
     begin
       @(negedge clk);
@@ -499,7 +499,7 @@ task automatic random_commit(int n, output bit taken);
   end
   predicted_taken = commit_predicted == RESULT_TAKEN;
   apb_read(REG_STATUS, status);
-  check_status(status, $sformatf("commit of packet %0d at clock %0d", n, apb_done_cycle));
+  check_status(status, $sformatf("commit of packet %0d at clock %0d", n, u_apb.access_cycle));
   taken = int'(status[STATUS_RESULT_LSB+:2]) == RESULT_TAKEN;
 
   // Follow the block after a wrong result, so that one fault is reported once

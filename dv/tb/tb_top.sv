@@ -44,11 +44,11 @@ module tb_top #(
   end
 
   // DUT ports
-  logic                  psel = 1'b0;
-  logic                  penable = 1'b0;
-  logic                  pwrite = 1'b0;
-  logic [APB_ADDR_W-1:0] paddr = '0;
-  logic [APB_DATA_W-1:0] pwdata = '0;
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
   logic [APB_DATA_W-1:0] prdata;
   logic                  pready;
   logic                  pslverr;
@@ -839,73 +839,24 @@ module tb_top #(
   int            refused = 0;
   bit            check_pslverr = 1'b1;
 
-  // One process drives APB on falling edges and another samples on rising
-  // edges, so no APB signal has two writers. Two assignments to psel in one
-  // time step, at the end of one access and the start of the next, were
-  // applied in the wrong order by the Verilator build.
-  typedef enum int {
-    APB_IDLE,
-    APB_SETUP,
-    APB_ACCESS,
-    APB_DONE
-  } apb_state_e;
-
-  apb_state_e                  apb_state = APB_IDLE;
-  bit                          apb_request = 1'b0;
-  bit                          apb_done = 1'b0;
-  longint                      apb_done_cycle = 0;
-  bit                          apb_request_write;
-  logic       [APB_ADDR_W-1:0] apb_request_addr;
-  logic       [          31:0] apb_request_data;
-  logic       [          31:0] apb_response_data;
-  logic                        apb_response_error;
-
-  always @(negedge clk) begin : apb_driver
-    case (apb_state)
-      APB_SETUP: begin
-        penable   = 1'b1;
-        apb_state = APB_ACCESS;
-      end
-      APB_ACCESS: ;
-      default: begin
-        if (apb_request) begin
-          psel        = 1'b1;
-          penable     = 1'b0;
-          pwrite      = apb_request_write;
-          paddr       = apb_request_addr;
-          pwdata      = apb_request_data;
-          apb_request = 1'b0;
-          apb_state   = APB_SETUP;
-        end else begin
-          psel      = 1'b0;
-          penable   = 1'b0;
-          apb_state = APB_IDLE;
-        end
-      end
-    endcase
-  end
-
-  always @(posedge clk) begin : apb_monitor
-    if (apb_state == APB_ACCESS && pready === 1'b1) begin
-      apb_response_data  = prdata;
-      apb_response_error = pslverr;
-      apb_done           = 1'b1;
-      apb_done_cycle     = cycle;
-      apb_state          = APB_DONE;
-    end
-  end
+  tb_apb_master #(
+      .ADDR_W(APB_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) u_apb (
+      .i_clk    (clk),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
+  );
 
   task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
                             input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
-    apb_request_write = write;
-    apb_request_addr = addr;
-    apb_request_data = wdata;
-    apb_done = 1'b0;
-    apb_request = 1'b1;
-    wait (apb_done);
-    apb_done = 1'b0;
-    rdata = apb_response_data;
-    err = apb_response_error;
+    u_apb.access(write, addr, wdata, rdata, err);
     if (check_pslverr && err !== 1'b0) begin
       failed++;
       $error("PSLVERR on %s of 0x%03h", write ? "write" : "read", addr);
@@ -982,7 +933,7 @@ module tb_top #(
     write_settings(n);
     wait_queue_below(2);
     apb_write(REG_COMMIT, 32'h1);
-    last_commit_cycle = apb_done_cycle;
+    last_commit_cycle = u_apb.access_cycle;
     apb_read(REG_STATUS, status);
     check(int'(status[STATUS_RESULT_LSB+:2]) == RESULT_TAKEN, $sformatf(
           "commit of packet %0d taken, COMMIT_RESULT %0d", n, status[STATUS_RESULT_LSB+:2]));
