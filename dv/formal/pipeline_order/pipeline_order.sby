@@ -1,0 +1,53 @@
+# Vector order from the y input through the LLR unit, unbounded, at two
+# antennas, 16-QAM and K up to 16 (the smallest build with K=16 halves).
+# Admission is free: y valid, bank states, credit returns and resets are free
+# inputs, and the contexts hold any legal K mode.
+# The arithmetic is cut. The metric units, the sorter's merge nodes and the
+# LLR minimum and scaling units are black boxes turned into free values, the
+# rotator's z and saturation flag are free, and every layer stage and the LLR
+# unit take a free path list. Valid, half and the sideband do not depend on
+# these values, and a cut only adds behaviours, so the proof holds uncut.
+# Memories and flip-flops are split into bits before prep, so that the
+# arithmetic left behind (products, noise terms, list updates) is dropped
+# early as unused.
+[tasks]
+prove
+
+[options]
+prove: mode prove
+
+[engines]
+prove: abc pdr
+
+[script]
+read_slang --unroll-limit=100000 -D SYNTHESIS -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+hierarchy -top fv_pipeline_order
+cutpoint -blackbox
+cutpoint w:u_rotate.z_nxt w:u_rotate.zsat_nxt
+memory_map
+opt_clean -purge
+simplemap t:$dff t:$dffe t:$sdff t:$sdffe t:$sdffce
+opt_clean -purge
+prep -top fv_pipeline_order
+
+[files]
+rtl/ank_pkg.sv
+rtl/ank_order_table.sv
+rtl/ank_frame.sv
+rtl/ank_ingest_y.sv
+rtl/ank_rotate.sv
+rtl/ank_mcu_scale.sv
+rtl/ank_mcu_region.sv
+rtl/ank_mcu_order.sv
+rtl/ank_mcu_branch.sv
+rtl/ank_mcu_u.sv
+rtl/ank_mcu.sv
+rtl/ank_merge.sv
+rtl/ank_sort_halves.sv
+rtl/ank_sorter.sv
+rtl/ank_paths.sv
+rtl/ank_layer.sv
+rtl/ank_llr_min.sv
+rtl/ank_llr_scale.sv
+rtl/ank_llr.sv
+dv/formal/pipeline_order/fv_pipeline_order.sv
