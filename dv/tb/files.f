@@ -8,4 +8,7 @@ dv/formal/out_order/out_order_sva.sv
 dv/formal/out_order/out_order_bind.sv
 dv/formal/rotate_credit/rotate_credit_sva.sv
 dv/formal/rotate_credit/rotate_credit_bind.sv
+dv/formal/pipeline_order/pipeline_order_front_sva.sv
+dv/formal/pipeline_order/pipeline_order_sva.sv
+dv/formal/pipeline_order/pipeline_order_bind.sv
 dv/tb/tb_top.sv

@@ -1,0 +1,33 @@
+// Vector order properties on every core and its y intake
+bind ank_ingest_y pipeline_order_front_sva u_pipeline_order_front_sva (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_framed(advance && beat),
+    .i_tone  (tone),
+    .i_symbol(symbol),
+    .i_last  (last),
+    .i_perr  (pad || index_err),
+    .i_valid (o_y_valid),
+    .i_ready (i_y_ready),
+    .i_y     (o_y)
+);
+
+bind ank_core pipeline_order_sva #(
+    .N_ANT(N_ANT),
+    .KMAX (KMAX)
+) u_pipeline_order_sva (
+    .i_clk        (i_clk),
+    .i_rst_n      (dp_rst_n),
+    .i_admit      (yv_valid && yv_ready),
+    .i_admit_y    (yv),
+    .i_bank_ctx   (bank_ctx),
+    .i_chain_valid(chain_valid),
+    .i_chain_half (chain_half),
+    .i_chain_sb   (chain_sb),
+    .i_llr_valid  (llr_valid),
+    .i_llr_sb     (llr_sb),
+    .i_tvalid     (o_llr_tvalid),
+    .i_tready     (i_llr_tready),
+    .i_tuser      (o_llr_tuser),
+    .i_tlast      (o_llr_tlast)
+);

@@ -1,0 +1,199 @@
+// Vector order from the rotator's admission to the LLR port, for simulation, bound into the core
+module pipeline_order_sva
+  import ank_pkg::*;
+#(
+    parameter int unsigned N_ANT = 4,
+    parameter int unsigned KMAX  = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic           i_admit,
+    input y_vec_t         i_admit_y,
+    input ctx_der_t [1:0] i_bank_ctx,
+
+    input logic    [2*N_ANT:0] i_chain_valid,
+    input logic    [2*N_ANT:0] i_chain_half,
+    input vec_sb_t [2*N_ANT:0] i_chain_sb,
+
+    input logic    i_llr_valid,
+    input llr_sb_t i_llr_sb,
+
+    input logic                 i_tvalid,
+    input logic                 i_tready,
+    input logic [O_TUSER_W-1:0] i_tuser,
+    input logic                 i_tlast
+);
+
+  localparam int unsigned LAYERS = 2 * N_ANT;
+  localparam int unsigned STAGE_LAT = layer_lat(KMAX);
+  localparam int unsigned LLR_OUT_LAT = ROT_LAT + LAYERS * STAGE_LAT + LLR_LAT;
+  // A K=16 vector leaves the LLR unit with its second half, one clock later
+  localparam int unsigned HISTORY = LLR_OUT_LAT + 1;
+
+  typedef struct packed {
+    logic                bank;
+    logic [TONE_W-1:0]   tone;
+    logic [SYMBOL_W-1:0] symbol;
+    logic                last;
+    logic                perr;
+  } tag_t;
+
+  function automatic tag_t chain_tag(vec_sb_t sb);
+    tag_t tag;
+    tag.bank   = sb.bank;
+    tag.tone   = sb.tone;
+    tag.symbol = sb.symbol;
+    tag.last   = sb.last;
+    tag.perr   = sb.perr;
+    return tag;
+  endfunction
+
+  function automatic tag_t out_tag(llr_sb_t sb);
+    tag_t tag;
+    tag.bank   = sb.bank;
+    tag.tone   = sb.tone;
+    tag.symbol = sb.symbol;
+    tag.last   = sb.last;
+    tag.perr   = sb.flags.perr;
+    return tag;
+  endfunction
+
+  // Packets take banks alternately from bank 0 after reset
+  logic packet_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      packet_bank_r <= 1'b0;
+    end else if (i_admit && i_admit_y.last) begin
+      packet_bank_r <= !packet_bank_r;
+    end
+  end
+
+  // Admitted vectors by age, with their tags and K=16 marks
+  tag_t               admit_tag;
+  logic               admit_k16;
+  logic [HISTORY-1:0] age_valid_r;
+  logic [HISTORY-1:0] age_k16_r;
+  tag_t               age_tag_r   [HISTORY];
+
+  assign admit_k16 = kmode_limit(i_bank_ctx[packet_bank_r].cfg.kmode, KMAX) == KMODE_16;
+
+  always_comb begin
+    admit_tag.bank   = packet_bank_r;
+    admit_tag.tone   = i_admit_y.tone;
+    admit_tag.symbol = i_admit_y.symbol;
+    admit_tag.last   = i_admit_y.last;
+    admit_tag.perr   = i_admit_y.perr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_valid_r <= '0;
+    end else begin
+      age_valid_r <= {age_valid_r[HISTORY-2:0], i_admit};
+    end
+    age_k16_r    <= {age_k16_r[HISTORY-2:0], admit_k16};
+    age_tag_r[0] <= admit_tag;
+    for (int d = 1; d < HISTORY; d++) begin
+      age_tag_r[d] <= age_tag_r[d-1];
+    end
+  end
+
+  // Every chain position and the LLR output carry each admitted vector once,
+  // at its fixed latency, a K=16 vector as half 0 and half 1 on consecutive
+  // clocks in the chain and once with its second half out of the LLR unit
+  for (genvar s = 0; s <= LAYERS; s++) begin : g_due
+    localparam int unsigned AT = ROT_LAT + s * STAGE_LAT;
+
+    a_chain_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_chain_valid[s] == (age_valid_r[AT-1] || (age_valid_r[AT] && age_k16_r[AT])))
+    else $error("pipeline_order: position %0d valid out of step with its admissions", s);
+
+    a_chain_half :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_chain_valid[s] |-> (i_chain_half[s] == !age_valid_r[AT-1]) &&
+                           ((i_chain_sb[s].kmode == KMODE_16) == (i_chain_half[s] || age_k16_r[AT-1])))
+    else $error("pipeline_order: position %0d half or K mode unlike its admission", s);
+
+    a_chain_tag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chain_valid[s] |-> chain_tag(
+        i_chain_sb[s]
+    ) == age_tag_r[AT-1+32'(i_chain_half[s])])
+    else $error("pipeline_order: position %0d carries a tag unlike its admission", s);
+  end
+
+  logic llr_due;
+  tag_t llr_due_tag;
+
+  assign llr_due = (age_valid_r[LLR_OUT_LAT-1] && !age_k16_r[LLR_OUT_LAT-1]) ||
+                   (age_valid_r[LLR_OUT_LAT] && age_k16_r[LLR_OUT_LAT]);
+  assign llr_due_tag = age_valid_r[LLR_OUT_LAT-1] ? age_tag_r[LLR_OUT_LAT-1] : age_tag_r[LLR_OUT_LAT];
+
+  a_llr_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_llr_valid == llr_due)
+  else $error("pipeline_order: LLR valid out of step with its admissions");
+
+  a_llr_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) llr_due |-> out_tag(
+      i_llr_sb
+  ) == llr_due_tag)
+  else $error("pipeline_order: LLR unit emits a tag unlike its admission");
+
+  // Tags, link by link as the proof states them
+  for (genvar s = 1; s <= LAYERS; s++) begin : g_link
+    a_layer_tag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_chain_valid[s-1] |-> ##STAGE_LAT chain_tag(
+        i_chain_sb[s]
+    ) == $past(
+        chain_tag(i_chain_sb[s-1]), STAGE_LAT
+    ))
+    else $error("pipeline_order: layer %0d changed the tag of its vector", s);
+  end
+
+  a_llr_link_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_chain_valid[LAYERS] && (i_chain_half[LAYERS] || (i_chain_sb[LAYERS].kmode != KMODE_16)) |->
+        ##LLR_LAT out_tag(
+      i_llr_sb
+  ) == $past(
+      chain_tag(i_chain_sb[LAYERS]), LLR_LAT
+  ))
+  else $error("pipeline_order: LLR unit changed the tag of its vector");
+
+  // Port: beats leave in admission order, each once, with their place and tlast
+  tag_t admitted   [$];
+  logic head_match;
+
+  always_comb begin
+    head_match = 1'b0;
+    if (admitted.size() > 0) begin
+      head_match = (i_tuser[TONE_W+SYMBOL_W-1:0] == {admitted[0].symbol, admitted[0].tone}) &&
+                   (i_tlast == admitted[0].last);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admitted.delete();
+    end else begin
+      if (i_tvalid && i_tready && (admitted.size() > 0)) begin
+        void'(admitted.pop_front());
+      end
+      if (i_admit) begin
+        admitted.push_back(admit_tag);
+      end
+    end
+  end
+
+  a_port_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid |-> admitted.size() > 0)
+  else $error("pipeline_order: beat at the port with no vector admitted");
+
+  a_port_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid |-> head_match)
+  else $error("pipeline_order: port beat is not the oldest vector admitted");
+
+endmodule
