@@ -484,6 +484,66 @@ slots. When ready returns after a stall the FIFO head is presented on the
 next clock, and a full-rate stream resumes without a gap. The release bound is
 therefore one clock.
 
+Vector order
+------------
+
+No vector is lost, duplicated or reordered between the y input and the LLR
+port. Framing places each counted vector (a y beat or a padded place) in
+ingest's output register, which offers it to the rotator until it is admitted.
+From admission to the output FIFO nothing stalls, so a vector reaches every
+point of the chain at a fixed latency. The rotator output follows admission by
+``ROT_LAT`` clocks, each layer stage output follows its input by
+``layer_lat(KMAX)`` clocks, and the LLR unit emits the vector ``LLR_LAT``
+clocks after its last half. A K=16 vector travels as half 0 and half 1 on
+consecutive clocks, because the rotator admits nothing in the clock after it,
+and the LLR unit emits it once, with the second half. It is therefore written
+into the FIFO one clock later than a K=4 or K=8 vector, 176 clocks after
+admission in the full build.
+
+Three proofs cover the path, and each property also runs as a concurrent
+assertion in the top-level testbenches of both builds.
+
+================== ================ ==========================================
+section            proof            property
+================== ================ ==========================================
+y input to FIFO    pipeline_order   the framed vector is offered to the
+                                    rotator exactly once, and every admitted
+                                    vector appears once at the rotator
+                                    output, at each layer stage output and at
+                                    the LLR unit output, at the latency above,
+                                    with its bank, tone, symbol, last mark and
+                                    padding flag, a K=16 vector as half 0 and
+                                    then half 1
+FIFO to LLR port   out_order        every written beat leaves once, in write
+                                    order, with its tuser and tlast
+credits            rotate_credit,   a vector is admitted only against a free
+                   out_order        FIFO entry, so the FIFO takes every vector
+                                    that the LLR unit emits
+================== ================ ==========================================
+
+Chained, the beats at the LLR port are the framed vectors in framing order.
+The output ready reaches the pipeline only through the credits, as withheld
+admissions. The pipeline_order harness leaves admission free (y valid, bank
+states and credit returns are free inputs, and the context may hold any legal
+K mode), so the result holds under any input valid and output ready. The
+proof starts at the framing decision, so which beats become vectors, and in
+which counted place, is left to the rules of the Framing section.
+
+pipeline_order runs at two antennas, 16-QAM and ``KMAX`` of 16, the smallest
+size that has the halves mode, and is unbounded. It proves valid and half at
+every point against the admission itself, and the tags link by link: the
+rotator output against the admission, each layer stage output against its own
+input and the LLR unit output against the last half that entered it. We cut
+the arithmetic. The metric units (``ank_mcu_u``, ``ank_mcu_scale``,
+``ank_mcu_region``, ``ank_mcu_order``, ``ank_mcu_branch``), the merge nodes of
+the sorter (``ank_merge``), the LLR minimum and scaling units
+(``ank_llr_min``, ``ank_llr_scale``) and the rotator's z and saturation flag
+are replaced by values that are free in every clock, and every layer stage and
+the LLR unit take a free path list. Valid, half and the sideband never depend
+on these values, and a cut only adds behaviours, so the proof holds for the
+design as built. out_order proves the FIFO at depths of 4 and 8 rather than
+256. The testbenches check the port order of the 256-entry FIFO in simulation.
+
 Store ownership
 ---------------
 
