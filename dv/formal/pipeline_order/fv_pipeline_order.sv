@@ -6,9 +6,12 @@
 module fv_pipeline_order
   import ank_pkg::*;
 #(
-    parameter int unsigned N_ANT   = 2,
-    parameter int unsigned QAM_MAX = 1,
-    parameter int unsigned KMAX    = 16
+    parameter int unsigned N_ANT        = 2,
+    parameter int unsigned QAM_MAX      = 1,
+    parameter int unsigned KMAX         = 16,
+    // Valid, half and K mode against the admission, and the tags link by link
+    parameter bit          ORDER_CHECKS = 1'b1,
+    parameter bit          TAG_CHECKS   = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -284,9 +287,16 @@ module fv_pipeline_order
     return tag;
   endfunction
 
-  // The rotator is offered exactly the framed vector, once
+  // The rotator takes the bank of the packet order
   always_comb begin
     if (started_r && i_rst_n) begin
+      assert (take_bank == packet_bank_r);
+    end
+  end
+
+  // The rotator is offered exactly the framed vector, once
+  always_comb begin
+    if (ORDER_CHECKS && started_r && i_rst_n) begin
       assert (yv_valid == waiting_r);
       if (yv_valid) begin
         assert (yv.tone == waiting_tag_r.tone);
@@ -309,7 +319,7 @@ module fv_pipeline_order
     localparam int unsigned AT = ROT_LAT + s * STAGE_LAT;
 
     always_comb begin
-      if (started_r && i_rst_n) begin
+      if (ORDER_CHECKS && started_r && i_rst_n) begin
         assert (chain_valid[s] == (age_valid_r[AT-1] || (age_valid_r[AT] && age_k16_r[AT])));
         if (chain_valid[s]) begin
           assert (chain_half[s] == !age_valid_r[AT-1]);
@@ -320,7 +330,7 @@ module fv_pipeline_order
   end
 
   always_comb begin
-    if (started_r && i_rst_n) begin
+    if (ORDER_CHECKS && started_r && i_rst_n) begin
       assert (llr_valid == llr_due);
     end
   end
@@ -331,7 +341,7 @@ module fv_pipeline_order
   // before. Chained, the LLR unit emits each vector with the tag it was
   // admitted with.
   always_comb begin
-    if (started_r && i_rst_n) begin
+    if (TAG_CHECKS && started_r && i_rst_n) begin
       if (age_valid_r[ROT_LAT-1]) begin
         assert (chain_tag(chain_sb[0]) == age_tag_r[ROT_LAT-1]);
       end
@@ -358,7 +368,7 @@ module fv_pipeline_order
     end
 
     always_comb begin
-      if (started_r && i_rst_n && in_valid_r[STAGE_LAT-1]) begin
+      if (TAG_CHECKS && started_r && i_rst_n && in_valid_r[STAGE_LAT-1]) begin
         assert (chain_tag(chain_sb[s]) == in_tag_r[STAGE_LAT-1]);
       end
     end
@@ -383,7 +393,7 @@ module fv_pipeline_order
   end
 
   always_comb begin
-    if (started_r && i_rst_n && llr_in_last_r[LLR_LAT-1]) begin
+    if (TAG_CHECKS && started_r && i_rst_n && llr_in_last_r[LLR_LAT-1]) begin
       assert (out_tag(llr_sb) == llr_in_tag_r[LLR_LAT-1]);
     end
   end

@@ -1,7 +1,12 @@
-# Vector order from the y input through the LLR unit, unbounded, at two
-# antennas, 16-QAM and K up to 16 (the smallest build with K=16 halves).
-# Admission is free: y valid, bank states, credit returns and resets are free
-# inputs, and the contexts hold any legal K mode.
+# Vector order from the y input through the LLR unit, at two antennas, 16-QAM
+# and K up to 16 (the smallest build with K=16 halves). Admission is free: y
+# valid, bank states, credit returns and resets are free inputs, and the
+# contexts hold any legal K mode.
+# The order task proves valid, half and K mode at every chain position and
+# the LLR unit's output against the admission, unbounded. The tags task
+# proves the tags link by link by k-induction of depth 22, which is
+# unbounded too: the longest link is a layer stage of 20 clocks, and every
+# register on a link is filled from the link's input within that window.
 # The arithmetic is cut. The metric units, the sorter's merge nodes and the
 # LLR minimum and scaling units are black boxes turned into free values, the
 # rotator's z and saturation flag are free, and every layer stage and the LLR
@@ -11,16 +16,21 @@
 # arithmetic left behind (products, noise terms, list updates) is dropped
 # early as unused.
 [tasks]
-prove
+order
+tags
 
 [options]
-prove: mode prove
+order: mode prove
+tags: mode prove
+tags: depth 22
 
 [engines]
-prove: abc pdr
+order: abc pdr
+tags: smtbmc yices
 
 [script]
-read_slang --unroll-limit=100000 -D SYNTHESIS -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+order: read_slang --unroll-limit=100000 -D SYNTHESIS -G TAG_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+tags: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
 hierarchy -top fv_pipeline_order
 cutpoint -blackbox
 cutpoint w:u_rotate.z_nxt w:u_rotate.zsat_nxt
