@@ -19,6 +19,7 @@ bind ank_core pipeline_order_sva #(
     .i_clk        (i_clk),
     .i_rst_n      (dp_rst_n),
     .i_admit      (yv_valid && yv_ready),
+    .i_take_bank  (take_bank),
     .i_admit_y    (yv),
     .i_bank_ctx   (bank_ctx),
     .i_chain_valid(chain_valid),

@@ -9,6 +9,7 @@ module pipeline_order_sva
     input logic i_rst_n,
 
     input logic           i_admit,
+    input logic           i_take_bank,
     input y_vec_t         i_admit_y,
     input ctx_der_t [1:0] i_bank_ctx,
 
@@ -69,6 +70,10 @@ module pipeline_order_sva
       packet_bank_r <= !packet_bank_r;
     end
   end
+
+  a_take_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take_bank == packet_bank_r)
+  else $error("pipeline_order: rotator on a bank out of packet order");
 
   // Admitted vectors by age, with their tags and K=16 marks
   tag_t               admit_tag;
