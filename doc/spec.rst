@@ -530,11 +530,13 @@ proof starts at the framing decision, so which beats become vectors, and in
 which counted place, is left to the rules of the Framing section.
 
 pipeline_order runs at two antennas, 16-QAM and ``KMAX`` of 16, the smallest
-size that has the halves mode, and is unbounded. It proves valid and half at
-every point against the admission itself, and the tags link by link: the
+size that has the halves mode, and is unbounded. It proves valid, half and K
+mode at every point against the admission itself, by property-directed
+reachability. It proves the tags link by link, by k-induction of depth 22: the
 rotator output against the admission, each layer stage output against its own
-input and the LLR unit output against the last half that entered it. We cut
-the arithmetic. The metric units (``ank_mcu_u``, ``ank_mcu_scale``,
+input 20 clocks before and the LLR unit output against the last half that
+entered it. Every register on a link is filled from the link's input within 20
+clocks, so that depth closes the induction. We cut the arithmetic. The metric units (``ank_mcu_u``, ``ank_mcu_scale``,
 ``ank_mcu_region``, ``ank_mcu_order``, ``ank_mcu_branch``), the merge nodes of
 the sorter (``ank_merge``), the LLR minimum and scaling units
 (``ank_llr_min``, ``ank_llr_scale``) and the rotator's z and saturation flag

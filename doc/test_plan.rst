@@ -121,12 +121,12 @@ out_fifo, out_order       no beat lost, duplicated or reordered,      unbounded
                           release bound, credits
 ownership                 the store writes only a FILLING bank        unbounded
 rotate_credit             no admission without a credit               unbounded
-pipeline_order            y input to LLR unit: each vector once, at   unbounded
-                          its latency, with its place and bank, K=16
-                          halves paired (2 antennas, 16-QAM, K up to
-                          16); concurrent form in pipeline_order_sva,
-                          bound into ank_core and ank_ingest_y of both
-                          builds, with the order at the LLR port
+pipeline_order            y input to LLR unit: each vector once, at   unbounded, the
+                          its latency, with its place and bank, K=16  tags by
+                          halves paired (2 antennas, 16-QAM, K up to  k-induction
+                          16); concurrent form in pipeline_order_sva, of depth 22
+                          bound into ank_core and ank_ingest_y of
+                          both builds, with the order at the LLR port
 jobdma_axi/limits         at most 16 reads and 16 writes outstanding, unbounded
                           no address in a soft reset, drained report
 jobdma_axi/wlast          WLAST on exactly the last beat of a burst   unbounded
