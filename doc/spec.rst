@@ -472,7 +472,7 @@ rotator, admission to layer 1  ``ROT_LAT`` = 6
 each layer stage               ``LAYER_LAT`` = 20 (12 in the small build)
 LLR unit                       ``LLR_LAT`` = 8
 output FIFO write              1
-admission to FIFO              175 (63 in the small build)
+admission to FIFO              175 (63 in the small build), one more at K=16
 ============================== ================================
 
 The pipeline never stalls. The rotator admits a vector only against a credit

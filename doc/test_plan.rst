@@ -109,7 +109,7 @@ qrd        bit-exact store writes, pivot order 2, 3, 0, 1, singular and zero
            tones, bank refusal, 1,024-tone speed
 rstore     bank state sequences, every tone of both banks, read timing
 rotate     admission, credits, K=16 pacing, z saturation, every e_t
-mcu        every constellation, |u| = k|R| on both signs, negative R, u = 0,
+mcu        every constellation, ``|u| = k|R|`` on both signs, negative R, u = 0,
            PED saturation, root and pass-through stages
 sorter     every K mode, PED ties, invalid candidates, the DR3 case, K changes
 llr        labels of both standards, missing counter-hypotheses, MMSE term
