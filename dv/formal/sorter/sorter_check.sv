@@ -27,10 +27,10 @@ module sorter_check
   endfunction
 
   // Input window, tap d holds the input of d clocks ago
-  logic   [  DEPTH:1]            tap_valid_r;
-  logic   [  DEPTH:1]            tap_half_r;
-  kmode_e                        tap_kmode_r [DEPTH:1];
-  cand_t  [LANES-1:0][B_MAX-1:0] tap_cand_r  [DEPTH:1];
+  logic   [DEPTH:1]                       tap_valid_r;
+  logic   [DEPTH:1]                       tap_half_r;
+  kmode_e [DEPTH:1]                       tap_kmode_r;
+  cand_t  [DEPTH:1][LANES-1:0][B_MAX-1:0] tap_cand_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -41,13 +41,9 @@ module sorter_check
   end
 
   always_ff @(posedge i_clk) begin
-    tap_half_r     <= {tap_half_r[DEPTH-1:1], i_half};
-    tap_kmode_r[1] <= i_kmode;
-    tap_cand_r[1]  <= i_cand;
-    for (int unsigned d = 2; d <= DEPTH; d++) begin
-      tap_kmode_r[d] <= tap_kmode_r[d-1];
-      tap_cand_r[d]  <= tap_cand_r[d-1];
-    end
+    tap_half_r  <= {tap_half_r[DEPTH-1:1], i_half};
+    tap_kmode_r <= {tap_kmode_r[DEPTH-1:1], i_kmode};
+    tap_cand_r  <= {tap_cand_r[DEPTH-1:1], i_cand};
   end
 
   // Candidates of the vector that leaves now
