@@ -144,6 +144,30 @@ module jobdma_sva
     end
   end
 
+  // Write kinds in grant order. Every write carries the one write ID, so the
+  // responses come back in this order.
+  typedef struct packed {
+    logic              status;
+    logic [SLOT_W-1:0] slot;
+  } write_kind_t;
+
+  write_kind_t kinds[$];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kinds.delete();
+    end else begin
+      if (b_done && (kinds.size() > 0)) begin
+        void'(kinds.pop_front());
+      end
+      if (i_status_grant) begin
+        kinds.push_back('{status: 1'b1, slot: '0});
+      end else if (i_llr_grant) begin
+        kinds.push_back('{status: 1'b0, slot: i_llr_slot});
+      end
+    end
+  end
+
   function automatic int unsigned ring_distance(
       logic [RING_IDX_W-1:0] from, logic [RING_IDX_W-1:0] to, logic [RING_IDX_W-1:0] size);
     return (to >= from) ? int'(to) - int'(from) : int'(to) + int'(size) + 1 - int'(from);
@@ -182,6 +206,17 @@ module jobdma_sva
   a_one_status_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_status_grant |-> (statuses == 0));
 
+  // Each write response reaches the unit of its write, and only a response does
+  a_response_routed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   b_done |-> (kinds.size() > 0) && (i_b_status_valid == kinds[0].status) &&
+                   (i_b_llr_valid == !kinds[0].status) &&
+                   (kinds[0].status || (i_b_llr_slot == kinds[0].slot)));
+
+  a_no_response_routed_unasked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !b_done |-> !i_b_status_valid && !i_b_llr_valid);
+
   // RING_TAIL moves with a status response only, and stays behind RING_FETCH and RING_HEAD
   a_retire_on_status_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> i_b_status_valid);
@@ -202,6 +237,19 @@ module jobdma_sva
   ) <= ring_distance(
       i_tail, i_head, i_size
   ));
+
+  logic [RING_IDX_W-1:0] tail_next;
+
+  assign tail_next = (i_tail == i_size) ? '0 : i_tail + 1'b1;
+
+  a_tail_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_req)
+                   i_retire && !i_size_write |=> (i_tail == $past(tail_next)));
+
+  // A soft reset ends with RING_TAIL and RING_FETCH at RING_HEAD
+  a_tail_at_head_after_soft_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   $fell(i_soft_req) |-> (i_tail == i_head) && (i_fetch == i_head));
 
   // Every unit pointer stays between the oldest job and the next free entry
   function automatic logic units_in_table(
