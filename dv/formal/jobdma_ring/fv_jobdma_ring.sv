@@ -318,6 +318,8 @@ module fv_jobdma_ring
       assert (!(soft_req && regs.cancelled_r));
       assert ((tail_r <= size_r) && (head <= size_r));
       assert (32'(jobs) <= JOB_SLOTS);
+      assert (32'(jobs) <= 32'(size_r));
+      assert (ring_distance(tail_r, fetch, size_r) <= ring_distance(tail_r, head, size_r));
       assert (fetch == ring_add(tail_r, (JOB_PTR_W + 1)'(jobs), size_r));
       for (int k = 0; k < JOB_SLOTS; k++) begin
         if (k < 32'(jobs)) begin
@@ -345,6 +347,40 @@ module fv_jobdma_ring
               (jobs_r[oldest].illegal || jobs_r[oldest].desc_err || llr_done_r[oldest])));
       assert (!retire_unit.req_r || (ready_r[oldest] && (jobs_r[oldest].illegal ||
               jobs_r[oldest].desc_err || llr_done_r[oldest])));
+    end
+  end
+
+  // Lemmas of the reset clocks. The data path reset starts with the soft
+  // reset's count at SOFT_RESET_CYCLES and has emptied the job table one clock
+  // later. A data path reset with the count at zero is the clock after a block
+  // reset, where every register holds its reset value.
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      assert (reset_count_r <= RESET_W'(SOFT_RESET_CYCLES));
+      assert (!(soft_pending_r && (reset_count_r != '0)));
+      assert (regs.base_r == '0);
+      assert (regs.size_r == size_r);
+      assert (32'(size_r) < RING_SLOTS_MAX);
+      assert ((tail_r <= size_r) && (head <= size_r));
+      if (reset_count_r != '0) begin
+        assert (!dp_rst_n_r && !pending_r && !enable);
+        assert (regs.cancelled_r);
+        assert ((regs.tail_r == head) && (fetch == head));
+        assert (!retire_unit.wait_b_r);
+      end
+      if ((reset_count_r != '0) && (reset_count_r < RESET_W'(SOFT_RESET_CYCLES))) begin
+        assert ((alloc_ptr_r == '0) && (desc_ptr_r == '0) && (retire_ptr == '0));
+        assert ((ready_r == '0) && (llr_done_r == '0));
+        assert (!retire_unit.req_r);
+      end
+      if ((reset_count_r == '0) && !dp_rst_n_r) begin
+        assert (!soft_pending_r && !pending_r && !enable && !regs.cancelled_r);
+        assert ((size_r == '0) && (tail_r == '0) && (head == '0) && (regs.tail_r == '0));
+        assert (fetch == '0);
+        assert ((alloc_ptr_r == '0) && (desc_ptr_r == '0) && (retire_ptr == '0));
+        assert ((ready_r == '0) && (llr_done_r == '0));
+        assert (!retire_unit.req_r && !retire_unit.wait_b_r);
+      end
     end
   end
 

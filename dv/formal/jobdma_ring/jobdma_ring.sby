@@ -1,5 +1,5 @@
-# Ring registers and retire unit with a job table and soft resets, bounded at
-# depth 14 (PDR and k-induction stayed undecided after 15 minutes).
+# Ring registers and retire unit with a job table and soft resets, unbounded
+# by k-induction of depth 4 on the lemmas of the harness.
 # RING_TAIL advances by one slot per status response, in ring order, never
 # passes RING_FETCH or RING_HEAD, and takes RING_HEAD when a soft reset ends.
 # A status write goes to the oldest job's descriptor, after its LLR writes are
@@ -10,8 +10,8 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 14
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 30
 
