@@ -1,19 +1,57 @@
 // Proof harness of ank_sorter with free inputs and a narrow PED
+//
+// Parent and branch of every candidate follow from its lane and slot, and the
+// PED bits above PED_BITS are tied to zero, so the keys are distinct and the
+// solver only sees PED_BITS free bits per candidate. Each lane carries at most
+// the branches of the specification's table for the vector's K.
 module fv_sorter
   import ank_pkg::*;
 #(
     parameter int unsigned KMAX     = 16,
     parameter int unsigned PED_BITS = 2,
-    parameter int unsigned KMODES   = 3'b111,
-    parameter bit          CUT      = 1'b1
+    parameter int unsigned KMODES   = 3'b111
 ) (
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input logic                          i_valid,
-    input logic                          i_half,
-    input kmode_e                        i_kmode,
-    input cand_t  [LANES-1:0][B_MAX-1:0] i_cand
+    input logic                                        i_clk,
+    input logic                                        i_rst_n,
+    input logic                                        i_valid,
+    input logic                                        i_half,
+    input kmode_e                                      i_kmode,
+    input logic   [LANES-1:0][B_MAX-1:0]               i_present,
+    input logic   [LANES-1:0][B_MAX-1:0][PED_BITS-1:0] i_ped
 );
+
+  // A task of one K mode holds it in every clock, valid or not
+  localparam bit ONE_MODE = $countones(KMODES) == 1;
+
+  kmode_e kmode;
+  logic   half;
+
+  assign kmode = ONE_MODE ? kmode_e'($clog2(KMODES)) : i_kmode;
+  assign half  = (ONE_MODE && (KMODES != 3'b100)) ? 1'b0 : i_half;
+
+  function automatic int unsigned branch_count(int unsigned lane, kmode_e mode, logic upper);
+    case (mode)
+      KMODE_4:  return BRANCHES_K4[lane];
+      KMODE_8:  return BRANCHES_K8[lane];
+      KMODE_16: return upper ? BRANCHES_K16_HI[lane] : BRANCHES_K8[lane];
+      default:  return 0;
+    endcase
+  endfunction
+
+  cand_t [LANES-1:0][B_MAX-1:0] cand;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned b = 0; b < B_MAX; b++) begin
+        cand[l][b] = '{
+            valid: i_present[l][b] && (b < branch_count(l, kmode, half)),
+            ped: PED_W'(i_ped[l][b]),
+            parent: 4'(LANES * half + l),
+            branch: 3'(b)
+        };
+      end
+    end
+  end
 
   logic              out_valid;
   logic              out_half;
@@ -26,9 +64,9 @@ module fv_sorter
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_valid),
-      .i_half (i_half),
-      .i_kmode(i_kmode),
-      .i_cand (i_cand),
+      .i_half (half),
+      .i_kmode(kmode),
+      .i_cand (cand),
       .o_valid(out_valid),
       .o_half (out_half),
       .o_cand (out_cand)
@@ -40,9 +78,9 @@ module fv_sorter
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_valid    (i_valid),
-      .i_half     (i_half),
-      .i_kmode    (i_kmode),
-      .i_cand     (i_cand),
+      .i_half     (half),
+      .i_kmode    (kmode),
+      .i_cand     (cand),
       .i_out_valid(out_valid),
       .i_out_half (out_half),
       .i_out_cand (out_cand),
@@ -77,170 +115,37 @@ module fv_sorter
     if (!i_rst_n) begin
       first_half_r <= 1'b0;
     end else begin
-      first_half_r <= i_valid && !i_half && (i_kmode == KMODE_16);
+      first_half_r <= i_valid && !half && (kmode == KMODE_16);
     end
   end
 
   always_comb begin
     if (i_rst_n) begin
-      assume (first_half_r == (i_valid && i_half));
+      assume (first_half_r == (i_valid && half));
     end
     if (i_valid) begin
-      assume (i_kmode inside {KMODE_4, KMODE_8, KMODE_16});
-      assume (k_value(i_kmode) <= KMAX);
-      assume (KMODES[i_kmode]);
-      if (i_half) begin
-        assume (i_kmode == KMODE_16);
+      assume (kmode inside {KMODE_4, KMODE_8, KMODE_16});
+      assume (k_value(kmode) <= KMAX);
+      assume (KMODES[kmode]);
+      if (half) begin
+        assume (kmode == KMODE_16);
       end
     end
   end
 
-  // Lane lists sorted, valid first, inside their slots, PED narrowed
+  // Lane lists sorted, valid first, inside their slots
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned b = 0; b < B_MAX; b++) begin
-        assume (i_cand[l][b].ped < (1 << PED_BITS));
-        if (i_cand[l][b].valid) begin
-          assume (i_cand[l][b].parent == 4'(LANES * i_half + l));
-          assume (i_cand[l][b].branch == 3'(b));
-        end
         if (b >= slot_count(l)) begin
-          assume (!i_cand[l][b].valid);
+          assume (!cand[l][b].valid);
         end
-        if (b > 0 && i_cand[l][b].valid) begin
-          assume (i_cand[l][b-1].valid);
-          assume (!key_gt(i_cand[l][b-1], i_cand[l][b]));
+        if (b > 0 && cand[l][b].valid) begin
+          assume (cand[l][b-1].valid);
+          assume (!key_gt(cand[l][b-1], cand[l][b]));
         end
       end
     end
-  end
-
-  // Node properties, proved on their own, taken as assumptions
-  logic [3:0] age_r = '0;
-
-  always_ff @(posedge i_clk) begin
-    if (age_r != '1) begin
-      age_r <= age_r + 1'b1;
-    end
-  end
-
-  if (KMAX == 16 && CUT) begin : g_nodes
-    localparam int unsigned GROUP_A[4] = '{6, 4, 3, 2};
-    localparam int unsigned GROUP_O[4] = '{12, 8, 6, 4};
-
-    for (genvar g = 0; g < 4; g++) begin : g_group
-      merge_check #(
-          .NA(GROUP_A[g]),
-          .NB(GROUP_A[g]),
-          .NO(GROUP_O[g]),
-          .LAT(2),
-          .ASSUME(1'b1)
-      ) u_group (
-          .i_clk    (i_clk),
-          .i_a      (u_dut.lane_list[2*g][GROUP_A[g]-1:0]),
-          .i_b      (u_dut.lane_list[2*g+1][GROUP_A[g]-1:0]),
-          .i_merged (u_dut.group_list[g][GROUP_O[g]-1:0]),
-          .i_settled(1'b1)
-      );
-    end
-
-    merge_check #(
-        .NA(12),
-        .NB(8),
-        .NO(16),
-        .LAT(3),
-        .ASSUME(1'b1)
-    ) u_pair0 (
-        .i_clk    (i_clk),
-        .i_a      (u_dut.group_list[0][11:0]),
-        .i_b      (u_dut.group_list[1][7:0]),
-        .i_merged (u_dut.g_pairs.pair_list[0]),
-        .i_settled(age_r > 4)
-    );
-
-    merge_check #(
-        .NA(6),
-        .NB(4),
-        .NO(10),
-        .LAT(3),
-        .ASSUME(1'b1)
-    ) u_pair1 (
-        .i_clk    (i_clk),
-        .i_a      (u_dut.group_list[2][5:0]),
-        .i_b      (u_dut.group_list[3][3:0]),
-        .i_merged (u_dut.g_pairs.pair_list[1][9:0]),
-        .i_settled(age_r > 4)
-    );
-
-    merge_check #(
-        .NA(16),
-        .NB(10),
-        .NO(16),
-        .LAT(3),
-        .ASSUME(1'b1)
-    ) u_final (
-        .i_clk    (i_clk),
-        .i_a      (u_dut.g_pairs.pair_list[0]),
-        .i_b      (u_dut.g_pairs.pair_list[1][9:0]),
-        .i_merged (u_dut.tree_list),
-        .i_settled(age_r > 7)
-    );
-
-    merge_check #(
-        .NA(16),
-        .NB(16),
-        .NO(16),
-        .LAT(3),
-        .ASSUME(1'b1)
-    ) u_halves (
-        .i_clk    (i_clk),
-        .i_a      (u_dut.g_halves.u_halves.hold_r),
-        .i_b      (u_dut.g_halves.u_halves.other),
-        .i_merged (u_dut.g_halves.u_halves.merged),
-        .i_settled(age_r > 11)
-    );
-  end else if (KMAX == 4 && CUT) begin : g_nodes_k4
-    merge_check #(
-        .NA(3),
-        .NB(3),
-        .NO(4),
-        .LAT(2),
-        .ASSUME(1'b1)
-    ) u_group0 (
-        .i_clk    (i_clk),
-        .i_a      (u_dut.lane_list[0][2:0]),
-        .i_b      (u_dut.lane_list[1][2:0]),
-        .i_merged (u_dut.group_list[0][3:0]),
-        .i_settled(1'b1)
-    );
-
-    merge_check #(
-        .NA(2),
-        .NB(2),
-        .NO(4),
-        .LAT(2),
-        .ASSUME(1'b1)
-    ) u_group1 (
-        .i_clk    (i_clk),
-        .i_a      (u_dut.lane_list[2][1:0]),
-        .i_b      (u_dut.lane_list[3][1:0]),
-        .i_merged (u_dut.group_list[1][3:0]),
-        .i_settled(1'b1)
-    );
-
-    merge_check #(
-        .NA(4),
-        .NB(4),
-        .NO(4),
-        .LAT(2),
-        .ASSUME(1'b1)
-    ) u_final (
-        .i_clk    (i_clk),
-        .i_a      (u_dut.group_list[0][3:0]),
-        .i_b      (u_dut.group_list[1][3:0]),
-        .i_merged (u_dut.tree_list),
-        .i_settled(age_r > 4)
-    );
   end
 
 endmodule
