@@ -14,7 +14,7 @@ include dv/coverage/coverage.mk
 # The build J tests start their own top from a random state
 SIM_RANDOM_J = $(subst $(TOP),ank_mimo_j,$(SIM_RANDOM))
 
-.PHONY: all lint lint-verilator lint-slang test long accuracy elab formal model mutants clean print-tools
+.PHONY: all lint lint-verilator lint-slang test long accuracy elab formal formal-long model mutants clean print-tools
 
 all: lint test elab
 
@@ -61,9 +61,13 @@ elab:
 	$(ELAB) > $(BUILD)/elab/elab.log 2>&1 || (tail -40 $(BUILD)/elab/elab.log; exit 1)
 	tail -5 $(BUILD)/elab/elab.log
 
-# Sorter and order proofs
+# Proofs, one task per processor
 formal:
-	python3 dv/formal/run_formal.py --build $(BUILD)/formal --timeout 3600
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --timeout 480
+
+# Proofs of dv/formal/long_proofs.txt, outside CI
+formal-long:
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal-long --long --timeout 3600
 
 # Murphi models of the build J ring and retire path, outside CI
 model:

@@ -1,78 +1,188 @@
 #!/usr/bin/env python3
-"""Runs every proof under dv/formal and sums up; an undecided proof fails."""
+"""Runs the proofs under dv/formal task by task and sums up; an undecided proof fails."""
 
 import argparse
 import concurrent.futures
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
 
 
-def prove(job, build, timeout):
-    work = build / job.parent.name / job.stem
+def read_listing(path):
+    """Proof names of a listing file, each with the reason after it."""
+    entries = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                entries[name] = reason.strip()
+    return entries
+
+
+def sby_query(option, job, task=None):
+    """Output of a query of the proof tool on one proof file; a failed query raises."""
+    cmd = ["sby", option, str(job.relative_to(ROOT))] + ([task] if task else [])
+    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"{' '.join(cmd)}: {result.stdout}{result.stderr}".strip())
+    return result.stdout
+
+
+def task_names(job):
+    """Tasks of a proof file, or [None] for a file without tasks."""
+    return sby_query("--dumptasks", job).split() or [None]
+
+
+def task_kind(job, task):
+    """Mode and depth of one task, as the test plan states them."""
+    config = sby_query("--dumpcfg", job, task)
+    section = None
+    options = {}
+    engines = []
+    for line in config.splitlines():
+        text = line.strip()
+        if text.startswith("["):
+            section = text
+        elif section == "[options]" and text and not text.startswith("#"):
+            key, _, value = text.partition(" ")
+            options[key] = value.strip()
+        elif section == "[engines]" and text and not text.startswith("#"):
+            engines.append(text)
+    mode = options.get("mode", "unknown mode")
+    depth = options.get("depth", "20")
+    if mode == "bmc":
+        return f"bounded, depth {depth}"
+    if mode == "cover":
+        return f"cover, depth {depth}"
+    if mode == "prove" and engines and all(e.startswith("smtbmc") for e in engines):
+        return f"unbounded, k-induction of depth {depth}"
+    if mode == "prove":
+        return "unbounded"
+    return mode
+
+
+def prove(job, task, build, timeout):
+    name = str(job.relative_to(HERE)) + (f":{task}" if task else "")
+    try:
+        return run_task(name, job, task, build, timeout)
+    except (OSError, RuntimeError) as error:
+        return name, "no kind", "FAIL", str(error).splitlines()[-1], 0.0, 0.0
+
+
+def run_task(name, job, task, build, timeout):
+    kind = task_kind(job, task)
+    work = build / job.parent.name / (job.stem + (f"_{task}" if task else ""))
     if work.exists():
         shutil.rmtree(work)
-    work.mkdir(parents=True)
-    log = work / "sby.log"
-    cmd = ["sby", "-f", "--prefix", str(work / job.stem), str(job)]
-    try:
-        with open(log, "w") as handle:
-            code = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        return job, "FAIL", f"undecided after {timeout} s"
+    work.parent.mkdir(parents=True, exist_ok=True)
+    log = work.parent / (work.name + ".log")
+
+    # One solver process at a time per task, so the pool alone sets the load
+    env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
+    cmd = ["sby", "-f", "-j", "1", "-d", str(work), str(job)] + ([task] if task else [])
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        process = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                   env=env, start_new_session=True)
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() - start > timeout:
+                timed_out = True
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                break
+            time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    wall = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    if timed_out:
+        return name, kind, "FAIL", f"undecided after {timeout} s, log {log}", wall, cpu
     verdicts = re.findall(r"DONE \((\w+), rc=", log.read_text(errors="replace"))
-    if code == 0 and verdicts and all(v == "PASS" for v in verdicts):
-        return job, "PASS", f"{len(verdicts)} tasks proved or covered"
-    return job, "FAIL", f"{', '.join(verdicts) or 'no verdict'}, exit code {code}, log in {log}"
+    if process.returncode == 0 and verdicts and all(v == "PASS" for v in verdicts):
+        return name, kind, "PASS", "proved" if "cover" not in kind else "covered", wall, cpu
+    note = f"{', '.join(verdicts) or 'no verdict'}, exit code {process.returncode}, log {log}"
+    return name, kind, "FAIL", note, wall, cpu
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=480, help="seconds per task")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="tasks at once, by default one per processor")
+    parser.add_argument("--long", action="store_true",
+                        help="run the proofs of long_proofs.txt instead of the others")
     parser.add_argument("--only", default="",
                         help="comma-separated proof files, as sorter/sorter01.sby")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
-    jobs = sorted(HERE.glob("*/*.sby"))
+
+    # Proof files of this target
+    long_proofs = read_listing(HERE / "long_proofs.txt")
+    files = sorted(HERE.glob("*/*.sby"))
+    names = {str(job.relative_to(HERE)) for job in files}
+    stale = set(long_proofs) - names
+    if stale:
+        print(f"long_proofs.txt names no proof file: {', '.join(sorted(stale))}")
+        return 1
+    files = [job for job in files if (str(job.relative_to(HERE)) in long_proofs) == args.long]
     if args.only:
         wanted = {name for name in args.only.split(",") if name}
-        unknown = wanted - {str(job.relative_to(HERE)) for job in jobs}
+        unknown = wanted - {str(job.relative_to(HERE)) for job in files}
         if unknown:
-            print(f"no such proof: {', '.join(sorted(unknown))}")
+            print(f"no such proof in this target: {', '.join(sorted(unknown))}")
             return 1
-        jobs = [job for job in jobs if str(job.relative_to(HERE)) in wanted]
-    known = {}
-    listing = HERE / "known_issues.txt"
-    if listing.exists():
-        for line in listing.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+        files = [job for job in files if str(job.relative_to(HERE)) in wanted]
+    try:
+        jobs = [(job, task) for job in files for task in task_names(job)]
+    except RuntimeError as error:
+        print(f"cannot read the tasks: {error}")
+        return 1
     if not jobs:
         print("no proofs found")
         return 1
+
+    known = read_listing(HERE / "known_issues.txt")
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(jobs)) as pool:
-        futures = [pool.submit(prove, j, build, args.timeout) for j in jobs]
+    start = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(prove, job, task, build, args.timeout) for job, task in jobs]
         for future in concurrent.futures.as_completed(futures):
-            job, verdict, note = future.result()
-            name = str(job.relative_to(HERE))
-            print(f"{verdict:5} {job.relative_to(ROOT)}  {note}", flush=True)
-            results.append((name, verdict))
-    passed = sum(1 for _, v in results if v == "PASS")
-    listed = [(n, v) for n, v in results if v != "PASS" and n in known]
-    failed = [(n, v) for n, v in results if v != "PASS" and n not in known]
-    for name, _ in listed:
-        print(f"known issue, failing as listed: {name}: {known[name]}")
-    print(f"{len(listed)} known issues failing, not counted below")
-    print(f"formal: {passed} passed, {len(failed)} failed")
+            name, kind, verdict, note, wall, cpu = future.result()
+            print(f"{verdict:5} {name:36} {kind:34} {wall:6.0f} s wall {cpu:6.0f} s CPU  {note}",
+                  flush=True)
+            results.append((name, verdict, cpu))
+    wall_total = time.monotonic() - start
+    cpu_total = sum(cpu for _, _, cpu in results)
+
+    # A listing names a proof file or one of its tasks
+    def reason(name):
+        return known.get(name) or known.get(name.partition(":")[0])
+
+    passed = sum(1 for _, v, _ in results if v == "PASS")
+    issues = sorted(n for n, v, _ in results if v != "PASS" and reason(n))
+    failed = sorted(n for n, v, _ in results if v != "PASS" and not reason(n))
+    print()
+    for name in issues:
+        print(f"known issue, failing as listed: {name}: {reason(name)}")
+    for name in sorted(n for n, v, _ in results if v == "PASS" and reason(n)):
+        print(f"listed as a known issue but passed: {name}")
+    for name in failed:
+        print(f"failed: {name}")
+    print(f"{len(issues)} known issues failing, not counted below")
+    print(f"formal: {passed} passed, {len(failed)} failed, {len(results)} tasks, {args.jobs} at "
+          f"a time, {wall_total:.0f} s wall, {cpu_total / 60:.1f} CPU-minutes")
     return 1 if failed else 0
 
 
