@@ -1,22 +1,26 @@
-# Every merge node size of the three builds keeps its NO smallest inputs in order
+# Every merge node size of the three builds keeps its NO smallest inputs in
+# order. A node is LAT registers without reset or feedback, so its output is a
+# function of its inputs LAT clocks earlier. The clocked assertion first
+# checks that output at depth LAT + 3, for every sorted input.
 [tasks]
-node_6_6_12
-node_4_4_8
-node_3_3_6
-node_2_2_4
-node_12_8_16
-node_6_4_10
-node_16_10_16
-node_16_16_16
-node_6_6_8
-node_8_8_8
-node_6_4_8
-node_3_3_4
-node_4_4_4
+node_6_6_12 lat2
+node_4_4_8 lat2
+node_3_3_6 lat2
+node_2_2_4 lat2
+node_12_8_16 lat3
+node_6_4_10 lat3
+node_16_10_16 lat3
+node_16_16_16 lat3
+node_6_6_8 lat2
+node_8_8_8 lat3
+node_6_4_8 lat3
+node_3_3_4 lat2
+node_4_4_4 lat2
 
 [options]
 mode bmc
-depth 6
+lat2: depth 5
+lat3: depth 6
 
 [engines]
 smtbmc bitwuzla
