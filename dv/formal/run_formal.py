@@ -146,7 +146,7 @@ def main():
         files = [job for job in files if str(job.relative_to(HERE)) in wanted]
     try:
         jobs = [(job, task) for job in files for task in task_names(job)]
-    except RuntimeError as error:
+    except (OSError, RuntimeError) as error:
         print(f"cannot read the tasks: {error}")
         return 1
     if not jobs:
