@@ -110,35 +110,98 @@ jobdma     ring registers and refusals, every stream count, constellation and
 Proofs
 ------
 
-========================= =========================================== ==============
-proof                     property                                    kind
-========================= =========================================== ==============
-mcu_order                 branch order equals an exact argsort        unbounded
-sorter/merge_nodes        each merge node keeps its k smallest        bounded, 6
-sorter/sorter01           whole sorter keeps the K smallest in order  bounded, 18
-                          (0-1 principle, K=4, 8, 16, small build)
-out_fifo, out_order       no beat lost, duplicated or reordered,      unbounded
-                          release bound, credits
-ownership                 the store writes only a FILLING bank        unbounded
-rotate_credit             no admission without a credit               unbounded
-jobdma_axi/limits         at most 16 reads and 16 writes outstanding, unbounded
-                          no address in a soft reset, drained report
-jobdma_axi/wlast          WLAST on exactly the last beat of a burst   unbounded
-jobdma_axi/route          each write response reaches its unit        unbounded
-jobdma_ring               RING_TAIL moves one slot per status         bounded, 14
-                          response in ring order and never passes
-                          RING_FETCH or RING_HEAD, and a status write
-                          follows the job's LLR responses
-jobdma_land               beats in flight and held fit the landing    unbounded
-                          buffer (20 beats), bursts within a page
-jobdma_soft               soft reset ends within SOFT_RESET_CYCLES    unbounded
-                          + 2 clocks of the memory's last answer
-========================= =========================================== ==============
+``make formal`` runs every proof file under ``dv/formal`` except those in
+``dv/formal/long_proofs.txt``. Each task of a file is one job, and as many
+jobs run at once as the machine has processors. A task fails when it is
+refuted, when its solver returns no verdict, and when it is still running
+after 8 minutes, and the run prints each task's kind, depth, wall and CPU
+time. ``make formal-long`` runs the listed files with an hour per task,
+outside CI, and ``dv/formal/known_issues.txt`` names those that stay
+undecided.
+
+Every property below also runs as a concurrent assertion under ``make test``,
+in the benches and from the files of the last column (all under
+``dv/formal``). The benches ``tb_top`` and ``tb_top_j`` are the top-level
+testbenches of build S and build J.
+
+=================== =========================================== ================ ==========================================
+proof               property                                    kind             simulation
+=================== =========================================== ================ ==========================================
+mcu_order           branch order equals an exact argsort        complete, no     ``tb_mcu`` at both sizes, ``mcu_order/
+                                                                state, depth 2   mcu_order_prop.sv`` beside the unit, fed
+                                                                                 with the bench's order cases
+sorter/merge_nodes  each merge node keeps its k smallest, 2     bounded, LAT + 3 ``tb_sorter`` at both sizes,
+                    PED bits beside a free candidate index      (5 or 6)         ``sorter/merge_check.sv`` on every node
+sorter/sorter       whole sorter keeps the K smallest in order  bounded, 16      ``tb_sorter`` at both sizes,
+                    on distinct keys of 2 PED bits: K=4 at      (8 at the small  ``sorter/sorter_check.sv``
+                    eight lanes, and the small build            build)
+sorter/sorter01     the same on two-valued keys (0-1            bounded, 18      as sorter/sorter
+                    principle), K=4, 8, 16 and the small build
+out_fifo, out_order no beat lost, duplicated or reordered,      unbounded        ``tb_out`` at both sizes, ``tb_top``,
+                    release bound, credits                                       ``tb_top_j``: ``out_order/out_order_bind.sv``
+                                                                                 into ``ank_out``, and ``ank_out_fifo``'s
+                                                                                 own assertions
+ownership           the store writes only a FILLING bank, at    unbounded        ``tb_rstore``, ``tb_top``, ``tb_top_j``:
+                    two antennas                                                 ``ownership/ownership_bind.sv``
+rotate_credit       no admission without a credit               unbounded        ``tb_rotate``, ``tb_top``, ``tb_top_j``:
+                                                                                 ``rotate_credit/rotate_credit_bind.sv``
+jobdma_axi/limits   at most 16 reads and 16 writes outstanding, unbounded        ``tb_jobdma`` at both sizes, ``tb_top_j``:
+                    no address in a soft reset, drained report                   ``jobdma_sva/jobdma_bind.sv`` into
+                                                                                 ``ank_jobdma``
+jobdma_axi/wlast    WLAST on exactly the last beat of a burst   unbounded        as jobdma_axi/limits
+jobdma_axi/route    each write response reaches its unit        unbounded        as jobdma_axi/limits
+jobdma_ring         RING_TAIL moves one slot per status         unbounded,       as jobdma_axi/limits
+                    response in ring order, never passes        k-induction of
+                    RING_FETCH or RING_HEAD and takes RING_HEAD depth 4
+                    when a soft reset ends, and a status write
+                    follows the job's LLR responses
+jobdma_land         beats in flight and held fit the landing    unbounded        as jobdma_axi/limits, and
+                    buffer (20 beats), bursts within a page                      ``ank_job_rdissue``'s own assertions
+jobdma_soft         soft reset ends within SOFT_RESET_CYCLES    unbounded        ``tb_top_j``: ``jobdma_sva/
+                    + 2 clocks of the memory's last answer                       regs_soft_bind.sv`` into ``ank_regs``
+=================== =========================================== ================ ==========================================
+
+The distinct-key sorter proofs (sorter/sorter and sorter/sorter_long) fix
+the parent and branch of every candidate by its lane and slot, as the
+specification's candidate index does, so the keys are distinct. They tie
+every PED bit above the second to zero, except in the wide task, and each
+lane carries at most the branches of the specification's table for the
+vector's K. A task of one K mode holds that mode in every clock.
+
+The bounded sorter proofs reach every state that matters. The sorter and a
+merge node are pipelines without feedback, so each check depends only on the
+inputs of the last LAT + 1 clocks and on data registers that start from free
+values, which the first vectors after the reset already cover. A clocked
+assertion checks the values of the clock before. The first check of a merge
+node therefore comes at depth LAT + 3, and the first vectors after the
+sorter's reset are checked within depth 16 at KMAX=16 (LAT of 12) and within
+depth 8 at the small build (LAT of 4).
+
+The ring proof holds for rings of up to 8 slots at base 0. Its harness
+asserts, beside the properties, the lemmas that make them inductive. The job
+table holds the jobs from RING_TAIL on in ring order, and the retire unit's
+state is the status write in flight. In a soft reset RING_TAIL and
+RING_FETCH sit at RING_HEAD, and the job table and retire unit are empty from
+the second clock of the data path reset. In the clock after a block reset
+every register holds its reset value.
 
 The DMA proofs run on its units with the rest of the block modelled in the
-harness, and each harness states its assumptions. The same properties are
-concurrent assertions in ``dv/formal/jobdma_sva``, bound into ``ank_jobdma``
-and ``ank_regs`` by the file list there.
+harness, and each harness states its assumptions.
+
+``make formal-long`` runs these proofs:
+
+============================ ================================================= ===================================
+proof                        property                                          status
+============================ ================================================= ===================================
+sorter/sorter_long           the whole sorter on distinct keys at eight lanes, undecided, a known issue
+                             bounded at 16: K=8, K=16 and K changing between
+                             vectors at 2 PED bits, and every K mode at the
+                             full 20-bit PED
+ownership/ownership_4ant     store ownership at four antennas, unbounded       proved
+============================ ================================================= ===================================
+
+The four-antenna ownership property also runs in simulation, in ``tb_top`` and
+``tb_top_j``, whose full builds have four antennas.
 
 Protocol models
 ---------------
