@@ -122,36 +122,6 @@ jobdma     ring registers and refusals, every stream count, constellation and
 Proofs
 ------
 
-proof                     property                                    kind
-========================= =========================================== ==============
-mcu_order                 branch order equals an exact argsort        unbounded
-sorter/merge_nodes        each merge node keeps its k smallest        bounded, 6
-sorter/sorter01           whole sorter keeps the K smallest in order  bounded, 18
-                          (0-1 principle, K=4, 8, 16, small build)
-out_fifo, out_order       no beat lost, duplicated or reordered,      unbounded
-                          release bound, credits
-ownership                 the store writes only a FILLING bank        unbounded
-rotate_credit             no admission without a credit               unbounded
-pipeline_order            y input to LLR unit: each vector once, at   unbounded, the
-                          its latency, with its place and bank, K=16  tags by
-                          halves paired (2 antennas, 16-QAM, K up to  k-induction
-                          16); concurrent form in pipeline_order_sva, of depth 22
-                          bound into ank_core and ank_ingest_y of
-                          both builds, with the order at the LLR port
-jobdma_axi/limits         at most 16 reads and 16 writes outstanding, unbounded
-                          no address in a soft reset, drained report
-jobdma_axi/wlast          WLAST on exactly the last beat of a burst   unbounded
-jobdma_axi/route          each write response reaches its unit        unbounded
-jobdma_ring               RING_TAIL moves one slot per status         bounded, 14
-                          response in ring order and never passes
-                          RING_FETCH or RING_HEAD, and a status write
-                          follows the job's LLR responses
-jobdma_land               beats in flight and held fit the landing    unbounded
-                          buffer (20 beats), bursts within a page
-jobdma_soft               soft reset ends within SOFT_RESET_CYCLES    unbounded
-                          + 2 clocks of the memory's last answer
-========================= =========================================== ==============
-=======
 ``make formal`` runs every proof file under ``dv/formal`` except those in
 ``dv/formal/long_proofs.txt``. Each task of a file is one job, and as many
 jobs run at once as the machine has processors. A task fails when it is
