@@ -47,31 +47,35 @@ module ank_ingest_h
   function automatic prod_t scale_signed(input logic signed [IQ_W-1:0] value, input qam_e qam,
                                          input logic active);
     prod_t wide;
-    wide = PROD_W'(value);
-    if (!active) begin
-      return '0;
+    prod_t scaled;
+    wide   = PROD_W'(value);
+    scaled = '0;
+    if (active) begin
+      unique case (qam)
+        QAM4: scaled = wide * prod_t'(COL_SCALE[0]);
+        QAM16: scaled = wide * prod_t'(COL_SCALE[1]);
+        QAM64: scaled = wide * prod_t'(COL_SCALE[2]);
+        default: scaled = wide * prod_t'(COL_SCALE[3]);
+      endcase
     end
-    unique case (qam)
-      QAM4: return wide * prod_t'(COL_SCALE[0]);
-      QAM16: return wide * prod_t'(COL_SCALE[1]);
-      QAM64: return wide * prod_t'(COL_SCALE[2]);
-      default: return wide * prod_t'(COL_SCALE[3]);
-    endcase
+    return scaled;
   endfunction
 
   function automatic logic [PROD_W-1:0] scale_unsigned(input logic [SQRT_N0_W-1:0] value,
                                                        input qam_e qam, input logic active);
     logic [PROD_W-1:0] wide;
-    wide = PROD_W'(value);
-    if (!active) begin
-      return '0;
+    logic [PROD_W-1:0] scaled;
+    wide   = PROD_W'(value);
+    scaled = '0;
+    if (active) begin
+      unique case (qam)
+        QAM4: scaled = wide * PROD_W'(COL_SCALE[0]);
+        QAM16: scaled = wide * PROD_W'(COL_SCALE[1]);
+        QAM64: scaled = wide * PROD_W'(COL_SCALE[2]);
+        default: scaled = wide * PROD_W'(COL_SCALE[3]);
+      endcase
     end
-    unique case (qam)
-      QAM4: return wide * PROD_W'(COL_SCALE[0]);
-      QAM16: return wide * PROD_W'(COL_SCALE[1]);
-      QAM64: return wide * PROD_W'(COL_SCALE[2]);
-      default: return wide * PROD_W'(COL_SCALE[3]);
-    endcase
+    return scaled;
   endfunction
 
   function automatic logic [PROD_W-1:0] magnitude(input prod_t value);

@@ -49,19 +49,26 @@ module ank_mcu
   // Branch slots per lane, one for the root, never more than the levels
   function automatic int unsigned lane_slots(int unsigned lane);
     int unsigned slots;
-    if (lane >= USED_LANES) return 0;
-    if (ROOT) return 1;
-    slots = (KMAX <= 4) ? BRANCHES_K4[lane] : BRANCHES_SLOT[lane];
-    return (slots < LEVELS) ? slots : LEVELS;
+    if (lane >= USED_LANES) begin
+      slots = 0;
+    end else if (ROOT) begin
+      slots = 1;
+    end else begin
+      slots = (KMAX <= 4) ? BRANCHES_K4[lane] : BRANCHES_SLOT[lane];
+      slots = (slots < LEVELS) ? slots : LEVELS;
+    end
+    return slots;
   endfunction
 
   function automatic int unsigned branch_count(logic [2:0] lane, kmode_e kmode, logic half);
+    int unsigned count;
     case (kmode)
-      KMODE_4:  return BRANCHES_K4[lane];
-      KMODE_8:  return BRANCHES_K8[lane];
-      KMODE_16: return half ? BRANCHES_K16_HI[lane] : BRANCHES_K8[lane];
-      default:  return 0;
+      KMODE_4:  count = BRANCHES_K4[lane];
+      KMODE_8:  count = BRANCHES_K8[lane];
+      KMODE_16: count = half ? BRANCHES_K16_HI[lane] : BRANCHES_K8[lane];
+      default:  count = 0;
     endcase
+    return count;
   endfunction
 
   // Inputs cut to the build

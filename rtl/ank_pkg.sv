@@ -354,9 +354,15 @@ package ank_pkg;
   endfunction
 
   function automatic kmode_e kmode_limit(kmode_e kmode, int unsigned kmax);
-    if (kmax <= 4) return KMODE_4;
-    if (kmax <= 8) return (kmode == KMODE_8) ? KMODE_8 : KMODE_4;
-    return kmode;
+    kmode_e limited;
+    if (kmax <= 4) begin
+      limited = KMODE_4;
+    end else if (kmax <= 8) begin
+      limited = (kmode == KMODE_8) ? KMODE_8 : KMODE_4;
+    end else begin
+      limited = kmode;
+    end
+    return limited;
   endfunction
 
   // A list with only the lanes, history slots and level bits of a build

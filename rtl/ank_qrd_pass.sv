@@ -38,20 +38,34 @@ module ank_qrd_pass
 
   // Row roles of each vectoring unit
   function automatic int unsigned row_a(int unsigned v);
-    if (LEVEL == 0) return v;
-    return v * 2 ** LEVEL;
+    int unsigned row;
+    if (LEVEL == 0) begin
+      row = v;
+    end else begin
+      row = v * 2 ** LEVEL;
+    end
+    return row;
   endfunction
 
   function automatic int unsigned row_b(int unsigned v);
-    if (LEVEL == 0) return v;
-    return v * 2 ** LEVEL + 2 ** (LEVEL - 1);
+    int unsigned row;
+    if (LEVEL == 0) begin
+      row = v;
+    end else begin
+      row = v * 2 ** LEVEL + 2 ** (LEVEL - 1);
+    end
+    return row;
   endfunction
 
   function automatic bit rotated(int unsigned r);
+    bit hit;
+    hit = 1'b0;
     for (int unsigned v = 0; v < NV; v++) begin
-      if (r == row_a(v) || r == row_b(v)) return 1'b1;
+      if (r == row_a(v) || r == row_b(v)) begin
+        hit = 1'b1;
+      end
     end
-    return 1'b0;
+    return hit;
   endfunction
 
   if (row_b(NV - 1) >= ROWS) begin : g_bad_pairs
@@ -69,13 +83,19 @@ module ank_qrd_pass
 
   // The two roundings fold into one constant, so R and Q^H need no extra clock
   function automatic logic signed [IQ_W-1:0] store_fmt(input logic signed [QRD_W-1:0] v);
-    logic signed [ PROD_W-1:0] p;
+    logic signed [PROD_W-1:0] p;
     logic signed [PROD_W-21:0] q;
+    logic signed [IQ_W-1:0] stored;
     p = v * $signed(PROD_W'(CORDIC_KINV)) + $signed(PROD_W'((1 << 15) + (1 << 19)));
     q = p[PROD_W-1:20];
-    if (q > $signed((PROD_W - 20)'(32767))) return 16'sh7fff;
-    if (q < -$signed((PROD_W - 20)'(32768))) return -16'sh8000;
-    return q[IQ_W-1:0];
+    if (q > $signed((PROD_W - 20)'(32767))) begin
+      stored = 16'sh7fff;
+    end else if (q < -$signed((PROD_W - 20)'(32768))) begin
+      stored = -16'sh8000;
+    end else begin
+      stored = q[IQ_W-1:0];
+    end
+    return stored;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -99,9 +99,15 @@ module ank_qrd_stage
 
   // Swap of positions STAGE and pick
   function automatic logic [POS_W-1:0] source(int unsigned j, logic [POS_W-1:0] chosen);
-    if (j == STAGE) return chosen;
-    if (POS_W'(j) == chosen) return POS_W'(STAGE);
-    return POS_W'(j);
+    logic [POS_W-1:0] position;
+    if (j == STAGE) begin
+      position = chosen;
+    end else if (POS_W'(j) == chosen) begin
+      position = POS_W'(STAGE);
+    end else begin
+      position = POS_W'(j);
+    end
+    return position;
   endfunction
 
   cplx_w_t [ROWS-1:0][COLS-1:0] word_p0_nxt;
