@@ -1,9 +1,48 @@
-# Line and branch coverage in Verilator, outside CI
+# Line and branch coverage of rtl/ in Verilator
 
-COVERAGE_JOBS ?= 4
+COVERAGE_JOBS ?= $(JOBS)
+COV_DIR       := $(BUILD)/coverage
+COV_SCRIPT    := python3 dv/coverage/run_coverage.py
+COV_SOURCES    = $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv dv/tb/* dv/tbj/* dv/unit/*/* \
+                 dv/formal/*/*.sv dv/formal/*/files.f) $(COV_DIR)/exclusions.vlt
+COV_RUN_INPUTS = $(wildcard dv/model/*.py dv/tests/cases/*.json dv/tb/tests.txt dv/tbj/tests.txt)
 
-.PHONY: coverage
+# Verilator writes the C++ only, so its compiles share make's job slots. Only the
+# full-size top-level builds get -O1, because their random runs are long. Every other
+# build compiles at -O0, which takes half the time or less. Keep the default target
+# flags, because gcc 12 miscompiles under -march=native.
+COV_VERILATOR  = verilator --cc --exe --main --timing --assert --coverage-line \
+                 --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+                 --output-split 10000 --output-split-cfuncs 1000 --prefix Vtb -o Vtb
+COV_OPTIMIZED  = tb_top tb_top_j
+cov_cxx        = $(foreach opt,OPT_FAST OPT_SLOW OPT_GLOBAL,$(opt)=-O$(if $(filter $(1),$(COV_OPTIMIZED)),1,0))
+
+.PHONY: coverage coverage-runs
 
 coverage:
-	python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --seed $(SEED) \
-		--jobs $(COVERAGE_JOBS) $(if $(ONLY),--only $(ONLY)) $(if $(MERGE_ONLY),--merge-only)
+	mkdir -p $(COV_DIR)
+	$(COV_SCRIPT) exclusions --out $(COV_DIR)/exclusions.vlt
+	$(COV_SCRIPT) rules --out $(COV_DIR) > $(COV_DIR)/rules.mk
+	$(MAKE) -k -j $(COVERAGE_JOBS) COV_RULES=$(COV_DIR)/rules.mk coverage-runs; \
+		runs=$$?; $(COV_SCRIPT) check --out $(COV_DIR) && exit $$runs
+
+ifdef COV_RULES
+include $(COV_RULES)
+
+coverage-runs: $(addsuffix /result,$(addprefix $(COV_DIR)/,$(COV_TESTS)))
+
+# Build of one bench and parameter set: top, file list, parameters
+define cov_build
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	$(COV_VERILATOR) --top-module $(1) -f $(2) $(3) $(COV_DIR)/exclusions.vlt \
+		--Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+	+$(MAKE) -C $(@D) -f Vtb.mk $(call cov_cxx,$(notdir $(@D))) >> $(@D)/build.log 2>&1 \
+		|| { tail -20 $(@D)/build.log; exit 1; }
+endef
+
+# Run of one test on its bench's build
+define cov_run
+	$(COV_SCRIPT) run --test $(1) --binary $< --out $(@D) --seed $(SEED)
+endef
+endif
