@@ -150,6 +150,34 @@ fails on any error, a missing tool or a time-out, and each of the five
 planted faults must be reported by the checker. The specification's Protocol
 models section gives the sizes and what the models leave out.
 
+Line and branch coverage
+------------------------
+
+``make coverage`` builds each unit bench and both top-level benches in
+Verilator with line coverage, the top-level benches at the full and the small
+size, and runs on them the tests of ``make test``. Each bench and parameter
+set is built once and shared by its tests. Verilator merges the data of all
+runs, writes it as an lcov file and annotates the sources, and lcov sums it up
+over ``rtl/``. The memory models in ``rtl/macros`` stand in for the platform's
+macros and are not counted.
+
+The target is 90% of the lines and 90% of the branches of ``rtl/`` as a whole.
+Verilator's lcov file gives a branch for each coverage point on a line that
+carries more than one, so the ``if``, ``else`` and ``case`` items of a line
+count apart, and so does each instance of a module. The run fails when either
+figure is below 90%, when a test fails or leaves no coverage data, when a
+cover point that a test requires falls short of its count summed over the
+runs of its bench, or when an exclusion no longer matches its line.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one line or range a
+row, with the quoted text of its first and last line and the reason. They
+become Verilator ``coverage_off`` directives. Verilator places the counter of
+a branch after the jump that a ``return`` becomes, so a branch that ends in a
+``return`` reads 0 even when it runs. Functions whose branches run in
+simulation therefore return through a result variable, and only functions
+that run at elaboration and the failure paths of checker functions are
+excluded.
+
 Build J cases
 -------------
 
