@@ -7,15 +7,13 @@ COV_SOURCES    = $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv dv/tb/* dv/tbj/* dv
                  dv/formal/*/*.sv dv/formal/*/files.f) $(COV_DIR)/exclusions.vlt
 COV_RUN_INPUTS = $(wildcard dv/model/*.py dv/tests/cases/*.json dv/tb/tests.txt dv/tbj/tests.txt)
 
-# Verilator writes the C++ only, so its compiles share make's job slots. Only the
-# full-size top-level builds get -O1, because their random runs are long. Every other
-# build compiles at -O0, which takes half the time or less. Keep the default target
-# flags, because gcc 12 miscompiles under -march=native.
+# Verilator writes the C++ only, so its compiles share make's job slots. The C++ compiles
+# at -O0, which costs less in total than -O1 even with the slower runs. Keep the default
+# target flags, because gcc 12 miscompiles under -march=native.
 COV_VERILATOR  = verilator --cc --exe --main --timing --assert --coverage-line \
                  --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                  --output-split 10000 --output-split-cfuncs 1000 --prefix Vtb -o Vtb
-COV_OPTIMIZED  = tb_top tb_top_j
-cov_cxx        = $(foreach opt,OPT_FAST OPT_SLOW OPT_GLOBAL,$(opt)=-O$(if $(filter $(1),$(COV_OPTIMIZED)),1,0))
+COV_CXX        = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: coverage coverage-runs
 
@@ -37,7 +35,7 @@ define cov_build
 	mkdir -p $(@D)
 	$(COV_VERILATOR) --top-module $(1) -f $(2) $(3) $(COV_DIR)/exclusions.vlt \
 		--Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
-	+$(MAKE) -C $(@D) -f Vtb.mk $(call cov_cxx,$(notdir $(@D))) >> $(@D)/build.log 2>&1 \
+	+$(MAKE) -C $(@D) -f Vtb.mk $(COV_CXX) >> $(@D)/build.log 2>&1 \
 		|| { tail -20 $(@D)/build.log; exit 1; }
 endef
 
