@@ -25,3 +25,12 @@ set_output_delay -clock clk -min $output_min $data_outputs
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
+
+# Reset
+#
+# The reset has the same budgets as the other inputs, but its net reaches every
+# register and gets its buffers only during placement. It is therefore left out of
+# timing until then, and the layout flow lifts this exception at the start of
+# clock tree synthesis, so the routed design times it like any data input.
+set reset_port [get_ports i_rst_n]
+set_false_path -from $reset_port
