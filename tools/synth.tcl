@@ -1,5 +1,6 @@
 # Synthesis of one module at the ASAP7 slow corner
 #   gatesyn tools/synth.tcl TOP OUT_DIR [PARAM=VALUE ..]
+# With SYNTH_LAYOUT=1 the netlist is built for the layout flow and eqcheck.
 
 lassign $argv top out_dir
 set params [lrange $argv 2 end]
@@ -8,6 +9,7 @@ set rtl_lists {rtl/ank_mimo_s.f rtl/ank_mimo_j.f}
 set sdc_file syn/ank.sdc
 set lib_dir $env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set threads [expr {[info exists env(SYNTH_THREADS)] ? $env(SYNTH_THREADS) : 2}]
+set for_layout [expr {[info exists env(SYNTH_LAYOUT)] && $env(SYNTH_LAYOUT) eq "1"}]
 
 file mkdir $out_dir
 set_thread_count $threads
@@ -74,11 +76,27 @@ set read_options [list -top $top]
 foreach assignment $params {
   lappend read_options -parameter $assignment
 }
+# Layout netlist
+#
+# Registers keep the polarity of the source so that eqcheck can pair them, and
+# the flow gets real tie cells and port buffers because it reads the netlist as
+# it stands.
+if {$for_layout} {
+  set_design_rules -same_polarity -keep_tap_names
+  set_tie_cells -per_port -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+  set_port_buffer BUFx2_ASAP7_75t_R
+}
+
 read_rtl {*}$read_options $sources
 set_reset_inputs i_rst_n
 
 read_sdc $sdc_file
-synthesize -effort medium
+if {$for_layout} {
+  write_reference -findings $out_dir/reference.found $out_dir/reference.v
+  synthesize -effort medium -stages $out_dir/stages
+} else {
+  synthesize -effort medium
+}
 
 # Reports
 report_results > $out_dir/results.txt
