@@ -1,0 +1,56 @@
+# Layout of one block on the ASAP7 platform of OpenROAD-flow-scripts
+
+# Block
+#
+# BLOCK picks the block, and the caller passes its netlist as SYNTH_NETLIST_FILES.
+# mimo_s_small is build S at two antennas, 16-QAM and K=4, qrd and qrd2 are the
+# QRD at four and at two antennas, and jobdma is the DMA of the full build J.
+BLOCK ?= mimo_s_small
+CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+block_top_mimo_s_small = ank_mimo_s
+block_top_qrd          = ank_qrd
+block_top_qrd2         = ank_qrd
+block_top_jobdma       = ank_jobdma
+
+block_macros_mimo_s_small = fakeram7_128x64 fakeram7_256x32 fakeregfile_128x64
+block_macros_jobdma       = fakeregfile_128x64 fakeregfile_64x64
+
+ifeq ($(block_top_$(BLOCK)),)
+$(error BLOCK must be one of mimo_s_small, qrd, qrd2 or jobdma)
+endif
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(block_top_$(BLOCK))
+export DESIGN_NICKNAME  = $(BLOCK)
+export VERILOG_FILES    = $(SYNTH_NETLIST_FILES)
+export SDC_FILE         = $(CONFIG_DIR)../ank.sdc
+
+# Corners
+export CORNER           = WC
+export CORNERS          = WC BC
+
+# Macros
+MACRO_NAMES             = $(block_macros_$(BLOCK))
+export ADDITIONAL_LEFS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION  ?= 50
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+
+# The reset joins timing once placement has buffered it
+export PRE_CTS_TCL      = $(CONFIG_DIR)reset_timing.tcl
+
+# Slack of each corner and unrouted nets beside the flow's own report
+export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)final_report.tcl
+
+# Threads: every core, up to the caller's limit
+MAX_CORES ?= $(shell nproc)
+export NUM_CORES := $(shell cores=$$(nproc); echo $$(( cores < $(MAX_CORES) ? cores : $(MAX_CORES) )))

@@ -1,0 +1,167 @@
+#!/usr/bin/env python3
+"""Print the layout results of each block and fail on any missed criterion."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNER_RE = re.compile(r"^corner (\S+)$")
+SETUP_RE = re.compile(r"^setup slack (-?[\d.]+)$")
+TNS_RE = re.compile(r"^setup tns (-?[\d.]+)$")
+HOLD_RE = re.compile(r"^hold slack (-?[\d.]+)$")
+UNROUTED_RE = re.compile(r"^unrouted nets (\d+)$")
+CELLS_RE = re.compile(r"^cells (\d+)$")
+AREA_RE = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
+VIOLATIONS_RE = re.compile(r"Number of violations = (\d+)\.")
+CORNERS = ("WC", "BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_layout_report(path):
+    """Corner slacks, size and unrouted nets from the final step's report."""
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    figures = {"corners": {}}
+    corner = None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line:
+            continue
+        patterns = ((CORNER_RE, "corner"), (SETUP_RE, "setup"), (TNS_RE, "tns"),
+                    (HOLD_RE, "hold"), (UNROUTED_RE, "unrouted"),
+                    (CELLS_RE, "cells"), (AREA_RE, "area"))
+        for pattern, key in patterns:
+            match = pattern.match(line)
+            if match:
+                break
+        else:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        if key == "corner":
+            corner = match.group(1)
+            figures["corners"][corner] = {}
+        elif key in ("setup", "tns", "hold"):
+            if corner is None:
+                raise ReportError(f"{path}:{number}: slack before any corner")
+            figures["corners"][corner][key] = float(match.group(1))
+        elif key == "area":
+            figures["area"] = float(match.group(1))
+            figures["utilization"] = float(match.group(2))
+        else:
+            figures[key] = int(match.group(1))
+    for corner in CORNERS:
+        found = figures["corners"].get(corner, {})
+        for key in ("setup", "tns", "hold"):
+            if key not in found:
+                raise ReportError(f"{path}: no {key} figure at corner {corner}")
+    for key in ("cells", "area", "unrouted"):
+        if key not in figures:
+            raise ReportError(f"{path}: no {key} figure")
+    return figures
+
+
+def read_drc_count(report, log):
+    """Violations left by the detailed router: its report and its last count."""
+    if not report.is_file():
+        raise ReportError(f"{report} is missing")
+    if not log.is_file():
+        raise ReportError(f"{log} is missing")
+    listed = sum(1 for line in report.read_text().splitlines()
+                 if line.startswith("violation type:"))
+    counts = VIOLATIONS_RE.findall(log.read_text())
+    if not counts:
+        raise ReportError(f"{log}: no violation count")
+    if int(counts[-1]) != listed:
+        raise ReportError(f"{log} counts {counts[-1]} violations, {report} lists {listed}")
+    return listed
+
+
+def read_block(flow_dir):
+    """Every figure that can be read, and the reasons for those that cannot."""
+    block = flow_dir.parent.name
+    reports = flow_dir / "reports" / "asap7" / block / "base"
+    logs = flow_dir / "logs" / "asap7" / block / "base"
+    figures = {"block": block}
+    errors = []
+    try:
+        figures.update(read_layout_report(reports / "6_layout.rpt"))
+    except ReportError as error:
+        errors.append(str(error))
+    try:
+        figures["drc"] = read_drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+    except ReportError as error:
+        errors.append(str(error))
+    figures["equal"] = (flow_dir.parent / "eq" / "pass").is_file()
+    return figures, errors
+
+
+def misses(figures):
+    found = []
+    for corner, slack in figures.get("corners", {}).items():
+        if slack["setup"] < 0:
+            found.append(f"setup slack {slack['setup']} ps at {corner}")
+        if slack["hold"] < 0:
+            found.append(f"hold slack {slack['hold']} ps at {corner}")
+    if figures.get("drc"):
+        found.append(f"{figures['drc']} router DRC violations")
+    if figures.get("unrouted"):
+        found.append(f"{figures['unrouted']} unrouted nets")
+    if not figures["equal"]:
+        found.append("the routed netlist is not proved equal to the RTL")
+    return found
+
+
+def cell(figures, *keys, form="{}"):
+    value = figures
+    for key in keys:
+        if not isinstance(value, dict) or key not in value:
+            return "-"
+        value = value[key]
+    return form.format(value)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("flow_dirs", nargs="+", type=Path,
+                        help="the flow's work folder of each block")
+    args = parser.parse_args()
+
+    header = ["block", "cells", "area um2", "util %"]
+    for corner in CORNERS:
+        header += [f"{corner} WNS", f"{corner} TNS", f"{corner} hold"]
+    header += ["DRC", "unrouted", "equal"]
+    rows = []
+    failed = []
+    for flow_dir in args.flow_dirs:
+        figures, errors = read_block(flow_dir)
+        row = [figures["block"], cell(figures, "cells"), cell(figures, "area", form="{:.0f}"),
+               cell(figures, "utilization", form="{:.0f}")]
+        for corner in CORNERS:
+            for key in ("setup", "tns", "hold"):
+                row.append(cell(figures, "corners", corner, key, form="{:.1f}"))
+        row += [cell(figures, "drc"), cell(figures, "unrouted"),
+                "yes" if figures["equal"] else "no"]
+        rows.append(row)
+        failed += [f"{figures['block']}: {error}" for error in errors]
+        failed += [f"{figures['block']}: {miss}" for miss in misses(figures)]
+
+    widths = [max(len(row[index]) for row in [header] + rows) for index in range(len(header))]
+    print("Slacks in ps. WNS and hold are the worst setup and hold slacks, TNS the sum of "
+          "negative setup slacks.")
+    for row in [header, ["-" * width for width in widths]] + rows:
+        print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
+    if failed:
+        print()
+        for line in failed:
+            print(f"FAIL {line}")
+        return 1
+    print()
+    print(f"PASS {len(rows)} blocks")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
