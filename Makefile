@@ -9,12 +9,13 @@ JOBS   ?= $(shell nproc)
 
 include tools/tools.mk
 include tools/targets.mk
+include tools/pnr.mk
 include dv/coverage/coverage.mk
 
 # The build J tests start their own top from a random state
 SIM_RANDOM_J = $(subst $(TOP),ank_mimo_j,$(SIM_RANDOM))
 
-.PHONY: all lint lint-verilator lint-slang test long accuracy elab formal model mutants clean print-tools
+.PHONY: all lint lint-verilator lint-slang test long accuracy elab formal model mutants pnr clean print-tools
 
 all: lint test elab
 
