@@ -9,6 +9,8 @@ PNR_BLOCKS  ?= mimo_s_small jobdma qrd
 PNR_CONFIG   = syn/pnr/config.mk
 PNR_CORES   ?= $(JOBS)
 EQ_WALL_S   ?= 3600
+EQ_RESET_CYCLES ?= 8
+EQ_RSS_GB   ?= 12
 
 pnr_module_mimo_s_small = ank_mimo_s
 pnr_module_qrd          = ank_qrd
@@ -76,13 +78,16 @@ $(PNR_DIR)/$(1)/eq/pass: $(call pnr_results,$(1))/6_final.v
 	  echo "verilog_design1_top: '$(pnr_module_$(1))'"; \
 	  echo "verilog_design2_top: '$(pnr_module_$(1))'"; \
 	  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(PNR_EQ_LIBS)))]"; \
-	  echo "mode: replace"; \
+	  echo "mode: reset"; \
+	  echo "reset: {i_rst_n: 0}"; \
+	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "budget_wall_s: $(EQ_WALL_S)"; \
+	  echo "budget_rss_gb: $(EQ_RSS_GB)"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eqcheck.log'"; } > $(PNR_DIR)/$(1)/eq/job.yaml
 	cd $(PNR_DIR)/$(1)/eq && eqcheck --config job.yaml > run.log 2>&1 \
