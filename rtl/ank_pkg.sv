@@ -444,16 +444,16 @@ package ank_pkg;
 
   // Job status word, written at DESC_STATUS
   typedef struct packed {
-    logic [31:0]      vectors;
-    logic [18:0]      zero_hi;
-    vec_flags_t       flags;
-    logic [1:0]       zero_lo;
-    logic             llr_err;
-    logic             y_err;
-    logic             h_err;
-    logic             desc_err;
-    logic             illegal;
-    logic             done;
+    logic [31:0] vectors;
+    logic [18:0] zero_hi;
+    vec_flags_t  flags;
+    logic [1:0]  zero_lo;
+    logic        llr_err;
+    logic        y_err;
+    logic        h_err;
+    logic        desc_err;
+    logic        illegal;
+    logic        done;
   } job_status_t;
 
   // Settings that a commit or a descriptor may not carry
