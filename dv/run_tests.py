@@ -152,6 +152,9 @@ def run_sim_test(test, sim, build, seed, timeout):
             return test["name"], "FAIL", "model generation failed", time.time() - start
     cmd = shlex.split(sim) + ["-f", str(test["files"]), "--top", test["top"],
                               "--seed", str(seed), f"+vecdir={out}"] + test["args"]
+    # The benches draw their schedule from +seed, so it must not depend on how they elaborate
+    if not any(arg.startswith("+seed=") for arg in test["args"]):
+        cmd.append(f"+seed={seed}")
     if test.get("accuracy"):
         (out / ACCURACY_DUMP).unlink(missing_ok=True)
     code = run(cmd, log, timeout)
