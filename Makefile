@@ -85,4 +85,4 @@ clean:
 
 # Commands the flow needs on the machine
 print-tools:
-	@echo verilator slang sby yosys eqy python3 $(firstword $(SIM)) $(ELAB_TOOL)
+	@echo verilator verilator_coverage lcov g++ slang sby yosys eqy python3 $(firstword $(SIM)) $(ELAB_TOOL)
