@@ -28,3 +28,15 @@ gatesim: $(GATESIM_DIR)/synth.log
 	SIM="$(GATESIM_SIM)" SIM_SMALL="$(GATESIM_PARAMS)" python3 dv/run_tests.py \
 		--build $(BUILD)/gatesim --seed $(SEED) --jobs 1 --no-units \
 		--list dv/tb/tests_gate.txt --files dv/tb/files_gate.f --timeout 3600
+
+# The same test on the routed small build that make pnr leaves behind
+GATESIM_ROUTED  = $(call pnr_results,mimo_s_small)/6_final.v
+
+.PHONY: gatesim-routed
+
+gatesim-routed:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	@test -s $(GATESIM_ROUTED) || { echo "no routed netlist at $(GATESIM_ROUTED)"; exit 1; }
+	SIM="$(subst $(GATESIM_NETLIST),$(GATESIM_ROUTED),$(GATESIM_SIM))" SIM_SMALL="$(GATESIM_PARAMS)" \
+		python3 dv/run_tests.py --build $(BUILD)/gatesim-routed --seed $(SEED) --jobs 1 --no-units \
+		--list dv/tb/tests_gate.txt --files dv/tb/files_gate.f --timeout 3600

@@ -40,7 +40,7 @@ space := $(subst ,, )
 .PHONY: pnr
 
 # Layout of every block, each to its end even where another fails, then the
-# gate-level run and the table of results; make pnr fails if any block or any
+# gate-level runs and the table of results; make pnr fails if any block or any
 # criterion does
 pnr:
 	@status=0; \
@@ -48,6 +48,7 @@ pnr:
 	  $(MAKE) --no-print-directory $(PNR_DIR)/$$block/eq/pass || { echo "pnr: $$block failed"; status=1; }; \
 	done; \
 	$(MAKE) --no-print-directory gatesim || { echo "pnr: gate-level run failed"; status=1; }; \
+	$(MAKE) --no-print-directory gatesim-routed || { echo "pnr: routed gate-level run failed"; status=1; }; \
 	python3 syn/pnr_report.py $(foreach block,$(PNR_BLOCKS),$(call pnr_flow_dir,$(block))) || status=1; \
 	exit $$status
 
