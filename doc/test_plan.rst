@@ -257,6 +257,21 @@ simulation therefore return through a result variable, and only functions
 that run at elaboration and the failure paths of checker functions are
 excluded.
 
+Netlists and layout
+-------------------
+
+``make pnr`` takes three blocks to routing: build S at the small size whole,
+``ank_qrd`` at four antennas and ``ank_jobdma`` of the full build J. Each must
+have every net routed, no router DRC violation, no negative setup or hold
+slack at the WC and BC corners at 2,604 ps, and a routed netlist proved equal
+to its RTL. The target then runs ``top_small_random_2`` twice at gate level,
+on the small build's synthesized netlist (``make gatesim``) and on its routed
+netlist (``make gatesim-routed``). Both runs start from X with ``+x_check=1``,
+so beside the bit-exact comparison with the model, H and y ready, LLR valid,
+``o_irq``, PREADY and PSLVERR must be known in every clock after reset. The
+RTL's own assertions and the bound checkers are not part of a netlist, so they
+are off in these runs (testbench README, Gate-level run).
+
 Build J cases
 -------------
 
