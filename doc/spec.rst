@@ -39,8 +39,7 @@ largest build, and a smaller build drives the unused fields with zero.
 build          ``N_ANT``    ``QAM_MAX``      ``KMAX`` use
 ============== ============ ================ ======== ================================
 full           4            256-QAM (code 3) 16       make synth, full-size tests
-small          2            16-QAM (code 1)  4        layout (not yet run), small-size
-                                                      tests
+small          2            16-QAM (code 1)  4        make pnr, small-size tests
 ============== ============ ================ ======== ================================
 
 The receive antenna count equals ``N_ANT``. A build reads H rows and y
