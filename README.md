@@ -1,5 +1,7 @@
 # Ankogel-MIMO
 
+Release 1.0.
+
 Ankogel-MIMO is a soft-output K-best MIMO detector for OFDM receivers, written
 in SystemVerilog for one 384 MHz clock on ASAP7. It takes a channel matrix per
 tone and a received vector per tone and symbol, and returns max-log LLRs for
@@ -80,69 +82,89 @@ K=4, with every unit sized by those parameters.
   status word in memory (build J) bit-exactly with the bit-true model, with
   random input gaps, random output backpressure, a memory model with random
   latency, reordering, interleaving and error responses, and resets in
-  mid-traffic.
+  mid-traffic. The accuracy targets are measured on the LLRs that the RTL
+  puts on its output port.
+
+The 2x2 16-QAM K=4 build (whole), ank_qrd alone at four antennas and
+ank_jobdma alone are taken to routing by make pnr. The full-size builds S and
+J go through make synth.
 
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang on both builds, full and small
-make test      # model tests, unit benches and top-level tests of both builds
-make elab      # synthesis reads both builds: no latch, loop, undriven or multiply driven net
-make mutants   # planted faults on copies of the RTL
-make formal    # sorter, order, ownership, FIFO and descriptor-ring proofs
-make model     # Murphi models of the descriptor ring (outside CI)
-make long      # throughput runs and long random seeds (outside CI)
-make synth     # slow-corner synthesis of units and tops (outside CI)
-make coverage  # line and branch coverage in Verilator (outside CI)
+make lint         # Verilator -Wall and slang on both builds, full and small
+make test         # model tests, unit benches and top-level tests of both builds
+make elab         # synthesis reads both builds: no latch, loop, undriven or multiply driven net
+make coverage     # line and branch coverage of rtl/ in Verilator over the tests of make test
+make formal       # proofs of ordering, ownership, the sorter, the MCU order and the descriptor ring
+make mutants      # planted faults on copies of the RTL
+make formal-long  # the longer proofs of dv/formal/long_proofs.txt (outside CI)
+make model        # Murphi models of the descriptor ring (outside CI)
+make long         # throughput runs and long random seeds (outside CI)
+make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL (outside CI)
+make synth        # slow-corner synthesis of units and tops (outside CI)
+make pnr          # layout, equivalence and the gate-level run (outside CI)
+make gatesim      # the gate-level run alone (outside CI)
 ```
 
-`make test` is the test command, and CI runs `bash .ci/run`, which calls lint,
-test, elab and mutants. make model needs the Debian package rumur, which CI
-does not install because the models run outside it. make synth needs
-`FLOW_HOME` to point at OpenROAD-flow-scripts. The simulator, synthesis and the other team tools are
-named only in [tools/](tools/).
+`make test` is the test command. CI runs `bash .ci/run`, which installs what
+is missing (lcov, g++, NumPy) and calls lint, test, elab, mutants, coverage
+and formal. make model needs the Debian package rumur. make synth, make pnr
+and make gatesim need `FLOW_HOME` to point at OpenROAD-flow-scripts and the
+team's synthesis, layout and equivalence tools, which [tools/](tools/) names
+with their versions. Job counts follow `nproc` and can be set with `JOBS`.
 
 ## Measured results
 
-Every figure below was measured on this tree by the make target named with
-it. Synthesis figures are the synthesis tool's own estimates before layout.
+Every figure below was measured by the make target named with it.
+Synthesis figures are the synthesis tool's own estimates, and layout figures
+come from the routed database of make pnr.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit benches, top-level tests and model tests | all pass | 64 of 64 pass: model tests, 17 unit benches and 46 top-level tests of both builds at both sizes; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
-| throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.2% (131,072 vectors in 133,444 clocks from the first input beat) | make long (top_rate_full) |
-| throughput, build J, 16 jobs of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.89% (131,072 records in 133,903 clocks from the first read, 97.5% over the whole run of 134,422 clocks) | make long (topj_rate_full) |
+| unit benches, top-level tests and model tests | all pass | 65 of 65 pass: model tests, 17 unit benches and 47 top-level tests of both builds at both sizes; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
+| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | passed in 25 minutes on 8 cores (108 CPU-minutes user) on a clean clone with an empty HOME, while make long ran beside it; lint, test, elab, mutants, coverage and formal. Not run on a 2-core machine; its CPU time gives about an hour there | bash .ci/run |
+| throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.2% (131,072 vectors in 133,444 clocks from the first input beat); make long's 18 runs, 16 of them long random seeds, all pass | make long (top_rate_full) |
+| throughput, build J, 16 jobs of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.90% (131,072 records in 133,883 clocks from the first read, 97.5% over the whole run of 134,422 clocks) | make long (topj_rate_full) |
 | QRD of 1,024 tones, full build | at most 2,200 clocks | 2,187 clocks from the first matrix into the QRD, plus 4 of ingest | make test (unit_qrd) |
 | QRD of 1,024 tones, small build | at most 2,200 clocks | 2,101 clocks from the first matrix into the QRD | make test (unit_qrd_small) |
-| BER, 4x4 64-QAM Rayleigh, 200,000 vectors | at most 1.1 times the float K=8 model | 0.998 times, bit-true model against the float model at 25.8 dB | make accuracy |
-| LLR sign agreement where the float LLR exceeds 2 | at least 99.5% | 99.999%, bit-true model against the float max-log reference | make accuracy |
-| clock, slow corner, full build S | 384 MHz (2,604 ps) | met by the synthesis estimate with 3 ps to spare, 1,306,342 cells | make synth |
-| clock, slow corner, full build J | 384 MHz | met with 10 ps to spare, 1,340,687 cells | make synth |
-| clock, slow corner, small build S whole | 384 MHz | met with 67 ps to spare, 176,476 cells | make synth |
-| clock, slow corner, ank_qrd at four and at two antennas | 384 MHz | met with 23 ps (591,598 cells) and 5 ps (88,608 cells) to spare | make synth |
-| clock, slow corner, ank_jobdma | 384 MHz | met with 50 ps to spare, 33,529 cells | make synth |
+| BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0016 times: RTL BER 0.01067 against 0.01066 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.64 dB, from the LLRs at the RTL's output port | make accuracy |
+| LLR sign agreement where the float LLR exceeds 2 | at least 99.5% | 99.9986% (4,792,935 of 4,793,001 bits), RTL LLRs at the output port against the float max-log reference | make accuracy |
+| the same two targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
+| line and branch coverage of rtl/ | 90% each | 99.9% of lines (2,446 of 2,448) and 93.7% of branches (24,328 of 25,970) as lcov counts Verilator's data, over the 64 simulation tests of make test at both sizes, 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg and ank_qrd_pass are below 90% of branches | make coverage |
+| proofs in CI | all decided and passing | 42 of 42 tasks pass in 445 s wall and 31 CPU-minutes, 8 at a time: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, every merge node, the MCU order, output order and release bound, ownership, credits and the other DMA proofs | make formal |
+| longer proofs | all decided and passing | the four-antenna ownership proof passes, unbounded, in about 24 CPU-minutes; the distinct-key sorter proof at eight lanes for K=8 and K=16 stays undecided, see the known issues | make formal-long |
 | planted faults, 30 drawn across the units and 6 more in the DMA | each caught or proved equivalent, at most two waived | 35 rows (row 3 left with its line): 32 caught by their tests, 2 proved equivalent, 1 waived with its reason | make mutants |
-| proofs | all decided and passing | 12 of 13 proof files pass, among them the DMA proofs of outstanding limits, WLAST, response routing, landing room and the soft-reset bound (unbounded) and ring order (bounded, depth 14); the full-size distinct-key sorter proof stays undecided, see the known issues | make formal |
 | descriptor-ring protocol models | no error, no deadlock | 13 of 13 runs pass: 8 configurations of the ring and retire models and 5 planted faults that each model must report | make model |
-| line and branch coverage of rtl/ | 90% each | 97.9% of lines and 96.6% of branches over 63 unit and top-level tests of both builds at both sizes, 14 exclusions with reasons; ank_ingest_h, ank_mcu, ank_pkg and ank_qrd_pass are below 90% of branches, mostly branches that end in a return, which Verilator 5.052 never counts | make coverage |
+| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | 205,876 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +202.9 ps and hold WNS +37.4 ps at WC, +652.9 ps and +14.4 ps at BC | make pnr |
+| layout, ank_qrd at four antennas | as above | 672,788 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +94.2 ps and hold WNS +36.8 ps at WC, +618.3 ps and +14.9 ps at BC | make pnr |
+| layout, ank_jobdma | as above | missed: 2,123 router DRC violations left after the second layout, so no final timing; see the known issues | make pnr |
+| routed netlists equal to the RTL | each proved | missed: the small build's routed netlist is reported not equivalent, ank_qrd's was not checked and ank_jobdma has no routed netlist (its synthesized netlist is proved equal to the RTL); see the known issues | make pnr |
+| gate-level run, small build's synthesized netlist | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passes: 3,617 checks bit-exact with the model, H and y ready, LLR valid, o_irq, PREADY and PSLVERR known in all 10,646 clocks after reset | make gatesim (part of make pnr) |
+| gate-level run, small build's routed netlist | as above | the same test passes on the routed netlist: 3,617 checks bit-exact, control outputs known in all 10,646 clocks after reset | make gatesim-routed (part of make pnr) |
+| clock, slow corner, full build S | 384 MHz (2,604 ps) | met by the synthesis estimate with 16 ps to spare, 1,309,620 cells | make synth |
+| clock, slow corner, full build J | 384 MHz | met with 8 ps to spare, 1,349,191 cells | make synth |
+| clock, slow corner, ank_jobdma | 384 MHz | met with 4 ps to spare | make synth |
+| clock, slow corner, ank_qrd at four and at two antennas | 384 MHz | met with 23 ps (591,598 cells) and 5 ps (88,608 cells) to spare | make synth |
 
-The BER and LLR figures come from the bit-true model, not from an RTL
-simulation of 200,000 vectors. The RTL matches the bit-true model bit for bit
-in every top-level test, which is what ties the two together.
+The synthesis rows of ank_qrd were measured before the current constraints
+file, which only takes the reset out of timing until layout buffers it, and
+were not re-run.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| make pnr is not wired, and layout has not been run | the small build is now 176,476 cells after synthesis and ank_qrd at two antennas 88,608, both past the 40,000 cells of a whole-block layout run, so layout needs unit-by-unit runs that are later work |
-| the whole-sorter proof on distinct keys (dv/formal/sorter/sorter.sby) stays undecided | the solver does not finish the counting argument; the same K-best property is proved on two-valued keys by the 0-1 principle (dv/formal/sorter/sorter01.sby), and every merge node is proved on its own |
-| the ownership proof runs at two antennas and two tones per bank | a four-antenna run did not finish within 11 minutes |
-| the accuracy figures are from the bit-true model, not an RTL run | an RTL simulation of 200,000 vectors has not been run |
-| coverage is not in CI | one Verilator build of the build S top-level testbench took 53 minutes of a 95-minute run on a loaded machine |
-| four files are below 90% branch coverage | Verilator counts no branch that ends in a return, and the counts show most of those branches ran; the rest are a constellation above QAM_MAX in a small-build descriptor (drawn only at random in the DMA bench) and paths that only a KMAX of 8 or a QAM_MAX of 1 with K of 8 or more would take, which no shipped build has |
-| timing margins after synthesis are a few picoseconds on several units, and no layout timing exists | the synthesis tool trades spare time for area; the slack on an ideal clock before buffering is negative on the full-size tops |
+| ank_jobdma does not route clean: 2,123 router DRC violations after two layouts (make pnr) | 98% of them are on M4 within 1 um of the fakeregfile macros' pins, whose M4 supply stripes lie 0.024 um from the pins; a 2 um halo at 55% utilization left 2,136 and a 5 um halo at 40% left 2,123, and the router reported that the count no longer falls. The same macros in the small build routed clean. Without a routed database there is no final timing; at global route setup slack was +204 ps (WC) and +261 ps (BC) |
+| the routed small build is not proved equal to its RTL (make pnr) | the equivalence checker reported a difference in the first clock after reset at a data pin of a metadata RAM in ank_rstore, with an incomplete witness and 49,934 registers left unpaired, after 49 minutes; whether it comes from the unpaired registers or from synthesis or layout is not yet known. The routed and the synthesized netlist of the same build both pass the gate-level test bit-exact, and ank_jobdma's synthesized netlist is proved equal to its RTL |
+| the routed ank_qrd has no equivalence result | the run was stopped after a minute to free memory for other work and not repeated |
+| slack on an ideal clock before buffering is negative on the full-size tops (-345 ps in build S, -527 ps in build J, make synth) | the path runs from a q16 register of a QRD pass to the squarer register of its stage, where one inverter drives a fan-out of 24 to 30 with no buffer (643 to 691 ps). The synthesis estimate with buffering meets it, and the routed small build and ank_qrd meet their copies of the path; the full-size tops are not laid out |
+| the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | runs of 45 minutes (K=8) and 29 minutes (K=16) gave no verdict. make formal proves K=4 at eight lanes and the small build on distinct keys of 2 PED bits, every K mode on two-valued keys by the 0-1 principle, and every merge node on distinct keys |
+| the four-antenna ownership proof runs only under make formal-long | it takes about 24 CPU-minutes; make formal proves it at two antennas |
+| the DMA's ring-order proof takes RING_SIZE as written only while the ring is idle | RING_SIZE writes during a drain are covered by the DMA testbench |
+| make coverage takes about 55 CPU-minutes, above the 45 aimed at | each top-level testbench's main sequence compiles as one C++ coroutine of about 44,000 lines, which no split option divides |
+| five files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg and ank_qrd_pass | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit and lane_slots, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | build J's job records carry no per-vector tuser flags | a record is exactly the 32 LLR bytes of a vector, so the flags of a job's vectors are ORed into its status word |
 | a PROTO_ERR interrupt and count appear one clock after the faulty beat | the per-clock count is registered in ingest before it reaches the register file; the interface states the timing |
 | mutant 33 (the DMA's read-data valid reset value) is waived | its reset value is never sampled because the DMA's readers leave reset a clock later; the equivalence flow here cannot prove a difference across reset |
-| the DMA's ring-order proof is bounded at depth 14 and takes RING_SIZE as written only while the ring is idle | unbounded runs of it stayed undecided after 15 minutes; the other DMA proofs are unbounded, and RING_SIZE writes during a drain are covered by the DMA testbench |
-| the build S testbench keeps its own APB driver | the build J testbench uses the shared driver dv/tb/tb_apb_master.sv, the random helper of dv/tb/tb_pkg.sv and the same bit-true model; moving build S onto the shared driver is later work |
+| the pipeline latency from admission to the output FIFO (175 clocks, 63 in the small build) is checked only link by link | the rotator and LLR unit latencies are checked in their unit benches and the layer chain by the vector order proof at the small build; no test measures the whole figure |
