@@ -104,7 +104,8 @@ make long         # throughput runs and long random seeds (outside CI)
 make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL (outside CI)
 make synth        # slow-corner synthesis of units and tops (outside CI)
 make pnr          # layout, equivalence and the gate-level run (outside CI)
-make gatesim      # the gate-level run alone (outside CI)
+make gatesim      # the gate-level run on the synthesized small build alone (outside CI)
+make gatesim-routed # the same on the routed small build, after make pnr (outside CI)
 ```
 
 `make test` is the test command. CI runs `bash .ci/run`, which installs what
