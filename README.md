@@ -124,7 +124,7 @@ come from the routed database of make pnr.
 | figure | target | measured | make target |
 |---|---|---|---|
 | unit benches, top-level tests and model tests | all pass | 65 of 65 pass: model tests, 17 unit benches and 47 top-level tests of both builds at both sizes; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
-| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | passed in 25 minutes on 8 cores (108 CPU-minutes user) on a clean clone with an empty HOME, while make long ran beside it; lint, test, elab, mutants, coverage and formal. Not run on a 2-core machine; its CPU time gives about an hour there | bash .ci/run |
+| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | passed in 18 minutes on 8 cores (101 CPU-minutes user, 6 system) on a clean clone with an empty HOME: lint, test, elab, mutants, coverage and formal. Not run on a 2-core machine, where that CPU time gives about an hour | bash .ci/run |
 | throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.2% (131,072 vectors in 133,444 clocks from the first input beat); make long's 18 runs, 16 of them long random seeds, all pass | make long (top_rate_full) |
 | throughput, build J, 16 jobs of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.90% (131,072 records in 133,883 clocks from the first read, 97.5% over the whole run of 134,422 clocks) | make long (topj_rate_full) |
 | QRD of 1,024 tones, full build | at most 2,200 clocks | 2,187 clocks from the first matrix into the QRD, plus 4 of ingest | make test (unit_qrd) |
@@ -133,7 +133,7 @@ come from the routed database of make pnr.
 | LLR sign agreement where the float LLR exceeds 2 | at least 99.5% | 99.9986% (4,792,935 of 4,793,001 bits), RTL LLRs at the output port against the float max-log reference | make accuracy |
 | the same two targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
 | line and branch coverage of rtl/ | 90% each | 99.9% of lines (2,446 of 2,448) and 93.7% of branches (24,328 of 25,970) as lcov counts Verilator's data, over the 64 simulation tests of make test at both sizes, 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg and ank_qrd_pass are below 90% of branches | make coverage |
-| proofs in CI | all decided and passing | 42 of 42 tasks pass in 445 s wall and 31 CPU-minutes, 8 at a time: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, every merge node, the MCU order, output order and release bound, ownership, credits and the other DMA proofs | make formal |
+| proofs in CI | all decided and passing | 42 of 42 tasks pass in 334 s wall and 27 CPU-minutes, 8 at a time: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, every merge node, the MCU order, output order and release bound, ownership, credits and the other DMA proofs | make formal |
 | longer proofs | all decided and passing | the four-antenna ownership proof passes, unbounded, in about 24 CPU-minutes; the distinct-key sorter proof at eight lanes for K=8 and K=16 stays undecided, see the known issues | make formal-long |
 | planted faults, 30 drawn across the units and 6 more in the DMA | each caught or proved equivalent, at most two waived | 35 rows (row 3 left with its line): 32 caught by their tests, 2 proved equivalent, 1 waived with its reason | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 13 of 13 runs pass: 8 configurations of the ring and retire models and 5 planted faults that each model must report | make model |
