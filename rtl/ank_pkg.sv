@@ -2,7 +2,7 @@
 package ank_pkg;
 
   // Build limits
-  localparam int unsigned ANT_MAX = 4;
+  localparam int unsigned ANT_MAX = 8;
   localparam int unsigned ANT_IDX_W = $clog2(ANT_MAX);
   localparam int unsigned LAYERS_MAX = 2 * ANT_MAX;
   localparam int unsigned TONES_MAX = 1024;
@@ -13,8 +13,11 @@ package ank_pkg;
   localparam int unsigned PAM_MAX = 16;
   localparam int unsigned PAM_IDX_W = 4;
   localparam int unsigned BITS_PER_DIM_MAX = 4;
+  localparam int unsigned STREAMS_W = 4;
 
-  // Port formats
+  // Port formats. Stream ports carry ANT_W = max(N_ANT, 4) antennas, so the
+  // constants here are the four-antenna formats of build J and of every build
+  // up to four antennas, and the functions below give each build's own.
   localparam int unsigned IQ_W = 16;
   localparam int unsigned H_TDATA_W = 256;
   localparam int unsigned H_TUSER_W = TONE_W;
@@ -23,6 +26,35 @@ package ank_pkg;
   localparam int unsigned O_TDATA_W = 256;
   localparam int unsigned O_TKEEP_W = O_TDATA_W / 8;
   localparam int unsigned O_TUSER_W = 32;
+
+  function automatic int unsigned ant_w(int unsigned n_ant);
+    return (n_ant > 4) ? n_ant : 4;
+  endfunction
+
+  function automatic int unsigned h_tdata_w(int unsigned n_ant);
+    return 64 * ant_w(n_ant);
+  endfunction
+
+  function automatic int unsigned y_tdata_w(int unsigned n_ant);
+    return 32 * ant_w(n_ant);
+  endfunction
+
+  function automatic int unsigned o_tdata_w(int unsigned n_ant);
+    return 64 * ant_w(n_ant);
+  endfunction
+
+  function automatic int unsigned o_tkeep_w(int unsigned n_ant);
+    return 8 * ant_w(n_ant);
+  endfunction
+
+  // H beats per tone, two columns a beat, and the QRD's clocks per matrix
+  function automatic int unsigned h_beats(int unsigned n_ant);
+    return ant_w(n_ant) / 2;
+  endfunction
+
+  function automatic int unsigned qrd_ii(int unsigned n_ant);
+    return h_beats(n_ant);
+  endfunction
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
@@ -35,6 +67,7 @@ package ank_pkg;
   localparam int signed E_T_MIN = -4;
   localparam int signed E_T_MAX = 30;
   localparam int unsigned NORM_TOP = 12;
+  localparam int unsigned E_T_BASE = 30;
   localparam int unsigned QRD_W = 22;
   localparam int unsigned QRD_GUARD = 4;
   localparam int unsigned QRD_ITER = 12;
@@ -69,6 +102,7 @@ package ank_pkg;
   localparam int unsigned LLR_LAT = 8;
   localparam int unsigned OUT_FIFO_DEPTH = 256;
   localparam int unsigned CREDIT_W = $clog2(OUT_FIFO_DEPTH + 1);
+  localparam int unsigned OUT_FIFO_DEPTH_8 = 512;
   localparam int unsigned SOFT_RESET_CYCLES = 4;
   localparam int unsigned CTX_QUEUE_DEPTH = 2;
 
@@ -109,7 +143,7 @@ package ank_pkg;
 
   // Committed packet settings
   typedef struct packed {
-    logic [2:0]          nstreams;
+    logic [STREAMS_W-1:0]          nstreams;
     qam_e [ANT_MAX-1:0]  qam;
     kmode_e              kmode;
     logic [N0_W-1:0]     n0;
@@ -153,7 +187,7 @@ package ank_pkg;
     logic                               bank;
     logic                               last;
     logic signed [EXP_W-1:0]            e_t;
-    logic [2:0]                         nstreams;
+    logic [STREAMS_W-1:0]                         nstreams;
     logic [15:0]                        rank_thresh;
     logic [ANT_MAX-1:0][IQ_W-1:0]       ext;
     logic [ANT_MAX-1:0][NORM_W-1:0]     norm;
@@ -167,7 +201,7 @@ package ank_pkg;
     logic                    bank;
     logic                    last;
     logic signed [EXP_W-1:0] e_t;
-    logic [2:0]              nstreams;
+    logic [STREAMS_W-1:0]              nstreams;
     logic [15:0]             rank_thresh;
   } qrd_tag_t;
 
@@ -183,13 +217,12 @@ package ank_pkg;
 
   // Per-tone meta word: perm[m] is the stream detected on row m
   typedef struct packed {
-    logic [ANT_MAX-1:0][1:0] perm;
+    logic [ANT_MAX-1:0][ANT_IDX_W-1:0] perm;
     logic signed [EXP_W-1:0] e_t;
     logic                    rank_def;
   } meta_t;
 
   localparam int unsigned META_W = $bits(meta_t);
-  localparam int unsigned QH_ROW_W = ANT_MAX * $bits(cplx16_t);
 
   // R slice p: R_mm and the entries R_m,m+k for k = 1 to p-1
   typedef struct packed {
@@ -220,7 +253,7 @@ package ank_pkg;
     logic [SYMBOL_W-1:0]    symbol;
     logic                   first;
     logic                   last;
-    logic [2:0]             nstreams;
+    logic [STREAMS_W-1:0]             nstreams;
     kmode_e                 kmode;
     qam_e [ANT_MAX-1:0]     row_qam;
     meta_t                  meta;
@@ -277,7 +310,7 @@ package ank_pkg;
     logic [TONE_W-1:0]   tone;
     logic [SYMBOL_W-1:0] symbol;
     logic                last;
-    logic [2:0]          nstreams;
+    logic [STREAMS_W-1:0]          nstreams;
     qam_e [ANT_MAX-1:0]  qam;
     llr_std_e            llr_std;
     vec_flags_t          flags;
@@ -333,6 +366,37 @@ package ank_pkg;
 
   function automatic int unsigned llr_bytes(int unsigned qam_max);
     return 2 * (qam_max + 1);
+  endfunction
+
+  // Normalization of a build: the largest component of the extended matrix
+  // lies in [2^norm_top, 2^(norm_top+1)), one octave lower at eight antennas,
+  // and e_t = e_t_base - floor(log2(largest raw component))
+  function automatic int unsigned norm_top(int unsigned n_ant);
+    return (n_ant > 4) ? NORM_TOP - 1 : NORM_TOP;
+  endfunction
+
+  function automatic int unsigned e_t_base(int unsigned n_ant);
+    return (n_ant > 4) ? E_T_BASE - 1 : E_T_BASE;
+  endfunction
+
+  // Output FIFO of a build, deeper than its admission-to-FIFO latency
+  function automatic int unsigned out_fifo_depth(int unsigned n_ant);
+    return (n_ant > 4) ? OUT_FIFO_DEPTH_8 : OUT_FIFO_DEPTH;
+  endfunction
+
+  function automatic int unsigned credit_w(int unsigned n_ant);
+    return $clog2(out_fifo_depth(n_ant) + 1);
+  endfunction
+
+  // Store words of a build. Every RAM word is sized from the build's own
+  // antenna count. The meta word keeps ANT_W entries of clog2(ANT_W) bits,
+  // which is the four-antenna word in the smaller builds.
+  function automatic int unsigned meta_perm_bits(int unsigned n_ant);
+    return $clog2(ant_w(n_ant));
+  endfunction
+
+  function automatic int unsigned meta_w(int unsigned n_ant);
+    return ant_w(n_ant) * meta_perm_bits(n_ant) + EXP_W + 1;
   endfunction
 
   // Sorter and stage latency of a build. Only K=16 needs the halves node
@@ -394,7 +458,7 @@ package ank_pkg;
     for (int unsigned m = 0; m < ANT_MAX; m++) begin
       if (m < n_ant) begin
         cut.row_qam[m]   = qam_limit(sb.row_qam[m], qam_max);
-        cut.meta.perm[m] = sb.meta.perm[m] & 2'((1 << perm_bits(n_ant)) - 1);
+        cut.meta.perm[m] = sb.meta.perm[m] & ANT_IDX_W'((1 << perm_bits(n_ant)) - 1);
       end else begin
         cut.row_qam[m]   = QAM4;
         cut.meta.perm[m] = '0;
@@ -460,7 +524,7 @@ package ank_pkg;
   function automatic logic ctx_illegal(ctx_t ctx, int unsigned n_ant, int unsigned qam_max,
                                        int unsigned kmax);
     logic bad;
-    bad = (ctx.nstreams == 3'd0) || (32'(ctx.nstreams) > n_ant);
+    bad = (ctx.nstreams == '0) || (32'(ctx.nstreams) > n_ant);
     bad |= (ctx.kmode == 2'd3) || (k_value(ctx.kmode) > kmax);
     bad |= (ctx.clip == '0);
     for (int j = 0; j < ANT_MAX; j++) begin
