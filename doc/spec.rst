@@ -2,12 +2,13 @@ Ankogel-MIMO detector specification
 ===================================
 
 Ankogel-MIMO detects one received vector of up to four spatial streams per
-clock and returns max-log LLRs for each stream's LDPC decoder. A packet is a
-run of tones that share one set of settings. Each tone has one channel matrix
-H and one received vector y per data symbol. We take an MMSE-extended sorted QR
-decomposition of every tone's H once, keep R, Q^H and the column order in a
-ping-pong store, and detect every y of the packet against it with a real-valued
-K-best search over eight layers. While one packet is detected, the QR
+clock, or up to eight in the eight-stream build, and returns max-log LLRs for
+each stream's LDPC decoder. A packet is a run of tones that share one set of
+settings. Each tone has one channel matrix H and one received vector y per data
+symbol. We take an MMSE-extended sorted QR decomposition of every tone's H
+once, keep R, Q^H and the column order in a ping-pong store, and detect every
+y of the packet against it with a real-valued K-best search over two layers
+per antenna. While one packet is detected, the QR
 decomposition of the next packet fills the other bank of the store.
 
 This document gives every number that the bit-true model and the RTL must
@@ -32,32 +33,44 @@ Build parameters
 ----------------
 
 The core is parameterized by antenna count, largest constellation and largest
-K. The shipped builds are below. Types in ``ank_pkg`` are sized for the
-largest build, and a smaller build drives the unused fields with zero.
+K. The shipped builds are below. Build J exists at two and four antennas only
+and refuses ``N_ANT = 8`` at elaboration, because at eight streams its one
+512-bit memory port would have to carry 64 bytes a clock in each direction
+before any latency or overlap peak.
 
-============== ============ ================ ======== ================================
+============== ============ ================ ======== ==============================
 build          ``N_ANT``    ``QAM_MAX``      ``KMAX`` use
-============== ============ ================ ======== ================================
+============== ============ ================ ======== ==============================
 full           4            256-QAM (code 3) 16       make synth, full-size tests
 small          2            16-QAM (code 1)  4        make pnr, small-size tests
-============== ============ ================ ======== ================================
+eight          8            256-QAM (code 3) 16       build S only, make synth, tests
+============== ============ ================ ======== ==============================
 
-The receive antenna count equals ``N_ANT``. A build reads H rows and y
-antennas 0 to ``N_ANT - 1`` only and ignores the others on its ports.
+The receive antenna count equals ``N_ANT``. The stream ports carry
+``ANT_W = max(N_ANT, 4)`` antennas, so the small build keeps the four-antenna
+port format. A build reads H rows and y antennas 0 to ``N_ANT - 1`` only and
+ignores the others on its ports.
 
 A build has ``2 N_ANT`` layer stages, and its lists have ``min(KMAX, 8)``
 lanes per clock. K modes above ``KMAX`` and constellations above ``QAM_MAX``
-never reach the data path, because a commit with them is refused. The small
-build keeps every port and package type of the full build and drives the fields
-below with zero, so synthesis removes them. With ``KMAX`` of 8 or less the
-half flag of the detection chain is zero as well.
+never reach the data path, because a commit with them is refused.
+
+The types of ``ank_pkg`` are sized for eight antennas. A smaller build carries
+them through its pipeline registers with the fields below driven with zero,
+and synthesis removes those registers. Memories are a different matter,
+because a RAM keeps bits that are only ever written with zero. Every RAM word
+(the store's Q^H rows, R slices and meta word, and the output FIFO entry) is
+therefore packed to the build's own antenna count before it reaches the RAM
+wrapper, and the RAMs of the full and small builds hold exactly the bits they
+held before the eight-stream build existed. With ``KMAX`` of 8 or less the half
+flag of the detection chain is zero as well.
 
 =================== ==========================================================
 value               fields that are zero
 =================== ==========================================================
 vector sideband     ``z``, ``row_qam`` and ``perm`` of rows ``N_ANT`` and up,
-                    and the upper bit of every ``perm`` entry when ``N_ANT``
-                    is 2
+                    and the bits of every ``perm`` entry above
+                    ``perm_bits(N_ANT)`` (one bit at two antennas, two at four)
 path list           lanes ``KMAX`` and up, history slots ``2 N_ANT`` and up,
                     and level index bits ``QAM_MAX + 1`` and up
 LLR vector          streams ``N_ANT`` and up, and bits ``QAM_MAX + 1`` and up
@@ -140,15 +153,22 @@ the MMSE extension entry of the stream. Both are taken to the common scale
 Columns and extension entries of absent streams are zero. ``mx`` is the
 largest of ``|Re A_raw|``, ``|Im A_raw|`` and ``X_raw`` over the tone. With
 ``b = floor(log2(mx))`` (and ``b = 0`` when ``mx = 0``) the shift is
-``sh = 12 - b`` and the tone exponent is ``e_t = 30 - b``, held in a 6-bit
-signed field. Port values bound ``b`` to 32, so ``e_t`` lies from -2 to 30. Every value is then taken to 16 bits::
+``sh = NT - b`` and the tone exponent is ``e_t = NT + 18 - b``, held in a
+6-bit signed field. ``NT`` is 12 in builds of up to four antennas and 11 at
+eight antennas, where R_ii can reach about ``sqrt(17)`` times the largest
+component over nine non-zero entries and must still fit 16 bits. Port values
+bound ``b`` to 32, so ``e_t`` lies from -2 to 30, or from -3 to 29 at eight
+antennas. Every value is then taken to 16 bits::
 
    A[r][j] = rnd(A_raw[r][j], -sh)      (a left shift when sh >= 0)
    X[j]    = rnd(X_raw[j], -sh)
 
-The largest magnitude then lies in ``[2^12, 2^13]``, so ``A = H c 2^e_t`` and
-``X = sqrt(N0) c 2^e_t`` to within rounding. An all-zero tone with ``N0 = 0``
-gives a zero matrix and ``e_t = 30``. y passes ingest unscaled.
+The largest magnitude then lies in ``[2^NT, 2^(NT+1)]``, so ``A = H c 2^e_t``
+and ``X = sqrt(N0) c 2^e_t`` to within rounding. Every later formula is
+written in ``e_t``, so the rotator, the PED scale and the LLR scaling absorb
+the lower octave of the eight-antenna build with no change. An all-zero tone
+with ``N0 = 0`` gives a zero matrix and ``e_t = NT + 18``. y passes ingest
+unscaled.
 
 MMSE-extended sorted QR decomposition
 -------------------------------------
@@ -156,7 +176,8 @@ MMSE-extended sorted QR decomposition
 The QRD decomposes the ``2 N_ANT x N_ANT`` extended matrix ``[A; diag(X)]``
 with ``[I; 0]`` appended as ``N_ANT`` more columns, so that the same rotations
 leave Q^H in the appended columns of the first ``N_ANT`` rows. The full build
-works on an 8x4 matrix and the small build on a 4x2 one. It is Wubben's sorted
+works on an 8x4 matrix, the small build on a 4x2 one and the eight-stream
+build on a 16x8 one. It is Wubben's sorted
 QR with the pivot chosen by least downdated column norm, built from CORDIC
 rotations. Everything below is written for any ``N_ANT``.
 
@@ -222,14 +243,16 @@ for every other column ``c``, ``(Re La[c], Re Lb[c])`` and
 ``(Im La[c], Im Lb[c])``. The pairs of a level are disjoint. A stage thus runs
 ``1 + ceil(log2(N_ANT + 1))`` passes:
 
-====== ========================== ==========================
-pass   ``N_ANT = 4``              ``N_ANT = 2``
-====== ========================== ==========================
-1      L0, L1, L2, L3, L4 alone   L0, L1, L2 alone
-2      (L0, L1) and (L2, L3)      (L0, L1)
-3      (L0, L2)                   (L0, L2)
-4      (L0, L4)                   none
-====== ========================== ==========================
+====== ========================== ========================== ==================================
+pass   ``N_ANT = 4``              ``N_ANT = 2``              ``N_ANT = 8``
+====== ========================== ========================== ==================================
+1      L0, L1, L2, L3, L4 alone   L0, L1, L2 alone           L0 to L8 alone
+2      (L0, L1) and (L2, L3)      (L0, L1)                   (L0, L1), (L2, L3), (L4, L5),
+                                                             (L6, L7)
+3      (L0, L2)                   (L0, L2)                   (L0, L2) and (L4, L6)
+4      (L0, L4)                   none                       (L0, L4)
+5      none                       none                       (L0, L8)
+====== ========================== ========================== ==================================
 
 A slot that is not rotated in a pass keeps its values exactly, with no gain
 compensation. After pass 1 each pivot entry is real (its imaginary part was
@@ -246,7 +269,10 @@ Then the norms of unpicked columns are downdated with the 16-bit values,
 After the last stage, row ``m`` of R is in the detection frame. Its diagonal
 is ``R_mm = R[m][p_m]`` and its entries are ``R[m][p_j]`` for ``j > m``. The stream
 detected on row ``m`` is ``perm[m] = p_m``. The rank flag of the tone is set
-when any row ``m < N`` has ``R_mm < RANK_THRESH``.
+when any row ``m < N`` has ``R_mm < RANK_THRESH``. At eight antennas the
+comparison is ``2 R_mm < RANK_THRESH``, because that build normalizes one octave
+lower and RANK_THRESH keeps the scale of the four-antenna build. A channel
+clear of the threshold then sets the same flags in both builds.
 
 Latency
 ~~~~~~~
@@ -292,10 +318,22 @@ Per bank and tone the store holds:
   that completes its order is known;
 * the meta word: ``perm[m]`` for ``m < N_ANT``, ``e_t`` and the rank flag.
 
-The write ports and words keep the four-antenna types of ``ank_pkg`` in every
-build. When ``N_ANT < 4``, the Q^H rows and entries, R slices and ``perm``
-fields from index ``N_ANT`` up are driven with zero, and the write enables of
-those rows and slices are never asserted.
+The write ports carry the eight-antenna types of ``ank_pkg``, with the rows,
+entries, slices and ``perm`` fields from index ``N_ANT`` up driven with zero
+and their write enables never asserted. The RAM words are packed to the build:
+
+================ ================== =========================== =============
+word             bits               ``N_ANT`` = 2, 4, 8         RAMs per bank
+================ ================== =========================== =============
+Q^H row          ``32 N_ANT``       64, 128, 256                ``N_ANT``
+R slice ``p``    ``16 + 32 (p-1)``  up to 48, 112, 240          ``N_ANT``
+meta word        ``ANT_W log2(ANT_W) + 7``  15, 15, 31          1
+================ ================== =========================== =============
+
+The meta word holds ``ANT_W`` permutation entries of ``log2(ANT_W)`` bits
+(two bits up to four antennas, three at eight), then ``e_t`` and the rank
+flag, so the smaller builds keep the word they had. A bank of the
+eight-stream build holds 3,103 bits per tone, 3.2 Mbit for 1,024 tones.
 
 Rotation
 --------
@@ -464,20 +502,25 @@ zero.
 Pipeline and flow control
 -------------------------
 
-============================== ================================
-section                        latency (clocks)
-============================== ================================
-rotator, admission to layer 1  ``ROT_LAT`` = 6
-each layer stage               ``LAYER_LAT`` = 20 (12 in the small build)
-LLR unit                       ``LLR_LAT`` = 8
-output FIFO write              1
-admission to FIFO              175 (63 in the small build), one more at K=16
-============================== ================================
+============================== ========== ========== ==========
+section                        full       small      eight
+============================== ========== ========== ==========
+rotator, admission to layer 1  6          6          6
+each layer stage               20         12         20
+layer stages                   8          4          16
+LLR unit                       8          8          8
+output FIFO write              1          1          1
+admission to FIFO              175        63         335
+============================== ========== ========== ==========
+
+A K=16 vector reaches the FIFO one clock later than the table says.
 
 The pipeline never stalls. The rotator admits a vector only against a credit
-from the output FIFO, which has 256 entries, more than the vectors in flight
-between admission and the FIFO. The FIFO is a 256-entry 1R1W RAM with a
-two-entry head register in front of the port. A beat written into an empty
+from the output FIFO, which has 256 entries (512 at eight antennas), more than
+the vectors in flight between admission and the FIFO. The FIFO is a 1R1W RAM
+of that depth with a two-entry head register in front of the port. Its entry
+holds the beat's tdata, tkeep, tuser and tlast, 321 bits up to four antennas
+and 609 bits at eight. A beat written into an empty
 FIFO is presented on tvalid 3 clocks later. Credit returns, bank releases and
 events come one clock after their handshake or write. A K=16 vector takes two
 consecutive admission slots. When ready returns after a stall, the waiting
@@ -574,7 +617,8 @@ output FIFO. ank_out takes the packet's settings from the vector sideband.
 Framing
 -------
 
-Framing is by count. A packet has ``2 T`` H beats and ``T S`` y beats, with
+Framing is by count. A packet has ``(ANT_W / 2) T`` H beats (two per tone up to
+four antennas, four at eight) and ``T S`` y beats, with
 ``T`` tones and ``S`` symbols, y ordered by symbol and then tone. The tlast
 bit and the indices are checked against the count.
 
