@@ -149,6 +149,8 @@ sorter/sorter       whole sorter keeps the K smallest in order  bounded, 16     
                     eight lanes, and the small build            build)
 sorter/sorter01     the same on two-valued keys (0-1            bounded, 18      as sorter/sorter
                     principle), K=4, 8, 16 and the small build
+sorter/sorter_mix   the same with the K mode free per vector,   bounded, 18      as sorter/sorter
+                    at KMAX=16 and the small build
 out_fifo, out_order no beat lost, duplicated or reordered,      unbounded        ``tb_out`` at both sizes, ``tb_top``,
                     release bound, credits                                       ``tb_top_j``: ``out_order/out_order_bind.sv``
                                                                                  into ``ank_out``, and ``ank_out_fifo``'s
@@ -192,6 +194,67 @@ assertion checks the values of the clock before. The first check of a merge
 node therefore comes at depth LAT + 3, and the first vectors after the
 sorter's reset are checked within depth 16 at KMAX=16 (LAT of 12) and within
 depth 8 at the small build (LAT of 4).
+
+The K-best property at K=8 and K=16
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements ask that every stage keep exactly the K smallest PEDs in
+order. The distinct-key proof of the whole sorter decides only at K=4 over
+eight lanes and at the small build, so K=8 and K=16 rest on the chain of
+decided proofs below. Each link names the proof that carries it.
+
+Keys are distinct. A candidate's key is ``{!valid, PED, parent, branch}``.
+The MCU gives the candidates of lane ``l`` in half ``h`` the parent
+``{h, l}`` and the branch ranks 0 to 5 in order, so no two valid candidates
+of one stage share a parent and branch, and their keys differ even when their
+PEDs tie. Invalid candidates all carry the largest key and are
+interchangeable, which is why the specification puts them last and says
+nothing of their order.
+
+Each lane arrives sorted. A lane's branches come from the MCU in the order of
+its table row, which mcu_order proves equal to an exact argsort of
+``|u - R s|``. The PED of a branch is the parent's PED plus ``e^2 >> 14``,
+saturated, which is monotone in ``|e|``, so the lane is ascending in PED and,
+on a tie, in branch rank. ``ank_sorter`` asserts this on every input
+(``a_lane_order``).
+
+Each merge node keeps its k smallest. A node is a half-cleaner followed by a
+bitonic sorter, so it is a comparator network whose wiring depends on its
+sizes alone. sorter/merge_nodes proves every node size of the three builds on
+distinct keys with 2 PED bits and a free candidate index. That extends to the
+20-bit PED by the 0-1 principle. Take two sorted inputs with any keys and a
+threshold t. The images ``[key >= t]`` are two sorted 0-1 lists, and giving
+their zeros PED 0 and their ones PED 1 with distinct indices in list order
+gives an input that the proof covers, on which the node keeps the k smallest
+in order. A comparator network commutes with the monotone image, so the node
+puts the right 0-1 image at every output for every t, which means it keeps the
+k smallest of the original keys in order.
+
+The tree keeps the k smallest of the union. If A' holds the k smallest of a
+set A and B' the k smallest of B, then the k smallest of A' and B' together
+are the k smallest of A and B together: an element among the k smallest of
+the union has fewer than k elements of A below it, so it is in A' when it
+comes from A, and likewise for B. Every node keeps ``min(16, inputs)``, at
+least K, so by induction over the levels (lane pairs, pairs of groups, the
+final merge) the tree's list holds the ``min(16, candidates)`` smallest
+candidates of its clock in order, and its first K are the K smallest. At K=16
+the tree does this for paths 1 to 8 and then for paths 9 to 16, and the halves
+node merges the two 16-lists with the node proved as ``node_16_16_16``, so the
+lemma once more gives the 16 smallest of the stage.
+
+The control around the nodes is proved on two-valued keys. The argument above
+needs the right lists to meet: the valid, half and K mode pipelines beside the
+tree, the cut to K, a K=16 first half held for one clock and merged with its
+own second half only, and K=4 and K=8 lists merged with an empty list.
+sorter/sorter01 proves the whole sorter in each K mode and sorter/sorter_mix
+with the K mode free per vector, so K=4, K=8 and K=16 vectors follow each
+other in any order, both on two-valued keys by the 0-1 principle and both
+bounded at depth 18, which reaches every state as said above. The keys do not
+steer the control, so two values are enough for it.
+
+With these links the distinct-key proof at eight lanes (sorter/sorter_long) is
+no longer needed for K=8 and K=16. It still runs under ``make formal-long``
+and stays undecided there.
 
 The ring proof holds for rings of up to 8 slots at base 0. Its harness
 asserts, beside the properties, the lemmas that make them inductive. The job
