@@ -365,7 +365,11 @@ On the first stage of a pair each path computes, from its decided symbols::
 with ``s = sI + j sQ`` the symbol the path decided at stage pair ``p - k``
 (stages ``2(p-k) - 1`` and ``2(p-k)``). The stage uses ``u = Re uc`` and
 keeps ``Im uc`` as the path's pending u for the second stage, which uses it
-unchanged. Both use ``R = rmm``. ``u`` is 24-bit signed and exact.
+unchanged. Both use ``R = rmm``. ``u`` is 24-bit signed and exact. At eight
+antennas ``uc`` sums up to seven decided symbols. A row of R is bounded by the
+Frobenius norm of the normalized extended matrix, below ``sqrt(72) 2^12``, and
+seven 256-QAM symbols have a sum of ``|s|^2`` of at most 3,150, so ``|uc|``
+stays below ``2^21 + 2^21.4``, inside 24 bits.
 
 Order tables
 ~~~~~~~~~~~~
@@ -463,6 +467,10 @@ and per valid path::
    T     = sum over active j of (sI_j^2 + sQ_j^2) * X2_j
    PEDC  = sat(PED - rnd(T, 8), 24)
 
+The eight-stream build forms 64 LLRs per vector and undoes a permutation of
+eight 3-bit entries. The sum ``T`` takes up to eight terms below
+``450 * 2^28`` and is held in 40 bits (39 up to four streams).
+
 Labels
 ~~~~~~
 
@@ -505,12 +513,12 @@ Pipeline and flow control
 ============================== ========== ========== ==========
 section                        full       small      eight
 ============================== ========== ========== ==========
-rotator, admission to layer 1  6          6          6
+rotator, admission to layer 1  6          6          7
 each layer stage               20         12         20
 layer stages                   8          4          16
 LLR unit                       8          8          8
 output FIFO write              1          1          1
-admission to FIFO              175        63         335
+admission to FIFO              175        63         336
 ============================== ========== ========== ==========
 
 A K=16 vector reaches the FIFO one clock later than the table says.
@@ -519,8 +527,13 @@ The pipeline never stalls. The rotator admits a vector only against a credit
 from the output FIFO, which has 256 entries (512 at eight antennas), more than
 the vectors in flight between admission and the FIFO. The FIFO is a 1R1W RAM
 of that depth with a two-entry head register in front of the port. Its entry
-holds the beat's tdata, tkeep, tuser and tlast, 321 bits up to four antennas
-and 609 bits at eight. A beat written into an empty
+holds the bytes that the build can fill (``2 QAM_MAX + 2`` of every stream)
+with their tkeep bits, the 27 used bits of tuser (tone, symbol, flags) and
+tlast: 316 bits in the full build, 100 in the small build and 604 at eight
+antennas, where the 512 entries are forty 128x64 register files. The unused
+tdata, tkeep and tuser bits of the port are zero. The rotator of the
+eight-stream build adds its 64 products in one more adder level, which takes
+the extra clock of its row above. A beat written into an empty
 FIFO is presented on tvalid 3 clocks later. Credit returns, bank releases and
 events come one clock after their handshake or write. A K=16 vector takes two
 consecutive admission slots. When ready returns after a stall, the waiting
