@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work began, by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second reading of the plan against the
-requirements added four cases (R1 to R4). Each fault below has its failing
+requirements added four cases (R1 to R4). The eight-stream build was reviewed
+the same way before its design began, which gave DR14 to DR18. Each fault below has its failing
 case, its severity, the fix now in the design and the test or run that covers
 it. Where that test has not landed or does not pass yet, the last column says
 so.
@@ -113,6 +114,55 @@ Findings
      - minor
      - The FIFO uses 1R1W register files.
      - out unit bench, top_stall
+   * - DR14
+     - Eight-stream build, 16 packets of 1,024 tones by 8 symbols. The first
+       packet's last H beat enters at clock 4,095 and its first LLR beat
+       leaves near clock 4,790, more than the 4,054 spare clocks that 97% of
+       131,072 vectors allow, even if packet changes cost nothing.
+     - serious
+     - Two figures at eight antennas: at least 96% of clocks deliver a vector
+       from the first input beat, and at least 99.5% from the first LLR beat
+       to the last, which leaves about 44 clocks per packet change.
+     - top_eight_rate_full under make long
+   * - DR15
+     - With the package types sized for eight antennas and zero-driven fields
+       in smaller builds, the 4x4 build's Q^H words grow from 128 to 256 bits,
+       its store from 1.6 to about 4 Mbit and its FIFO word to about 600 bits,
+       because a RAM keeps bits that are only written with zero.
+     - serious
+     - Every RAM word (Q^H rows, R slices, meta word, FIFO entry) is packed to
+       the build's own antenna count. Pipeline registers carry the package
+       types, and synthesis removes their constant fields.
+     - make synth of the full and small builds before and after, counting RAM
+       macros and cells
+   * - DR16
+     - One four-stream channel with RANK_THRESH = 1,000 and a weakest R_mm of
+       1,500 at 4x4 is normalized one octave lower at eight antennas, where
+       R_mm is 750, so only the eight-antenna build sets the rank flag.
+     - serious
+     - The eight-antenna build compares 2 R_mm with RANK_THRESH, which keeps
+       the four-antenna scale.
+     - top_dr16 and top_eight_dr16 (the same channel on both builds, with the
+       same flags and counts), model test of the case
+   * - DR17
+     - An LLR beat at eight antennas has 512 data bits, 64 tkeep bits, tuser
+       and tlast, and a FIFO sized by the data alone drops tkeep.
+     - serious
+     - The FIFO entry keeps the tkeep bits of every byte the build can fill,
+       604 bits at eight antennas.
+     - every eight-antenna top-level test, which checks tkeep on every beat,
+       and the output unit bench at eight antennas
+   * - DR18
+     - At eight antennas row m's R slice waits for every later pick, up to
+       about 220 clocks at one tone every four clocks, so tens of kbit of
+       flops ride beside the QRD array that no budget counts.
+     - minor
+     - The R rows keep riding beside the array to the last stage, and the
+       specification states their cost at eight antennas. The alternative
+       (rows in column order and a selection in every stage pair) would
+       change the released builds' store and layers.
+     - unit_qrd_eight (tones whose order is not the identity), make synth of
+       ank_qrd at eight antennas
    * - R1
      - The final PED holds ``N0 sum |s_j|^2 / E_j`` from the extension rows. Four
        16-QAM streams with nearly cancelling columns give an LLR of the wrong
