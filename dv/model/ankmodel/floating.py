@@ -16,7 +16,8 @@ def column_scale(qam):
 
 
 def sqrd(h, qam, nstreams, n0):
-    """MMSE sorted QR of H diag(c). Returns Q^H (top rows), R in detection order and perm."""
+    """MMSE sorted QR of H diag(c). Returns Q^H (rows of the antennas of H), R in detection
+    order and perm."""
     c = column_scale(qam)[:nstreams]
     hn = h[:, :nstreams] * c
     q = np.vstack([hn, np.sqrt(n0) * np.diag(c)]).astype(complex)
@@ -33,7 +34,7 @@ def sqrd(h, qam, nstreams, n0):
         for c in range(i + 1, nstreams):
             r[i, c] = np.vdot(q[:, i], q[:, c])
             q[:, c] -= r[i, c] * q[:, i]
-    return q[:4].conj().T, r, perm
+    return q[:h.shape[0]].conj().T, r, perm
 
 
 def kbest(z, r, row_qam, nstreams, k, full=False):

@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from .consts import ant_w, h_beats
 from .fixed import to_signed
 
 
@@ -24,7 +25,14 @@ class Framed:
 
 
 def h_index(tones, n):
+    """Tone index of H beat n with two beats per tone, the format up to four antennas."""
     return n // 2
+
+
+def h_index_of(n_ant):
+    """Tone index of H beat n in the format of a build of n_ant antennas."""
+    beats = h_beats(n_ant)
+    return lambda tones, n: n // beats
 
 
 def y_index(tones, n):
@@ -75,36 +83,45 @@ def frame(beats, counts, tones, index):
     return packets
 
 
-def h_matrix(beat0, beat1):
-    """4x4 H of one tone from its two beats, row = antenna, column = stream."""
-    h_re = np.zeros((4, 4), dtype=np.int64)
-    h_im = np.zeros((4, 4), dtype=np.int64)
-    for c in range(4):
-        word = beat0 if c < 2 else beat1
-        for r in range(4):
-            entry = (word >> (32 * ((c % 2) * 4 + r))) & 0xFFFFFFFF
+def h_matrix(*words):
+    """H of one tone from its ANT_W / 2 beats, row = antenna, column = stream.
+
+    Two beats give the 4x4 matrix of the four-antenna format, four beats the 8x8 one.
+    """
+    width = 2 * len(words)
+    h_re = np.zeros((width, width), dtype=np.int64)
+    h_im = np.zeros((width, width), dtype=np.int64)
+    for c in range(width):
+        word = words[c // 2]
+        for r in range(width):
+            entry = (word >> (32 * ((c % 2) * width + r))) & 0xFFFFFFFF
             h_re[r][c] = to_signed(entry, 16)
             h_im[r][c] = to_signed(entry >> 16, 16)
     return h_re, h_im
 
 
-def h_beats_of(h_re, h_im):
-    words = [0, 0]
-    for c in range(4):
-        for r in range(4):
+def h_beats_of(h_re, h_im, width=None):
+    """tdata of a tone's H beats. width is ANT_W, by default the matrix's own (at least 4)."""
+    rows, cols = np.shape(h_re)
+    width = width or ant_w(max(rows, cols))
+    if rows > width or cols > width or width % 2:
+        raise ValueError(f"a {rows}x{cols} H does not fit beats of {width} antennas")
+    words = [0] * (width // 2)
+    for c in range(cols):
+        for r in range(rows):
             entry = (int(h_re[r][c]) & 0xFFFF) | ((int(h_im[r][c]) & 0xFFFF) << 16)
-            words[c // 2] |= entry << (32 * ((c % 2) * 4 + r))
+            words[c // 2] |= entry << (32 * ((c % 2) * width + r))
     return words
 
 
-def y_vector(word):
-    y_re = [to_signed(word >> (32 * r), 16) for r in range(4)]
-    y_im = [to_signed(word >> (32 * r + 16), 16) for r in range(4)]
+def y_vector(word, width=4):
+    y_re = [to_signed(word >> (32 * r), 16) for r in range(width)]
+    y_im = [to_signed(word >> (32 * r + 16), 16) for r in range(width)]
     return y_re, y_im
 
 
 def y_beat_of(y_re, y_im):
     word = 0
-    for r in range(4):
+    for r in range(len(y_re)):
         word |= ((int(y_re[r]) & 0xFFFF) | ((int(y_im[r]) & 0xFFFF) << 16)) << (32 * r)
     return word

@@ -4,7 +4,7 @@ import math
 
 import numpy as np
 
-from .consts import ANT_MAX, COL_SCALE, E_T_BASE, NORM_TOP
+from .consts import COL_SCALE, N_ANT_FULL, ant_w, check_antennas, e_t_base, norm_top
 from .fixed import rnd
 
 
@@ -23,17 +23,17 @@ def derive(n0reg):
     return sqrt_n0, inv_mant, inv_exp, False
 
 
-def ingest_tone(H_re, H_im, qam, nstreams, sqrt_n0, n_ant=ANT_MAX):
-    """Scaled A, X and the tone exponent, in the four-antenna shape of the package.
+def ingest_tone(H_re, H_im, qam, nstreams, sqrt_n0, n_ant=N_ANT_FULL):
+    """Scaled A, X and the tone exponent, as ANT_W x ANT_W matrices and ANT_W entries.
 
     Only the first n_ant rows of H are antennas of the build. Rows and columns from n_ant up
     come out zero.
     """
-    if not 1 <= nstreams <= n_ant <= ANT_MAX:
-        raise ValueError(f"{nstreams} streams on {n_ant} antennas")
-    a_re_raw = np.zeros((ANT_MAX, ANT_MAX), dtype=object)
-    a_im_raw = np.zeros((ANT_MAX, ANT_MAX), dtype=object)
-    x_raw = [0] * ANT_MAX
+    check_antennas(nstreams, n_ant)
+    width = ant_w(n_ant)
+    a_re_raw = np.zeros((width, width), dtype=object)
+    a_im_raw = np.zeros((width, width), dtype=object)
+    x_raw = [0] * width
 
     # Column scaling to 2^18
     for j in range(nstreams):
@@ -45,17 +45,17 @@ def ingest_tone(H_re, H_im, qam, nstreams, sqrt_n0, n_ant=ANT_MAX):
 
     # Tone exponent
     mx = max(x_raw)
-    for r in range(ANT_MAX):
-        for j in range(ANT_MAX):
+    for r in range(width):
+        for j in range(width):
             mx = max(mx, abs(a_re_raw[r][j]), abs(a_im_raw[r][j]))
     b = mx.bit_length() - 1 if mx > 0 else 0
-    sh = NORM_TOP - b
-    e_t = E_T_BASE - b
+    sh = norm_top(n_ant) - b
+    e_t = e_t_base(n_ant) - b
 
-    A_re = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
-    A_im = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
-    for r in range(ANT_MAX):
-        for j in range(ANT_MAX):
+    A_re = np.zeros((width, width), dtype=np.int64)
+    A_im = np.zeros((width, width), dtype=np.int64)
+    for r in range(width):
+        for j in range(width):
             A_re[r][j] = rnd(a_re_raw[r][j], -sh)
             A_im[r][j] = rnd(a_im_raw[r][j], -sh)
     X = np.array([rnd(v, -sh) for v in x_raw], dtype=np.int64)

@@ -2,13 +2,14 @@
 
 from dataclasses import dataclass, field
 
-from .consts import ANT_MAX, BRANCHES, LAYERS_MAX, PED_MAX, PED_SHIFT, U_W, index_of, level_of, pam_levels
+from .consts import (BRANCHES, E_W, N_ANT_FULL, PED_MAX, PED_SHIFT, U_W, ant_w, check_antennas, index_of,
+                     level_of, pam_levels)
 
 
 @dataclass
 class Path:
     ped: int
-    hist: list = field(default_factory=lambda: [0] * LAYERS_MAX)
+    hist: list = field(default_factory=lambda: [0] * 2 * N_ANT_FULL)
     u_pend: int = 0
     parent: int = 0
     branch: int = 0
@@ -98,6 +99,8 @@ def stage_candidates(parents, stage, z_re, z_im, slices, row_qam, nstreams, k):
         count = min(k, L) if root else min(BRANCHES[k][a], L)
         branches = []
         for n, (s, e) in enumerate(expand(u, R, L, count)):
+            if not -(1 << (E_W - 1)) <= e < (1 << (E_W - 1)):
+                raise OverflowError(f"e={e} exceeds {E_W} bits at stage {stage}")
             ped = min(parent.ped + ((e * e) >> PED_SHIFT), PED_MAX)
             parent_rank, branch = (n, 0) if root else (a, n)
             branches.append(Candidate(ped, parent_rank, branch, index_of(s, qam), pend, s))
@@ -124,14 +127,14 @@ def _stage(parents, stage, z_re, z_im, slices, row_qam, nstreams, k):
     return out
 
 
-def detect(z_re, z_im, slices, perm, row_qam, nstreams, k, n_ant=ANT_MAX):
+def detect(z_re, z_im, slices, perm, row_qam, nstreams, k, n_ant=N_ANT_FULL):
     """Returns the final list and the list after every stage (ranks in order, valid paths only).
 
-    A build of n_ant antennas has 2 n_ant stages. History slots from there up stay zero.
+    A build of n_ant antennas has 2 n_ant stages, and a path 2 ANT_W history slots. Slots
+    from 2 n_ant up stay zero.
     """
-    if not 1 <= nstreams <= n_ant <= ANT_MAX:
-        raise ValueError(f"{nstreams} streams on {n_ant} antennas")
-    paths = [Path(ped=0)]
+    check_antennas(nstreams, n_ant)
+    paths = [Path(ped=0, hist=[0] * 2 * ant_w(n_ant))]
     stages = []
     for stage in range(1, 2 * n_ant + 1):
         paths = _stage(paths, stage, z_re, z_im, slices, row_qam, nstreams, k)

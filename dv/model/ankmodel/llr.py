@@ -2,7 +2,8 @@
 
 from dataclasses import dataclass, field
 
-from .consts import COL_SCALE_SQ, PED_MAX, PEDC_W, REG_X_FRAC, REG_X_W, STD_38211, bits_per_dim, level_of
+from .consts import (COL_SCALE_SQ, N_ANT_FULL, PED_MAX, PEDC_W, REG_X_FRAC, REG_X_W, STD_38211, ant_w,
+                     bits_per_dim, level_of)
 from .fixed import clamp, rnd, sat
 
 
@@ -49,15 +50,20 @@ def corrected_ped(path, weights, perm, qam, nstreams):
 
 @dataclass
 class LlrResult:
-    llr_i: list = field(default_factory=lambda: [[0] * 4 for _ in range(4)])
-    llr_q: list = field(default_factory=lambda: [[0] * 4 for _ in range(4)])
+    """LLRs [stream][bit] of ANT_W streams, 4 bits each."""
+    llr_i: list = field(default_factory=lambda: [[0] * 4 for _ in range(N_ANT_FULL)])
+    llr_q: list = field(default_factory=lambda: [[0] * 4 for _ in range(N_ANT_FULL)])
     llr_clip: bool = False
     ped_sat: bool = False
     pedc: list = field(default_factory=list)
 
 
-def llr_vector(paths, perm, qam, nstreams, e_t, n0reg, inv_mant, inv_exp, n0_zero, clip, std):
-    res = LlrResult()
+def llr_vector(paths, perm, qam, nstreams, e_t, n0reg, inv_mant, inv_exp, n0_zero, clip, std, n_ant=None):
+    """n_ant is the build's, by default the one that the length of perm gives."""
+    width = ant_w(n_ant if n_ant is not None else len(perm))
+    if nstreams > width:
+        raise ValueError(f"{nstreams} streams on {width} antennas")
+    res = LlrResult([[0] * 4 for _ in range(width)], [[0] * 4 for _ in range(width)])
     weights = mmse_weights(n0reg, qam, nstreams, e_t)
     res.pedc = [corrected_ped(p, weights, perm, qam, nstreams) for p in paths]
     res.ped_sat = any(p.ped == PED_MAX for p in paths)

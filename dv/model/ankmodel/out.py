@@ -1,6 +1,6 @@
 """Output beat of one vector."""
 
-from .consts import STD_80211, bits_per_dim
+from .consts import N_ANT_FULL, STD_80211, ant_w, bits_per_dim
 
 
 def beat(llr, qam, nstreams, std, tone, symbol, flags, last):
@@ -25,5 +25,15 @@ def beat(llr, qam, nstreams, std, tone, symbol, flags, last):
     return tdata, tkeep, tuser, int(bool(last))
 
 
-def format_beat(tdata, tkeep, tuser, tlast):
-    return f"{tdata:064x} {tkeep:08x} {tuser:08x} {tlast:x}"
+def format_beat(tdata, tkeep, tuser, tlast, n_ant=N_ANT_FULL):
+    """One line of llr.hex: tdata of 16 ANT_W digits, tkeep of 2 ANT_W, tuser and tlast."""
+    width = ant_w(n_ant)
+    return f"{tdata:0{16 * width}x} {tkeep:0{2 * width}x} {tuser:08x} {tlast:x}"
+
+
+def keep_of(qam, nstreams):
+    """tkeep of a beat: the 2q bytes of every active stream."""
+    keep = 0
+    for j in range(nstreams):
+        keep |= ((1 << (2 * bits_per_dim(qam[j]))) - 1) << (8 * j)
+    return keep

@@ -2,27 +2,31 @@
 
 import numpy as np
 
-from .consts import ANT_MAX, CORDIC_KINV, QONE_LOG2, QRD_GUARD, QRD_ITER, QRD_W
+from .consts import (CORDIC_KINV, N_ANT_FULL, QONE_LOG2, QRD_GUARD, QRD_ITER, QRD_W, ant_w,
+                     check_antennas, rank_scale)
 from .fixed import rnd, sat
 
 
 class QrdResult:
-    """What the store receives for one tone, in the four-antenna shape of the package.
+    """What the store receives for one tone, with ANT_W rows, slices and perm entries.
 
-    Rows, columns, slices and perm entries from n_ant up are zero.
+    Rows, columns, slices and perm entries from n_ant up are zero. peak is the largest
+    working value, overflow is set when it leaves QRD_W bits and saturated when an entry of R
+    or Q^H was clipped to 16 bits. The specification's ranges allow neither.
     """
 
-    def __init__(self):
-        self.R_re = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
-        self.R_im = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
-        self.QH_re = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
-        self.QH_im = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
+    def __init__(self, width=N_ANT_FULL):
+        self.R_re = np.zeros((width, width), dtype=np.int64)
+        self.R_im = np.zeros((width, width), dtype=np.int64)
+        self.QH_re = np.zeros((width, width), dtype=np.int64)
+        self.QH_im = np.zeros((width, width), dtype=np.int64)
         self.perm = []
         self.rank_def = False
         self.slices = []
         self.norms = []
         self.peak = 0
         self.overflow = False
+        self.saturated = False
 
 
 def _pass(x, y, fa, fb):
@@ -84,11 +88,11 @@ def _peak(re, im):
     return max(max(abs(v) for row in re for v in row), max(abs(v) for row in im for v in row))
 
 
-def qrd_tone(A_re, A_im, X, nstreams, rank_thresh, n_ant=ANT_MAX):
+def qrd_tone(A_re, A_im, X, nstreams, rank_thresh, n_ant=N_ANT_FULL):
     """Sorted QRD of [A; diag(X)] on the first n_ant rows and columns of A and entries of X."""
-    if not 1 <= nstreams <= n_ant <= ANT_MAX:
-        raise ValueError(f"{nstreams} streams on {n_ant} antennas")
-    res = QrdResult()
+    check_antennas(nstreams, n_ant)
+    width = ant_w(n_ant)
+    res = QrdResult(width)
     one = (1 << QONE_LOG2) << QRD_GUARD
     size = 2 * n_ant
 
@@ -135,27 +139,28 @@ def qrd_tone(A_re, A_im, X, nstreams, rank_thresh, n_ant=ANT_MAX):
 
         # Row i of R and Q^H
         for c in range(n_ant):
-            res.R_re[i][c] = sat(rnd(re[i][c], QRD_GUARD), 16)
-            res.R_im[i][c] = sat(rnd(im[i][c], QRD_GUARD), 16)
-            res.QH_re[i][c] = sat(rnd(re[i][n_ant + c], QRD_GUARD), 16)
-            res.QH_im[i][c] = sat(rnd(im[i][n_ant + c], QRD_GUARD), 16)
+            for out, value in ((res.R_re, re[i][c]), (res.R_im, im[i][c]),
+                               (res.QH_re, re[i][n_ant + c]), (res.QH_im, im[i][n_ant + c])):
+                wide = rnd(value, QRD_GUARD)
+                out[i][c] = sat(wide, 16)
+                res.saturated = res.saturated or out[i][c] != wide
 
         # Norm downdate
         for c in range(n_ant):
             if c not in picked:
                 norm[c] = max(0, norm[c] - int(res.R_re[i][c]) ** 2 - int(res.R_im[i][c]) ** 2)
 
-    res.perm = picked + [0] * (ANT_MAX - n_ant)
+    res.perm = picked + [0] * (width - n_ant)
     res.overflow = res.peak >= (1 << (QRD_W - 1))
 
-    # Rank flag
+    # Rank flag in the scale of the four-antenna build
     diag = [int(res.R_re[m][picked[m]]) for m in range(n_ant)]
-    res.rank_def = any(diag[m] < rank_thresh for m in range(nstreams))
+    res.rank_def = any(rank_scale(n_ant) * diag[m] < rank_thresh for m in range(nstreams))
 
     # R slices in detection order
-    for p in range(1, ANT_MAX + 1):
-        off_re = [0] * (ANT_MAX - 1)
-        off_im = [0] * (ANT_MAX - 1)
+    for p in range(1, width + 1):
+        off_re = [0] * (width - 1)
+        off_im = [0] * (width - 1)
         rmm = 0
         if p <= nstreams:
             m = nstreams - p

@@ -1,11 +1,11 @@
 """z = Q^H y in the scale of R."""
 
-from .consts import ANT_MAX, QONE_LOG2, Z_W
+from .consts import N_ANT_FULL, QONE_LOG2, Z_W, ant_w
 from .fixed import rnd, sat
 
 
-def rotate(QH_re, QH_im, y_re, y_im, e_t, n_ant=ANT_MAX):
-    """z of the first n_ant rows from the first n_ant antennas, with zeros after."""
+def rotate(QH_re, QH_im, y_re, y_im, e_t, n_ant=N_ANT_FULL):
+    """z of the first n_ant rows from the first n_ant antennas, with zeros up to ANT_W."""
     z_re = []
     z_im = []
     zsat = False
@@ -22,6 +22,6 @@ def rotate(QH_re, QH_im, y_re, y_im, e_t, n_ant=ANT_MAX):
             s = sat(v, Z_W)
             zsat = zsat or s != v
             out.append(s)
-    z_re += [0] * (ANT_MAX - n_ant)
-    z_im += [0] * (ANT_MAX - n_ant)
+    z_re += [0] * (ant_w(n_ant) - n_ant)
+    z_im += [0] * (ant_w(n_ant) - n_ant)
     return z_re, z_im, zsat

@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field
 
 from . import framing, ingest, kbest, llr, out, qrd, rotate
-from .consts import ANT_MAX, K_CODES
+from .consts import K_CODES, N_ANT_FULL, ant_w, h_beats
 
 
 @dataclass
@@ -26,10 +26,16 @@ class Settings:
         return mode, qam, self.n0reg, size, self.rank_thresh
 
     @classmethod
-    def from_registers(cls, mode, qam, n0, size, rank_thresh):
+    def from_registers(cls, mode, qam, n0, size, rank_thresh, n_ant=N_ANT_FULL):
+        """Settings as a build of n_ant antennas reads its registers.
+
+        The stream count's bit 3 and the QAM codes of streams 4 to 7 exist only at eight
+        antennas, so a smaller build reads them as zero.
+        """
+        width = ant_w(n_ant)
         return cls(
-            nstreams=mode & 7,
-            qam=[(qam >> (4 * j)) & 3 for j in range(4)],
+            nstreams=mode & (0xF if width > 4 else 0x7),
+            qam=[(qam >> (4 * j)) & 3 for j in range(width)],
             k=K_CODES[(mode >> 4) & 3],
             std=(mode >> 8) & 1,
             clip=(mode >> 16) & 0x7F,
@@ -39,7 +45,7 @@ class Settings:
             rank_thresh=rank_thresh & 0xFFFF,
         )
 
-    def check(self, antennas=ANT_MAX, qam_max=3, k_max=16):
+    def check(self, antennas=N_ANT_FULL, qam_max=3, k_max=16):
         if not 1 <= self.nstreams <= antennas:
             raise ValueError(f"stream count {self.nstreams} is illegal")
         if self.k > k_max or self.k not in (4, 8, 16):
@@ -99,16 +105,19 @@ class Tone:
         return self.qrd.rank_def
 
 
-def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=ANT_MAX):
+def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL):
     cfg = settings
     derived = ingest.derive(cfg.n0reg)
     sqrt_n0, inv_mant, inv_exp, n0_zero = derived
+    width = ant_w(n_ant)
+    beats = h_beats(n_ant)
+    qam = list(cfg.qam) + [0] * (width - len(cfg.qam))
 
     # QRD of every tone
     tones = []
     for t in range(cfg.tones):
-        h_re, h_im = framing.h_matrix(h_framed.data[2 * t], h_framed.data[2 * t + 1])
-        a_re, a_im, x, e_t = ingest.ingest_tone(h_re, h_im, cfg.qam, cfg.nstreams, sqrt_n0, n_ant)
+        h_re, h_im = framing.h_matrix(*h_framed.data[beats * t:beats * (t + 1)])
+        a_re, a_im, x, e_t = ingest.ingest_tone(h_re, h_im, qam, cfg.nstreams, sqrt_n0, n_ant)
         tones.append(Tone(e_t, qrd.qrd_tone(a_re, a_im, x, cfg.nstreams, cfg.rank_thresh, n_ant)))
 
     # Detection of every y in order
@@ -117,13 +126,13 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=ANT_MAX):
     for n in range(count):
         tone, symbol = n % cfg.tones, n // cfg.tones
         t = tones[tone]
-        y_re, y_im = framing.y_vector(y_framed.data[n])
+        y_re, y_im = framing.y_vector(y_framed.data[n], width)
         z_re, z_im, zsat = rotate.rotate(t.qrd.QH_re, t.qrd.QH_im, y_re, y_im, t.e_t, n_ant)
-        row_qam = [cfg.qam[p] for p in t.qrd.perm]
+        row_qam = [qam[p] for p in t.qrd.perm]
         paths, stages = kbest.detect(z_re, z_im, t.qrd.slices, t.qrd.perm, row_qam, cfg.nstreams,
                                      cfg.k, n_ant)
-        result = llr.llr_vector(paths, t.qrd.perm, cfg.qam, cfg.nstreams, t.e_t, cfg.n0reg,
-                                inv_mant, inv_exp, n0_zero, cfg.clip, cfg.std)
+        result = llr.llr_vector(paths, t.qrd.perm, qam, cfg.nstreams, t.e_t, cfg.n0reg,
+                                inv_mant, inv_exp, n0_zero, cfg.clip, cfg.std, n_ant)
         flags = {
             "rank_def": t.qrd.rank_def,
             "zsat": zsat,
@@ -131,7 +140,7 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=ANT_MAX):
             "llr_clip": result.llr_clip,
             "perr": y_framed.perr[n],
         }
-        beat = out.beat(result, cfg.qam, cfg.nstreams, cfg.std, tone, symbol, flags, n == count - 1)
+        beat = out.beat(result, qam, cfg.nstreams, cfg.std, tone, symbol, flags, n == count - 1)
         vector = Vector(tone, symbol, *beat, flags)
         vector.notes = kbest.search_notes(stages, cfg.nstreams)
         if keep_debug:
@@ -143,12 +152,14 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=ANT_MAX):
     return PacketResult(cfg, derived, tones, vectors, h_framed.errors, y_framed.errors)
 
 
-def run(packets, h_beats, y_beats, keep_debug=False, n_ant=ANT_MAX):
-    """packets: Settings in commit order; h_beats, y_beats: framing.Beat lists as sent.
+def run(packets, h_stream, y_stream, keep_debug=False, n_ant=N_ANT_FULL):
+    """packets: Settings in commit order; h_stream, y_stream: framing.Beat lists as sent.
 
-    n_ant is the build's antenna count. H rows and y antennas from n_ant up are not read.
+    n_ant is the build's antenna count. H rows and y antennas from n_ant up are not read,
+    and a tone takes ANT_W / 2 H beats.
     """
-    h = framing.frame(h_beats, [2 * p.tones for p in packets], [p.tones for p in packets], framing.h_index)
-    y = framing.frame(y_beats, [p.tones * p.symbols for p in packets], [p.tones for p in packets],
+    h = framing.frame(h_stream, [h_beats(n_ant) * p.tones for p in packets], [p.tones for p in packets],
+                      framing.h_index_of(n_ant))
+    y = framing.frame(y_stream, [p.tones * p.symbols for p in packets], [p.tones for p in packets],
                       framing.y_index)
     return [run_packet(p, hf, yf, keep_debug, n_ant) for p, hf, yf in zip(packets, h, y)]
