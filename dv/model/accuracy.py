@@ -16,8 +16,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from ankmodel import floating, framing, ingest, kbest, llr, qrd, rotate  # noqa: E402
-from ankmodel.consts import K_CODES, bits_per_dim, pam_levels  # noqa: E402
+from ankmodel import floating, framing, ingest, kbest, llr, out, qrd, rotate  # noqa: E402
+from ankmodel.consts import K_CODES, ant_w, bits_per_dim, h_beats, pam_levels  # noqa: E402
 from ankmodel.fixed import to_signed  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -31,11 +31,15 @@ CONFIDENT = 2.0
 # did not measure at the operating point that the targets name
 OPERATING_SPAN = 2.0
 
-# The RTL run: full build, 4x4 64-QAM, K=8, packets of 1,024 tones by 8 symbols
-FULL_BUILD = (4, 3, 16)
+# The RTL runs: N x N 64-QAM with N streams, K=8, packets of 1,024 tones by 8 symbols, on
+# the full build or on the eight-antenna build. options names the variable that holds the
+# build's simulator options.
+TARGETS = {
+    4: dict(limits=(4, 3, 16), build="full", test="top_accuracy", options=None),
+    8: dict(limits=(8, 3, 16), build="eight", test="top_eight_accuracy", options="SIM_EIGHT"),
+}
 TONES = 1024
 SYMBOLS = 8
-TEST = "top_accuracy"
 DUMP = "llr_seen.hex"
 RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
 COUNTS = ("vectors", "bits", "float_errors", "rtl_errors", "model_errors", "confident", "agree",
@@ -98,45 +102,52 @@ def float_llr(h_port, y_port, decomposition, qam, nstreams, n0, k, std):
 
 # Bit-true model against the float model, without the RTL
 
-def run(vectors, snr_db, qam, nstreams, k, std=0, symbols=8, seed=1, bit_true=True, reference="kbest"):
+def run(vectors, snr_db, qam, nstreams, k, std=0, symbols=8, seed=1, bit_true=True, reference="kbest",
+        n_ant=4):
+    """Float model, and the bit-true model of an n_ant build, on n_ant x n_ant Rayleigh channels."""
     rng = np.random.default_rng(seed)
     n0reg = n0reg_of(snr_db, nstreams)
     n0 = n0reg / 16
     derived = ingest.derive(n0reg)
+    width = ant_w(n_ant)
+    qam = list(qam) + [0] * (width - len(qam))
     stats = dict(vectors=0, bits=0, float_errors=0, model_errors=0, confident=0, agree=0,
                  zsat=0, ped_sat=0, llr_clip=0, rank_def=0)
 
     while stats["vectors"] < vectors:
-        h = (rng.standard_normal((4, 4)) + 1j * rng.standard_normal((4, 4))) * H_SCALE / np.sqrt(2)
+        h = (rng.standard_normal((width, width)) + 1j * rng.standard_normal((width, width))) * H_SCALE / np.sqrt(2)
         h[:, nstreams:] = 0
+        h[n_ant:, :] = 0
         h_re, h_im = port(h.real), port(h.imag)
         h_port = h_re + 1j * h_im
 
         # One QRD per tone for both models
-        decomposition = floating.sqrd(h_port, qam, nstreams, n0)
+        decomposition = floating.sqrd(h_port[:n_ant], qam, nstreams, n0)
         if bit_true:
-            a_re, a_im, x, e_t = ingest.ingest_tone(h_re, h_im, qam, nstreams, derived[0])
-            tone = qrd.qrd_tone(a_re, a_im, x, nstreams, 0)
+            a_re, a_im, x, e_t = ingest.ingest_tone(h_re, h_im, qam, nstreams, derived[0], n_ant)
+            tone = qrd.qrd_tone(a_re, a_im, x, nstreams, 0, n_ant)
             stats["rank_def"] += tone.rank_def
 
         for _ in range(min(symbols, vectors - stats["vectors"])):
-            idx = np.zeros((4, 2), dtype=int)
+            idx = np.zeros((width, 2), dtype=int)
             s = np.zeros(nstreams, dtype=complex)
             for j in range(nstreams):
                 levels = pam_levels(qam[j])
                 idx[j] = rng.integers(0, levels, 2)
                 s[j] = complex(*(2 * idx[j] - (levels - 1)))
-            noise = (rng.standard_normal(4) + 1j * rng.standard_normal(4)) * np.sqrt(n0 / 2)
+            noise = (rng.standard_normal(width) + 1j * rng.standard_normal(width)) * np.sqrt(n0 / 2)
+            noise[n_ant:] = 0
             y = h_port[:, :nstreams] @ (s * floating.column_scale(qam)[:nstreams]) + noise
             y_re, y_im = port(y.real), port(y.imag)
             y_port = y_re + 1j * y_im
             bits = tx_bits(idx, qam, nstreams, std)
 
             # Floating-point model
-            reference_llr = float_llr(h_port, y_port, decomposition, qam, nstreams, n0, k, std)
+            reference_llr = float_llr(h_port[:n_ant], y_port[:n_ant], decomposition, qam, nstreams, n0, k,
+                                      std)
             count, total = errors(reference_llr, bits)
             if reference == "exact":
-                reference_llr = floating.exact(y_port, h_port, qam, nstreams, n0, std)
+                reference_llr = floating.exact(y_port[:n_ant], h_port[:n_ant], qam, nstreams, n0, std)
             stats["float_errors"] += count
             stats["bits"] += total
             stats["vectors"] += 1
@@ -144,34 +155,36 @@ def run(vectors, snr_db, qam, nstreams, k, std=0, symbols=8, seed=1, bit_true=Tr
                 continue
 
             # Bit-true model
-            z_re, z_im, zsat = rotate.rotate(tone.QH_re, tone.QH_im, y_re, y_im, e_t)
+            z_re, z_im, zsat = rotate.rotate(tone.QH_re, tone.QH_im, y_re, y_im, e_t, n_ant)
             final, _ = kbest.detect(z_re, z_im, tone.slices, tone.perm, [qam[p] for p in tone.perm],
-                                    nstreams, k)
-            out = llr.llr_vector(final, tone.perm, qam, nstreams, e_t, n0reg, *derived[1:], 127, std)
-            model_llr = [[[v / 4 for v in out.llr_i[j][:bits_per_dim(qam[j])]],
-                          [v / 4 for v in out.llr_q[j][:bits_per_dim(qam[j])]]] for j in range(nstreams)]
+                                    nstreams, k, n_ant)
+            result = llr.llr_vector(final, tone.perm, qam, nstreams, e_t, n0reg, *derived[1:], 127, std,
+                                    n_ant)
+            model_llr = [[[v / 4 for v in result.llr_i[j][:bits_per_dim(qam[j])]],
+                          [v / 4 for v in result.llr_q[j][:bits_per_dim(qam[j])]]] for j in range(nstreams)]
             count, _ = errors(model_llr, bits)
             stats["model_errors"] += count
             stats["zsat"] += zsat
-            stats["ped_sat"] += out.ped_sat
-            stats["llr_clip"] += out.llr_clip
+            stats["ped_sat"] += result.ped_sat
+            stats["llr_clip"] += result.llr_clip
             confident, agree = agreement(reference_llr, model_llr, qam, nstreams)
             stats["confident"] += confident
             stats["agree"] += agree
     return stats
 
 
-def float_ber(snr_db, vectors, qam, nstreams, k, seed, jobs):
+def float_ber(snr_db, vectors, qam, nstreams, k, seed, jobs, n_ant=4):
     """Float BER at one SNR, the vectors split over jobs processes with seeds of their own."""
     parts = [vectors // jobs + (1 if p < vectors % jobs else 0) for p in range(jobs)]
     with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run, count, snr_db, qam, nstreams, k, seed=[seed, p], bit_true=False)
+        futures = [pool.submit(run, count, snr_db, qam, nstreams, k, seed=[seed, p], bit_true=False,
+                               n_ant=n_ant)
                    for p, count in enumerate(parts) if count]
         results = [f.result() for f in futures]
     return sum(r["float_errors"] for r in results) / sum(r["bits"] for r in results)
 
 
-def find_snr(vectors, qam, nstreams, k, seed, jobs=1):
+def find_snr(vectors, qam, nstreams, k, seed, jobs=1, n_ant=4):
     """Bisection on the float BER, then log-linear interpolation between the closest points
     measured on either side of the target."""
     low, high = 5.0, 45.0
@@ -179,7 +192,7 @@ def find_snr(vectors, qam, nstreams, k, seed, jobs=1):
     below = None
     for _ in range(7):
         mid = (low + high) / 2
-        ber = float_ber(mid, vectors, qam, nstreams, k, seed, jobs)
+        ber = float_ber(mid, vectors, qam, nstreams, k, seed, jobs, n_ant)
         print(f"  {mid:6.2f} dB: float BER {ber:.4g}", flush=True)
         if ber > BER_TARGET:
             low = mid
@@ -200,16 +213,18 @@ def read_lines(path):
         return [line.split() for line in f if line.strip()]
 
 
-def packet_settings(words):
-    """Settings of one packets.txt line, decoded as the interface's registers give them."""
+def packet_settings(words, n_ant=4):
+    """Settings of one packets.txt line, decoded as the interface's registers give them in a
+    build of n_ant antennas."""
     mode, qam_word, n0reg, size = (int(w, 16) for w in words[:4])
-    nstreams = mode & 0x7
+    width = ant_w(n_ant)
+    nstreams = mode & (0xF if width > 4 else 0x7)
     return dict(
         nstreams=nstreams,
         k=K_CODES[(mode >> 4) & 0x3],
         std=(mode >> 8) & 0x1,
         clip=(mode >> 16) & 0x7F,
-        qam=[(qam_word >> (4 * j)) & 0x3 for j in range(4)],
+        qam=[(qam_word >> (4 * j)) & 0x3 for j in range(width)],
         n0reg=n0reg,
         tones=(size & 0x3FF) + 1,
         symbols=((size >> 16) & 0xFFF) + 1,
@@ -233,13 +248,6 @@ def beat_llrs(tdata, qam, nstreams, std):
     return values
 
 
-def keep_of(qam, nstreams):
-    keep = 0
-    for j in range(nstreams):
-        keep |= ((1 << (2 * bits_per_dim(qam[j]))) - 1) << (8 * j)
-    return keep
-
-
 def parse_beat(words):
     """(tdata, tkeep, tuser, tlast) of a beat line, or None where it holds X or Z."""
     try:
@@ -252,9 +260,12 @@ def score(folder):
     """Counts of one simulated folder: the float model on its inputs against the LLRs seen."""
     folder = Path(folder)
     build = tuple(int(v) for v in read_lines(folder / "build.txt")[0])
-    if build != FULL_BUILD:
-        raise ValueError(f"{folder} holds vectors of build {build}, not the full build")
-    packets = [packet_settings(words) for words in read_lines(folder / "packets.txt")]
+    if build not in [target["limits"] for target in TARGETS.values()]:
+        raise ValueError(f"{folder} holds vectors of build {build}, which has no accuracy target")
+    n_ant = build[0]
+    width = ant_w(n_ant)
+    beats = h_beats(n_ant)
+    packets = [packet_settings(words, n_ant) for words in read_lines(folder / "packets.txt")]
     h_lines = read_lines(folder / "h.hex")
     y_lines = read_lines(folder / "y.hex")
     sent = read_lines(folder / "sent.txt")
@@ -271,21 +282,21 @@ def score(folder):
     for p in packets:
         qam, nstreams, k, std = p["qam"], p["nstreams"], p["k"], p["std"]
         n0 = p["n0reg"] / 16
-        keep = keep_of(qam, nstreams)
+        keep = out.keep_of(qam, nstreams)
         decompositions = []
         h_ports = []
         for t in range(p["tones"]):
-            h_re, h_im = framing.h_matrix(int(h_lines[h_pos][0], 16), int(h_lines[h_pos + 1][0], 16))
-            h_pos += 2
-            h_port = h_re + 1j * h_im
+            h_re, h_im = framing.h_matrix(*(int(line[0], 16) for line in h_lines[h_pos:h_pos + beats]))
+            h_pos += beats
+            h_port = (h_re + 1j * h_im)[:n_ant]
             h_ports.append(h_port)
             decompositions.append(floating.sqrd(h_port, qam, nstreams, n0))
 
         for _ in range(p["tones"] * p["symbols"]):
-            y_re, y_im = framing.y_vector(int(y_lines[y_pos][0], 16))
+            y_re, y_im = framing.y_vector(int(y_lines[y_pos][0], 16), width)
             tuser_in = int(y_lines[y_pos][1], 16)
             tone = tuser_in & 0x3FF
-            y_port = np.array(y_re) + 1j * np.array(y_im)
+            y_port = (np.array(y_re) + 1j * np.array(y_im))[:n_ant]
             indices = [int(v) for v in sent[y_pos]]
             bits = tx_bits([indices[2 * j:2 * j + 2] for j in range(nstreams)], qam, nstreams, std)
             reference = float_llr(h_ports[tone], y_port, decompositions[tone], qam, nstreams, n0, k, std)
@@ -323,7 +334,7 @@ def score(folder):
 
 def byte_mask(keep):
     mask = 0
-    for byte in range(32):
+    for byte in range(keep.bit_length()):
         if (keep >> byte) & 1:
             mask |= 0xFF << (8 * byte)
     return mask
@@ -370,29 +381,48 @@ def verdict(stats, sim_failures=0):
     return lines, failures
 
 
-def test_plusargs():
+def test_plusargs(test):
     """Plusargs of the accuracy test in the top-level test list, so both runs share them."""
     for line in (ROOT / "dv" / "tb" / "tests.txt").read_text().splitlines():
         words = shlex.split(line)
-        if words and words[0] == TEST:
+        if words and words[0] == test:
             return words[1:]
-    raise ValueError(f"{TEST} is not in dv/tb/tests.txt")
+    raise ValueError(f"{test} is not in dv/tb/tests.txt")
 
 
-def run_chunk(chunk, folder, packets, n0reg, seed, sim):
+def build_options(target):
+    """Simulator options of the target's build, from the variable that make sets."""
+    if target["options"] is None:
+        return []
+    options = shlex.split(os.environ.get(target["options"], ""))
+    if not options:
+        raise ValueError(f"{target['options']} is not set; run through make accuracy")
+    return options
+
+
+def run_chunk(chunk, folder, packets, n0reg, seed, sim, n_ant=4):
     """Generates, simulates and scores one simulation's packets. Returns (counts, failure notes)."""
+    target = TARGETS[n_ant]
     folder.mkdir(parents=True, exist_ok=True)
     for stale in (DUMP, "score.json"):
         (folder / stale).unlink(missing_ok=True)
-    spec = {"streams": 4, "qam": "64qam", "k": 8, "tones": TONES, "symbols": SYMBOLS, "n0reg": n0reg}
-    case = {"seed": f"accuracy_{seed}_{chunk}", "accuracy": True, "packets": [spec] * packets}
+    spec = {"streams": n_ant, "qam": "64qam", "k": 8, "tones": TONES, "symbols": SYMBOLS, "n0reg": n0reg}
+    if target["build"] == "full":
+        case = {"seed": f"accuracy_{seed}_{chunk}", "accuracy": True, "packets": [spec] * packets}
+    else:
+        case = {"seed": f"accuracy_{target['build']}_{seed}_{chunk}", "build": target["build"],
+                "accuracy": True, "packets": [spec] * packets}
     (folder / "case.json").write_text(json.dumps(case, indent=1) + "\n")
-    plusargs = [f"+test={TEST}", f"+vecdir={folder}"] + test_plusargs()
+    try:
+        plusargs = [f"+test={target['test']}", f"+vecdir={folder}"] + test_plusargs(target["test"])
+        options = build_options(target)
+    except ValueError as error:
+        return None, [str(error)]
     steps = [
         ("generation", [sys.executable, str(ROOT / "dv" / "model" / "gen_top.py"), "--case",
                         str(folder / "case.json"), "--out", str(folder)]),
         ("simulation", shlex.split(sim) + ["-f", "dv/tb/files.f", "--top", "tb_top", "--seed",
-                                           str(seed + chunk)] + plusargs),
+                                           str(seed + chunk)] + options + plusargs),
         ("scoring", [sys.executable, __file__, "--score", str(folder)]),
     ]
     notes = []
@@ -428,11 +458,13 @@ def rtl_run(args, qam):
     start = time.time()
     cpu_start = cpu_seconds()
 
+    n_ant = args.n_ant
     snr = args.snr
     if snr is None:
-        print(f"Searching the SNR of float BER {BER_TARGET} over {args.search_vectors} vectors", flush=True)
-        snr = find_snr(args.search_vectors, qam, 4, 8, args.seed, args.jobs)
-    n0reg = n0reg_of(snr, 4)
+        print(f"Searching the SNR of float BER {BER_TARGET} at {n_ant}x{n_ant} over {args.search_vectors} "
+              f"vectors", flush=True)
+        snr = find_snr(args.search_vectors, qam, n_ant, 8, args.seed, args.jobs, n_ant)
+    n0reg = n0reg_of(snr, n_ant)
     search_time = time.time() - start
 
     # Whole packets only, so the run may go a little past the vectors asked for
@@ -441,13 +473,13 @@ def rtl_run(args, qam):
     count = -(-packets // args.packets_per_sim)
     count = min(packets, -(-count // args.jobs) * args.jobs)
     chunks = [packets // count + (1 if c < packets % count else 0) for c in range(count)]
-    print(f"SNR {snr:.2f} dB (CFG_N0 {n0reg}), {packets} packets of {TONES} tones by {SYMBOLS} symbols "
-          f"in {len(chunks)} simulations, {args.jobs} at a time", flush=True)
+    print(f"{n_ant}x{n_ant}, SNR {snr:.2f} dB (CFG_N0 {n0reg}), {packets} packets of {TONES} tones by "
+          f"{SYMBOLS} symbols in {len(chunks)} simulations, {args.jobs} at a time", flush=True)
 
     total = dict.fromkeys(COUNTS + ("extra",), 0)
     failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_chunk, c, build / f"sim_{c:03d}", count, n0reg, args.seed + 1, sim): c
+        futures = {pool.submit(run_chunk, c, build / f"sim_{c:03d}", count, n0reg, args.seed + 1, sim, n_ant): c
                    for c, count in enumerate(chunks)}
         for future in concurrent.futures.as_completed(futures):
             chunk = futures[future]
@@ -467,7 +499,8 @@ def rtl_run(args, qam):
           f"(SNR search {search_time:.0f} s), CPU {cpu_seconds() - cpu_start:.0f} s")
     for line in lines:
         print(line)
-    (build / "summary.json").write_text(json.dumps(dict(total, snr_db=snr, n0reg=n0reg), indent=1) + "\n")
+    (build / "summary.json").write_text(json.dumps(dict(total, n_ant=n_ant, snr_db=snr, n0reg=n0reg), indent=1)
+                                        + "\n")
     for failure in failures:
         print(f"FAIL: {failure}")
     print("accuracy: " + ("FAIL" if failures else "PASS"))
@@ -497,12 +530,14 @@ def score_folder(folder):
 
 def model_run(args, qam):
     start = time.time()
+    streams = args.streams or args.n_ant
     snr = args.snr
     if snr is None:
-        print(f"Searching the SNR of float BER {BER_TARGET} over {args.search_vectors} vectors")
-        snr = find_snr(args.search_vectors, qam, args.streams, args.k, args.seed, args.jobs)
-    stats = run(args.vectors, snr, qam, args.streams, args.k, args.std, seed=args.seed + 1,
-                reference=args.reference)
+        print(f"Searching the SNR of float BER {BER_TARGET} at {args.n_ant} antennas over "
+              f"{args.search_vectors} vectors", flush=True)
+        snr = find_snr(args.search_vectors, qam, streams, args.k, args.seed, args.jobs, args.n_ant)
+    stats = run(args.vectors, snr, qam, streams, args.k, args.std, seed=args.seed + 1,
+                reference=args.reference, n_ant=args.n_ant)
 
     float_rate = stats["float_errors"] / stats["bits"]
     model_rate = stats["model_errors"] / stats["bits"]
@@ -529,8 +564,10 @@ def main():
     parser.add_argument("--score", metavar="FOLDER", help="score one simulated folder and stop")
     parser.add_argument("--model-only", action="store_true",
                         help="bit-true model against the float model, without the RTL")
+    parser.add_argument("--n-ant", type=int, choices=sorted(TARGETS), default=4,
+                        help="antennas of the target: 4 for the 4x4 target, 8 for the eight-stream one")
     parser.add_argument("--qam", type=int, default=2, help="QAM code of every stream (model only)")
-    parser.add_argument("--streams", type=int, default=4, help="model only")
+    parser.add_argument("--streams", type=int, help="model only, by default --n-ant")
     parser.add_argument("--k", type=int, default=8, help="model only")
     parser.add_argument("--std", type=int, default=0, help="model only")
     parser.add_argument("--reference", choices=("kbest", "exact"), default="kbest", help="model only")
@@ -538,9 +575,10 @@ def main():
 
     if args.score:
         return score_folder(args.score)
+    width = ant_w(args.n_ant)
     if args.model_only:
-        return model_run(args, [args.qam] * 4)
-    return rtl_run(args, [2] * 4)
+        return model_run(args, [args.qam] * width)
+    return rtl_run(args, [2] * width)
 
 
 if __name__ == "__main__":
