@@ -240,20 +240,23 @@ class EightQrd(unittest.TestCase):
         self.assertEqual(res.perm, order)
 
     def test_orthogonal_fullscale(self):
-        # DR9 at eight antennas: every component at full scale, with and without the largest
-        # N0, and with the extension entry as large as the largest component, where R_mm
-        # reaches sqrt(17) times it
+        # DR9 at eight antennas: every component at full scale, with and without the largest N0
         had = hadamard(8) * (1 + 1j)
-        cases = [(had * 32767, n0reg) for n0reg in (0, 2 ** 32 - 1)]
-        cases.append((had * 8000, 32000 ** 2))
-        for h, n0reg in cases:
+        for n0reg in (0, 2 ** 32 - 1):
             for code in range(4):
-                _, scaled, res, _ = eight_tone(h, [code] * 8, 8, n0reg)
+                _, scaled, res, _ = eight_tone(had * 32767, [code] * 8, 8, n0reg)
                 diag = [res.R_re[m][res.perm[m]] for m in range(8)]
                 self.assertLess(max(diag), 2 ** 15 - 1)
                 self.assertFalse(res.saturated or res.overflow)
                 self.assertLess(res.peak, 2 ** 21)
-        self.assertGreater(max(diag), 4 * 2 ** 11)
+
+        # The largest R_mm: 16 components and the extension entry all just below 2^12, so
+        # R_00 is sqrt(17) times that (16-QAM, SQRT_N0 = 51810 = 4 x 12952.5)
+        _, scaled, res, _ = eight_tone(had * 12952, [1] * 8, 8, 51810 ** 2)
+        top_value = max(np.max(np.abs(scaled[0])), np.max(np.abs(scaled[1])), np.max(scaled[2]))
+        self.assertGreater(top_value, 4090)
+        self.assertTrue(16800 < res.R_re[0][res.perm[0]] < 2 ** 15 - 1)
+        self.assertFalse(res.saturated or res.overflow)
 
         # A DFT channel
         dft = np.exp(-2j * np.pi * np.outer(range(8), range(8)) / 8) * 32767
@@ -466,6 +469,28 @@ class EightDetection(unittest.TestCase):
                 y = rng.choice([-32768, 32767], 8) + 1j * rng.choice([-32768, 32767], 8)
                 z_re, z_im, _ = rotate.rotate(res.QH_re, res.QH_im, y.real, y.imag, 12, N_ANT)
                 kbest.detect(z_re, z_im, res.slices, res.perm, [3] * 8, 8, 16, N_ANT)
+
+    def test_lowest_exponent(self):
+        # Only the eight-antenna build reaches e_t = -3: a QPSK column at full scale. The
+        # rotator then shifts by 17, X2 rounds by 32 and, with CFG_N0 = 1, the LLR scaling
+        # shifts left by 10, one more shift each than the 4x4 build ever takes
+        rng = np.random.default_rng(827)
+        h = np.zeros((8, 8), dtype=complex)
+        h[:, 0] = 32767
+        for n0reg, want_sh in ((1, -10), (2 ** 32 - 1, 21)):
+            settings = top.Settings(nstreams=1, qam=[0] * 8, k=4, tones=1, symbols=4, n0reg=n0reg, clip=100)
+            sent = rng.integers(0, 2, (4, 2))
+            ys = [np.full(8, 32767 * COL_SCALE[0] / 65536.0 * complex(2 * i - 1, 2 * q - 1)) for i, q in sent]
+            result = top.run([settings], *packet_beats([h], ys, 1, 8), keep_debug=True, n_ant=N_ANT)[0]
+            e_t = result.tones[0].e_t
+            self.assertEqual(e_t, -3)
+            self.assertEqual(11 + ingest.derive(n0reg)[2] + 2 * e_t, want_sh)
+            self.assertEqual(llr.mmse_weights(n0reg, [0], 1, e_t)[0], (n0reg * 32768 + 2 ** 31) >> 32)
+            for v, (i, q) in zip(result.vectors, sent):
+                self.assertFalse(v.flags["zsat"])
+                self.assertEqual((v.llr.llr_i[0][0] < 0, v.llr.llr_q[0][0] < 0), (bool(i), bool(q)))
+                if n0reg == 1:
+                    self.assertEqual(abs(v.llr.llr_i[0][0]), 100)
 
     def test_pass_through_stages(self):
         # Pairs past the stream count repeat the list, and their history slots stay zero
