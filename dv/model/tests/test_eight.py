@@ -6,10 +6,12 @@ import numpy as np
 
 from ankmodel import framing, ingest, kbest, llr, out, qrd, rotate, top
 from ankmodel.consts import COL_SCALE, PED_MAX, pam_levels
+from ankmodel.fixed import rnd, sat
 from ankmodel.framing import Beat
 
 from . import common
 from .test_kbest import exact_stage
+from .test_small import spec_pass
 
 N_ANT = 8
 ONE = 1 << 14
@@ -19,6 +21,65 @@ CORDIC_ERROR = 16
 
 # 64-QAM Table 1 row 3 of the paper, sign(u) = sign(R)
 ROW3_64QAM = [3, 5, 1, 7, -1, -3, -5, -7]
+
+
+# The specification's pass table at eight antennas: pairs of the active row list per fold
+FOLDS_8 = [[(0, 1), (2, 3), (4, 5), (6, 7)], [(0, 2), (4, 6)], [(0, 4)], [(0, 8)]]
+
+
+def spec_qrd_8x8(a_re, a_im, x, nstreams):
+    """The specification's QRD written out for N_ANT = 8: pass 1 and the four folds of the
+    pass table per stage. Returns R and Q^H as 8x8 complex integer lists and the pivot order.
+    """
+    slot = [[0j] * 16 for _ in range(16)]
+    for r in range(8):
+        for c in range(8):
+            slot[r][c] = complex(int(a_re[r][c]) << 4, int(a_im[r][c]) << 4)
+        slot[r][8 + r] = complex(ONE << 4, 0)
+    for j in range(8):
+        slot[8 + j][j] = complex(int(x[j]) << 4, 0)
+    norm = [int(x[j]) ** 2 + sum(int(a_re[r][j]) ** 2 + int(a_im[r][j]) ** 2 for r in range(8))
+            for j in range(8)]
+    r_out = [[0j] * 8 for _ in range(8)]
+    qh_out = [[0j] * 8 for _ in range(8)]
+    picked = []
+    for i in range(8):
+        free = [c for c in range(8) if c not in picked]
+        active = [c for c in free if c < nstreams]
+        p = min(active, key=lambda c: (norm[c], c)) if active else free[0]
+        rows = list(range(i, 8)) + [8 + q for q in picked] + [8 + p]
+        picked.append(p)
+        others = [c for c in range(16) if c != p]
+
+        # Pass 1: each of the nine rows alone
+        for row in rows:
+            v = slot[row]
+            top_x, pairs = spec_pass(int(v[p].real), int(v[p].imag),
+                                     [(int(v[c].real), int(v[c].imag)) for c in others])
+            v[p] = complex(top_x, 0)
+            for c, (a, b) in zip(others, pairs):
+                v[c] = complex(a, b)
+
+        # Passes 2 to 5 fold the list into its first row
+        for level in FOLDS_8:
+            for first, second in level:
+                u, w = slot[rows[first]], slot[rows[second]]
+                pairs = [(int(u[c].real), int(w[c].real)) for c in others]
+                pairs += [(int(u[c].imag), int(w[c].imag)) for c in others]
+                top_x, pairs = spec_pass(int(u[p].real), int(w[p].real), pairs)
+                u[p] = complex(top_x, 0)
+                w[p] = 0j
+                for n, c in enumerate(others):
+                    u[c] = complex(pairs[n][0], pairs[n + len(others)][0])
+                    w[c] = complex(pairs[n][1], pairs[n + len(others)][1])
+
+        for c in range(8):
+            for out, v in ((r_out, slot[i][c]), (qh_out, slot[i][8 + c])):
+                out[i][c] = complex(sat(rnd(int(v.real), 4), 16), sat(rnd(int(v.imag), 4), 16))
+        for c in range(8):
+            if c not in picked:
+                norm[c] = max(0, norm[c] - int(r_out[i][c].real) ** 2 - int(r_out[i][c].imag) ** 2)
+    return r_out, qh_out, picked
 
 
 def hadamard(n):
@@ -171,6 +232,15 @@ class EightQrd(unittest.TestCase):
             n0reg = int(rng.choice([0, 1600, 16 * 10 ** 5, 16 * 10 ** 7, 2 ** 32 - 1]))
             h = common.rayleigh(rng, float(rng.choice([30, 3000, 20000])), (8, 8))
             yield nstreams, qam, n0reg, eight_tone(h, qam, nstreams, n0reg)
+
+    def test_bit_exact_with_the_written_out_passes(self):
+        for nstreams, _, _, (_, scaled, res, _) in self.random_tones(12, 806):
+            r_out, qh_out, picked = spec_qrd_8x8(*scaled[:3], nstreams)
+            self.assertEqual(res.perm, picked)
+            for i in range(8):
+                for c in range(8):
+                    self.assertEqual(complex(res.R_re[i][c], res.R_im[i][c]), r_out[i][c])
+                    self.assertEqual(complex(res.QH_re[i][c], res.QH_im[i][c]), qh_out[i][c])
 
     def test_fold_levels(self):
         self.assertEqual(qrd.fold_levels(8), [[(0, 1), (2, 3), (4, 5), (6, 7)], [(0, 2), (4, 6)],
