@@ -25,26 +25,26 @@ module ank_core
     output logic                  o_pslverr,
 
     // H stream
-    input  logic                 i_h_tvalid,
-    output logic                 o_h_tready,
-    input  logic [H_TDATA_W-1:0] i_h_tdata,
-    input  logic [H_TUSER_W-1:0] i_h_tuser,
-    input  logic                 i_h_tlast,
+    input  logic                        i_h_tvalid,
+    output logic                        o_h_tready,
+    input  logic [h_tdata_w(N_ANT)-1:0] i_h_tdata,
+    input  logic [       H_TUSER_W-1:0] i_h_tuser,
+    input  logic                        i_h_tlast,
 
     // y stream
-    input  logic                 i_y_tvalid,
-    output logic                 o_y_tready,
-    input  logic [Y_TDATA_W-1:0] i_y_tdata,
-    input  logic [Y_TUSER_W-1:0] i_y_tuser,
-    input  logic                 i_y_tlast,
+    input  logic                        i_y_tvalid,
+    output logic                        o_y_tready,
+    input  logic [y_tdata_w(N_ANT)-1:0] i_y_tdata,
+    input  logic [       Y_TUSER_W-1:0] i_y_tuser,
+    input  logic                        i_y_tlast,
 
     // LLR stream
-    output logic                 o_llr_tvalid,
-    input  logic                 i_llr_tready,
-    output logic [O_TDATA_W-1:0] o_llr_tdata,
-    output logic [O_TKEEP_W-1:0] o_llr_tkeep,
-    output logic [O_TUSER_W-1:0] o_llr_tuser,
-    output logic                 o_llr_tlast,
+    output logic                        o_llr_tvalid,
+    input  logic                        i_llr_tready,
+    output logic [o_tdata_w(N_ANT)-1:0] o_llr_tdata,
+    output logic [o_tkeep_w(N_ANT)-1:0] o_llr_tkeep,
+    output logic [       O_TUSER_W-1:0] o_llr_tuser,
+    output logic                        o_llr_tlast,
 
     output logic o_irq,
 

@@ -10,6 +10,7 @@ module ank_frame
   import ank_pkg::*;
 #(
     parameter int unsigned SUB_BEATS = 1,
+    parameter int unsigned SUB_W     = 1,
     parameter int unsigned INDEX_W   = Y_TUSER_W
 ) (
     input logic i_clk,
@@ -28,7 +29,7 @@ module ank_frame
     input  logic                i_advance,
     output logic                o_beat,
     output logic                o_pad,
-    output logic                o_sub,
+    output logic [   SUB_W-1:0] o_sub,
     output logic [  TONE_W-1:0] o_tone,
     output logic [SYMBOL_W-1:0] o_symbol,
     output logic                o_first,
@@ -45,11 +46,11 @@ module ank_frame
     ST_DISCARD
   } state_e;
 
-  localparam logic LAST_SUB = 1'(SUB_BEATS - 1);
+  localparam logic [SUB_W-1:0] LAST_SUB = SUB_W'(SUB_BEATS - 1);
 
   state_e                state_r;
   state_e                state_nxt;
-  logic                  sub_r;
+  logic   [   SUB_W-1:0] sub_r;
   logic   [  TONE_W-1:0] tone_r;
   logic   [SYMBOL_W-1:0] symbol_r;
   logic   [  TONE_W-1:0] tones_m1_r;
@@ -85,7 +86,7 @@ module ank_frame
   assign pad_beat = (state_r == ST_PAD) && i_advance;
 
   // Counted place of this beat
-  logic                cur_sub;
+  logic [   SUB_W-1:0] cur_sub;
   logic [  TONE_W-1:0] cur_tone;
   logic [SYMBOL_W-1:0] cur_symbol;
   logic [  TONE_W-1:0] lim_tones;
@@ -93,7 +94,7 @@ module ank_frame
   logic                at_end;
   logic [ INDEX_W-1:0] expected;
 
-  assign cur_sub = o_start ? 1'b0 : sub_r;
+  assign cur_sub = o_start ? '0 : sub_r;
   assign cur_tone = o_start ? '0 : tone_r;
   assign cur_symbol = o_start ? '0 : symbol_r;
   assign lim_tones = o_start ? i_tones_m1 : tones_m1_r;
@@ -106,7 +107,7 @@ module ank_frame
   assign o_sub = cur_sub;
   assign o_tone = cur_tone;
   assign o_symbol = cur_symbol;
-  assign o_first = (cur_sub == 1'b0) && (cur_tone == '0) && (cur_symbol == '0);
+  assign o_first = (cur_sub == '0) && (cur_tone == '0) && (cur_symbol == '0);
   assign o_last = at_end;
   assign o_index_err = use_beat && (i_index != expected);
   assign o_proto_err = o_index_err || (use_beat && (i_last != at_end));
@@ -131,7 +132,7 @@ module ank_frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
-      sub_r <= 1'b0;
+      sub_r <= '0;
       tone_r <= '0;
       symbol_r <= '0;
       tones_m1_r <= '0;
@@ -144,15 +145,15 @@ module ank_frame
       end
       if (o_beat) begin
         if (cur_sub != LAST_SUB) begin
-          sub_r <= 1'b1;
+          sub_r <= cur_sub + SUB_W'(1);
           tone_r <= cur_tone;
           symbol_r <= cur_symbol;
         end else if (cur_tone != lim_tones) begin
-          sub_r <= 1'b0;
+          sub_r <= '0;
           tone_r <= cur_tone + TONE_W'(1);
           symbol_r <= cur_symbol;
         end else begin
-          sub_r <= 1'b0;
+          sub_r <= '0;
           tone_r <= '0;
           symbol_r <= cur_symbol + SYMBOL_W'(1);
         end
@@ -162,8 +163,8 @@ module ank_frame
 
 `ifndef SYNTHESIS
   initial begin
-    assert (SUB_BEATS == 1 || SUB_BEATS == 2)
-    else $fatal(1, "SUB_BEATS must be 1 or 2");
+    assert (SUB_BEATS >= 1 && (SUB_BEATS - 1) < (1 << SUB_W))
+    else $fatal(1, "SUB_BEATS %0d does not fit SUB_W %0d", SUB_BEATS, SUB_W);
   end
 
   a_no_intake_while_padding :

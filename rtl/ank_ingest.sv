@@ -2,8 +2,9 @@
 //
 // Committed contexts wait in a two-entry queue until their noise terms are
 // derived, and each H packet takes one at its first beat. The H side sends one
-// normalized matrix per two clocks to the QRD, and the y side one vector per
-// clock to the rotator, framed against the sizes that H packets have taken.
+// normalized matrix per tone, as fast as its beats arrive, to the QRD, and the
+// y side one vector per clock to the rotator, framed against the sizes that H
+// packets have taken.
 module ank_ingest
   import ank_pkg::*;
 #(
@@ -16,17 +17,17 @@ module ank_ingest
     input  ctx_t       i_ctx,
     output logic [1:0] o_ctx_level,
 
-    input  logic                 i_h_tvalid,
-    output logic                 o_h_tready,
-    input  logic [H_TDATA_W-1:0] i_h_tdata,
-    input  logic [H_TUSER_W-1:0] i_h_tuser,
-    input  logic                 i_h_tlast,
+    input  logic                        i_h_tvalid,
+    output logic                        o_h_tready,
+    input  logic [h_tdata_w(N_ANT)-1:0] i_h_tdata,
+    input  logic [       H_TUSER_W-1:0] i_h_tuser,
+    input  logic                        i_h_tlast,
 
-    input  logic                 i_y_tvalid,
-    output logic                 o_y_tready,
-    input  logic [Y_TDATA_W-1:0] i_y_tdata,
-    input  logic [Y_TUSER_W-1:0] i_y_tuser,
-    input  logic                 i_y_tlast,
+    input  logic                        i_y_tvalid,
+    output logic                        o_y_tready,
+    input  logic [y_tdata_w(N_ANT)-1:0] i_y_tdata,
+    input  logic [       Y_TUSER_W-1:0] i_y_tuser,
+    input  logic                        i_y_tlast,
 
     output logic    o_qrd_valid,
     input  logic    i_qrd_ready,

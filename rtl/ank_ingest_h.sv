@@ -1,7 +1,7 @@
 // H intake: framing, column scaling and per-tone block-floating-point normalization.
 //
 // Beats are framed by count and scaled as they arrive, two columns per beat,
-// by the stream's COL_SCALE. The second beat of a tone completes the matrix,
+// by the stream's COL_SCALE. The last beat of a tone completes the matrix,
 // and we take the tone exponent from the OR of all magnitudes with the MMSE
 // extension entries, then shift and round every value into 16 bits. The whole
 // pipe advances together when the output register is free or taken.
@@ -13,11 +13,11 @@ module ank_ingest_h
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic                 i_h_tvalid,
-    output logic                 o_h_tready,
-    input  logic [H_TDATA_W-1:0] i_h_tdata,
-    input  logic [H_TUSER_W-1:0] i_h_tuser,
-    input  logic                 i_h_tlast,
+    input  logic                        i_h_tvalid,
+    output logic                        o_h_tready,
+    input  logic [h_tdata_w(N_ANT)-1:0] i_h_tdata,
+    input  logic [       H_TUSER_W-1:0] i_h_tuser,
+    input  logic                        i_h_tlast,
 
     input  logic     i_ctx_valid,
     input  ctx_der_t i_ctx,
@@ -31,14 +31,23 @@ module ank_ingest_h
     output logic o_busy
 );
 
+  localparam int unsigned PORT_ANT = ant_w(N_ANT);
+  localparam int unsigned BEATS = h_beats(N_ANT);
+  localparam int unsigned HOLD_BEATS = BEATS - 1;
+  localparam int unsigned SUB_W = (BEATS > 2) ? $clog2(BEATS) : 1;
   localparam int unsigned COLS_PER_BEAT = 2;
   localparam int unsigned PROD_W = 32;
   localparam int unsigned MAG_W = PROD_W + 2;
   localparam int unsigned LEAD_W = $clog2(MAG_W);
   localparam int unsigned SHIFT_W = PROD_W + 16;
-  localparam int signed E_T_BASE = 30;
-  localparam int unsigned A_SHIFT = 15;
-  localparam int unsigned X_SHIFT = 13;
+  localparam int signed TONE_E_BASE = e_t_base(N_ANT);
+  localparam int unsigned A_SHIFT = norm_top(N_ANT) + 3;
+  localparam int unsigned X_SHIFT = norm_top(N_ANT) + 1;
+
+  // Two columns a beat, so the port holds an even number of antennas
+  if ((N_ANT < 2) || (N_ANT > ANT_MAX) || (BEATS * COLS_PER_BEAT != PORT_ANT)) begin : g_bad_size
+    $error("ank_ingest_h: N_ANT %0d has no H beat layout", N_ANT);
+  end
 
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef prod_t [1:0] cprod_t;
@@ -91,8 +100,8 @@ module ank_ingest_h
     end
   endfunction
 
-  // rnd(A_raw, b - 12) with A_raw = 4 p, done as a shift to one extra bit and a round.
-  // Bits above the low 17 of the shift are sign copies because b bounds the value.
+  // rnd(A_raw, b - norm_top) with A_raw = 4 p, done as a shift to one extra bit and a
+  // round. Bits above the low 17 of the shift are sign copies because b bounds the value.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic signed [IQ_W-1:0] normalize_a(input prod_t value,
                                                          input logic [LEAD_W-1:0] lead);
@@ -122,7 +131,7 @@ module ank_ingest_h
   // Framing
   logic                beat;
   logic                pad;
-  logic                half;
+  logic [   SUB_W-1:0] sub;
   logic [  TONE_W-1:0] tone;
   logic                first;
   logic                last;
@@ -132,7 +141,8 @@ module ank_ingest_h
   logic                unused_index_err;
 
   ank_frame #(
-      .SUB_BEATS(COLS_PER_BEAT),
+      .SUB_BEATS(BEATS),
+      .SUB_W    (SUB_W),
       .INDEX_W  (H_TUSER_W)
   ) u_frame (
       .i_clk       (i_clk),
@@ -148,7 +158,7 @@ module ank_ingest_h
       .i_advance   (advance),
       .o_beat      (beat),
       .o_pad       (pad),
-      .o_sub       (half),
+      .o_sub       (sub),
       .o_tone      (tone),
       .o_symbol    (unused_symbol),
       .o_first     (first),
@@ -179,13 +189,15 @@ module ank_ingest_h
 
   // Beat stage
   typedef struct packed {
-    logic              half;
+    logic [SUB_W-1:0]  sub;
     logic [TONE_W-1:0] tone;
     logic              first;
     logic              last;
     logic              bank;
     ctx_der_t          ctx;
   } beat_meta_t;
+
+  localparam logic [SUB_W-1:0] LAST_SUB = SUB_W'(BEATS - 1);
 
   logic                                              s1_valid_r;
   beat_meta_t                                        s1_meta_r;
@@ -196,7 +208,7 @@ module ank_ingest_h
   always_comb begin
     for (int r = 0; r < N_ANT; r++) begin
       for (int k = 0; k < COLS_PER_BEAT; k++) begin
-        beat_data[r][k] = pad ? '0 : i_h_tdata[32*(k*ANT_MAX+r)+:32];
+        beat_data[r][k] = pad ? '0 : i_h_tdata[32*(k*PORT_ANT+r)+:32];
       end
     end
   end
@@ -209,7 +221,7 @@ module ank_ingest_h
     end else if (advance) begin
       s1_valid_r <= beat;
       if (beat) begin
-        s1_meta_r.half <= half;
+        s1_meta_r.sub <= sub;
         s1_meta_r.tone <= tone;
         s1_meta_r.first <= first;
         s1_meta_r.last <= last;
@@ -221,17 +233,19 @@ module ank_ingest_h
   end
 
   // Column and extension products
-  logic                                      s2_valid_r;
-  beat_meta_t                                s2_meta_r;
-  cprod_t     [N_ANT-1:0][COLS_PER_BEAT-1:0] s2_prod_r;
-  logic       [N_ANT-1:0][       PROD_W-1:0] s2_ext_r;
+  logic                                              s2_valid_r;
+  beat_meta_t                                        s2_meta_r;
+  cprod_t     [        N_ANT-1:0][COLS_PER_BEAT-1:0] s2_prod_r;
+  logic       [        N_ANT-1:0][       PROD_W-1:0] s2_ext_r;
+  qam_e       [COLS_PER_BEAT-1:0]                    s1_col_qam;
 
   // A column at or above N_ANT never holds a stream, so its products are zero
   always_comb begin
     for (int k = 0; k < COLS_PER_BEAT; k++) begin
       int unsigned column;
-      column = COLS_PER_BEAT * 32'(s1_meta_r.half) + 32'(k);
+      column = COLS_PER_BEAT * 32'(s1_meta_r.sub) + 32'(k);
       s1_col_active[k] = (column < 32'(s1_meta_r.ctx.cfg.nstreams)) && (column < N_ANT);
+      s1_col_qam[k] = s1_meta_r.ctx.cfg.qam[ANT_IDX_W'(column)];
     end
   end
 
@@ -247,16 +261,8 @@ module ank_ingest_h
         s2_meta_r <= s1_meta_r;
         for (int k = 0; k < COLS_PER_BEAT; k++) begin
           for (int r = 0; r < N_ANT; r++) begin
-            s2_prod_r[r][k][0] <= scale_signed(
-                s1_data_r[r][k].re,
-                s1_meta_r.ctx.cfg.qam[COLS_PER_BEAT*s1_meta_r.half+k],
-                s1_col_active[k]
-            );
-            s2_prod_r[r][k][1] <= scale_signed(
-                s1_data_r[r][k].im,
-                s1_meta_r.ctx.cfg.qam[COLS_PER_BEAT*s1_meta_r.half+k],
-                s1_col_active[k]
-            );
+            s2_prod_r[r][k][0] <= scale_signed(s1_data_r[r][k].re, s1_col_qam[k], s1_col_active[k]);
+            s2_prod_r[r][k][1] <= scale_signed(s1_data_r[r][k].im, s1_col_qam[k], s1_col_active[k]);
           end
         end
         for (int j = 0; j < N_ANT; j++) begin
@@ -268,6 +274,9 @@ module ank_ingest_h
   end
 
   // Tone assembly and exponent
+  //
+  // The beats before the last wait in the hold registers with the OR of their
+  // magnitudes, and the last beat completes the matrix in the tone stage.
   logic [PROD_W-1:0] s2_or;
   logic [PROD_W-1:0] ext_or;
 
@@ -284,16 +293,18 @@ module ank_ingest_h
     end
   end
 
-  cprod_t     [ N_ANT-1:0][COLS_PER_BEAT-1:0] hold_prod_r;
-  logic       [PROD_W-1:0]                    hold_or_r;
-  logic                                       hold_first_r;
-  logic                                       s3_valid_r;
-  beat_meta_t                                 s3_meta_r;
-  cprod_t     [ N_ANT-1:0][        N_ANT-1:0] s3_prod_r;
-  logic       [ N_ANT-1:0][       PROD_W-1:0] s3_ext_r;
-  logic       [LEAD_W-1:0]                    s3_lead_r;
-  logic       [ MAG_W-1:0]                    tone_or;
+  cprod_t     [HOLD_BEATS-1:0][ N_ANT-1:0][COLS_PER_BEAT-1:0] hold_prod_r;
+  logic       [    PROD_W-1:0]                                hold_or_r;
+  logic                                                       hold_first_r;
+  logic                                                       s3_valid_r;
+  beat_meta_t                                                 s3_meta_r;
+  cprod_t     [     N_ANT-1:0][ N_ANT-1:0]                    s3_prod_r;
+  logic       [     N_ANT-1:0][PROD_W-1:0]                    s3_ext_r;
+  logic       [    LEAD_W-1:0]                                s3_lead_r;
+  logic       [     MAG_W-1:0]                                tone_or;
+  logic                                                       s2_last_sub;
 
+  assign s2_last_sub = (s2_meta_r.sub == LAST_SUB);
   assign tone_or = {hold_or_r | s2_or, 2'b00} | MAG_W'(ext_or);
 
   always_ff @(posedge i_clk) begin
@@ -307,19 +318,26 @@ module ank_ingest_h
       s3_ext_r <= '0;
       s3_lead_r <= '0;
     end else if (advance) begin
-      s3_valid_r <= s2_valid_r && s2_meta_r.half;
-      if (s2_valid_r && !s2_meta_r.half) begin
-        hold_prod_r <= s2_prod_r;
-        hold_or_r <= s2_or;
-        hold_first_r <= s2_meta_r.first;
+      s3_valid_r <= s2_valid_r && s2_last_sub;
+      if (s2_valid_r && !s2_last_sub) begin
+        for (int b = 0; b < HOLD_BEATS; b++) begin
+          if (32'(s2_meta_r.sub) == b) begin
+            hold_prod_r[b] <= s2_prod_r;
+          end
+        end
+        hold_or_r <= (s2_meta_r.sub == '0) ? s2_or : (hold_or_r | s2_or);
+        if (s2_meta_r.sub == '0) begin
+          hold_first_r <= s2_meta_r.first;
+        end
       end
-      if (s2_valid_r && s2_meta_r.half) begin
+      if (s2_valid_r && s2_last_sub) begin
         s3_meta_r <= s2_meta_r;
         s3_meta_r.first <= hold_first_r;
         for (int r = 0; r < N_ANT; r++) begin
           for (int c = 0; c < N_ANT; c++) begin
-            s3_prod_r[r][c] <= (c < COLS_PER_BEAT) ? hold_prod_r[r][c%COLS_PER_BEAT] :
-                                                     s2_prod_r[r][c%COLS_PER_BEAT];
+            s3_prod_r[r][c] <= (c < COLS_PER_BEAT * HOLD_BEATS) ?
+                hold_prod_r[c/COLS_PER_BEAT][r][c%COLS_PER_BEAT] :
+                s2_prod_r[r][c%COLS_PER_BEAT];
           end
         end
         s3_ext_r  <= s2_ext_r;
@@ -361,7 +379,7 @@ module ank_ingest_h
         for (int j = 0; j < N_ANT; j++) begin
           out_ext_r[j] <= normalize_x(s3_ext_r[j], s3_lead_r);
         end
-        out_e_t_r   <= EXP_W'(E_T_BASE - 32'(s3_lead_r));
+        out_e_t_r   <= EXP_W'(TONE_E_BASE - 32'(s3_lead_r));
         out_tone_r  <= s3_meta_r.tone;
         out_first_r <= s3_meta_r.first;
         out_last_r  <= s3_meta_r.last;
@@ -406,8 +424,14 @@ module ank_ingest_h
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    out_valid_r |-> (int'(o_qrd.e_t) >= E_T_MIN) && (int'(o_qrd.e_t) <= E_T_MAX));
 
-  a_tone_stage_holds_second_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> s3_meta_r.half);
+  a_tone_stage_holds_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> s3_meta_r.sub == LAST_SUB);
+
+  // Beats of a tone arrive in order, so a tone's hold registers fill from beat 0
+  a_beats_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s1_valid_r && s2_valid_r && !s2_last_sub |->
+                   s1_meta_r.sub == s2_meta_r.sub + SUB_W'(1));
 `endif
 
 endmodule

@@ -12,11 +12,11 @@ module ank_ingest_y
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic                 i_y_tvalid,
-    output logic                 o_y_tready,
-    input  logic [Y_TDATA_W-1:0] i_y_tdata,
-    input  logic [Y_TUSER_W-1:0] i_y_tuser,
-    input  logic                 i_y_tlast,
+    input  logic                        i_y_tvalid,
+    output logic                        o_y_tready,
+    input  logic [y_tdata_w(N_ANT)-1:0] i_y_tdata,
+    input  logic [       Y_TUSER_W-1:0] i_y_tuser,
+    input  logic                        i_y_tlast,
 
     input  logic                i_size_push,
     input  logic [  TONE_W-1:0] i_tones_m1,

@@ -52,6 +52,10 @@ module ank_job_fetch
 
   localparam int unsigned ADDR_FIELD_W = 64;
 
+  // Build J has at most four antennas, so the descriptor's MODE and QAM words
+  // keep their four-stream fields and the bits above are ignored
+  localparam int unsigned JOB_STREAMS = 4;
+
   // Read request
   logic [BEAT_ADDR_W-1:0] addr_r;
   logic                   granted_r;
@@ -131,11 +135,11 @@ module ank_job_fetch
 
   always_comb begin
     s1_ctx          = '0;
-    s1_ctx.nstreams = s1_raw_r.mode[2:0];
+    s1_ctx.nstreams = STREAMS_W'(s1_raw_r.mode[2:0]);
     s1_ctx.kmode    = kmode_e'(s1_raw_r.mode[5:4]);
     s1_ctx.llr_std  = llr_std_e'(s1_raw_r.mode[8]);
     s1_ctx.clip     = s1_raw_r.mode[22:16];
-    for (int j = 0; j < ANT_MAX; j++) begin
+    for (int j = 0; j < JOB_STREAMS; j++) begin
       s1_ctx.qam[j] = qam_e'(s1_raw_r.qam[4*j+:2]);
     end
     s1_ctx.n0          = s1_raw_r.n0;

@@ -53,6 +53,16 @@ module ank_mimo_j
     input  logic [           1:0] i_axi_bresp
 );
 
+  // Eight streams would need the whole 512-bit bus in each direction on
+  // average, so build J stops at four antennas
+  if (N_ANT > 4) begin : g_too_many_antennas
+    $error(
+        "ank_mimo_j: N_ANT = %0d, but build J takes 2 to 4 antennas. %s",
+        N_ANT,
+        "Its one 512-bit AXI4 port cannot carry eight streams at one vector per clock."
+    );
+  end
+
   // Streams between the DMA and the core
   logic                  h_tvalid;
   logic                  h_tready;

@@ -91,6 +91,11 @@ module ank_regs
   localparam int unsigned INT_PROTO_ERR = 3;
   localparam int unsigned INT_JOB_DONE = 4;
 
+  // Fields the build keeps. Streams 4 to 7 and the top bit of the stream count
+  // exist only above four antennas, and read as zero in smaller builds.
+  localparam int unsigned QAM_FIELDS = ant_w(N_ANT);
+  localparam int unsigned NSTREAMS_BITS = (N_ANT > 4) ? STREAMS_W : STREAMS_W - 1;
+
   // Codes the build supports
   localparam logic [3:0] QAM_OK = 4'((32'd1 << (QAM_MAX + 1)) - 1);
   localparam logic [3:0] KCODE_OK = {1'b0, KMAX >= 16, KMAX >= 8, KMAX >= 4};
@@ -104,14 +109,19 @@ module ank_regs
 
   // Settings shadow fields
   typedef struct packed {
-    logic [2:0]        nstreams;
-    logic [1:0]        kcode;
-    logic              llr_std;
-    logic [CLIP_W-1:0] clip;
+    logic [NSTREAMS_BITS-1:0] nstreams;
+    logic [1:0]               kcode;
+    logic                     llr_std;
+    logic [CLIP_W-1:0]        clip;
   } cfg_mode_t;
 
-  localparam cfg_mode_t MODE_RESET = '{nstreams: 3'd4, kcode: 2'd1, llr_std: 1'b0, clip: 7'h7F};
-  localparam logic [ANT_MAX-1:0][1:0] QAM_RESET = {ANT_MAX{2'd2}};
+  localparam cfg_mode_t MODE_RESET = '{
+      nstreams: NSTREAMS_BITS'(4),
+      kcode: 2'd1,
+      llr_std: 1'b0,
+      clip: 7'h7F
+  };
+  localparam logic [QAM_FIELDS-1:0][1:0] QAM_RESET = {QAM_FIELDS{2'd2}};
   localparam logic [TONE_W-1:0] TONES_M1_RESET = 10'd1023;
   localparam logic [SYMBOL_W-1:0] SYMBOLS_M1_RESET = 12'd7;
 
@@ -139,7 +149,7 @@ module ank_regs
   logic           [    INT_BITS-1:0]            int_status_nxt;
   logic           [    INT_BITS-1:0]            int_enable_r;
   cfg_mode_t                                    mode_r;
-  logic           [     ANT_MAX-1:0][      1:0] qam_r;
+  logic           [  QAM_FIELDS-1:0][      1:0] qam_r;
   logic           [        N0_W-1:0]            n0_r;
   logic           [      TONE_W-1:0]            tones_m1_r;
   logic           [    SYMBOL_W-1:0]            symbols_m1_r;
@@ -219,13 +229,13 @@ module ank_regs
       ADDR_INT_STATUS: read_value = 32'(int_status_r);
       ADDR_INT_ENABLE: read_value = 32'(int_enable_r);
       ADDR_CFG_MODE: begin
-        read_value[2:0] = mode_r.nstreams;
+        read_value[NSTREAMS_BITS-1:0] = mode_r.nstreams;
         read_value[5:4] = mode_r.kcode;
         read_value[8] = mode_r.llr_std;
         read_value[22:16] = mode_r.clip;
       end
       ADDR_CFG_QAM: begin
-        for (int j = 0; j < ANT_MAX; j++) begin
+        for (int j = 0; j < QAM_FIELDS; j++) begin
           read_value[4*j+:2] = qam_r[j];
         end
       end
@@ -274,10 +284,10 @@ module ank_regs
   commit_result_e commit_code;
 
   always_comb begin
-    illegal = (mode_r.nstreams == 3'd0) || (32'(mode_r.nstreams) > N_ANT);
+    illegal = (mode_r.nstreams == '0) || (32'(mode_r.nstreams) > N_ANT);
     illegal |= !KCODE_OK[mode_r.kcode];
     illegal |= (mode_r.clip == '0);
-    for (int j = 0; j < ANT_MAX; j++) begin
+    for (int j = 0; j < QAM_FIELDS; j++) begin
       if ((j < 32'(mode_r.nstreams)) && !QAM_OK[qam_r[j]]) begin
         illegal = 1'b1;
       end
@@ -301,8 +311,8 @@ module ank_regs
 
   always_comb begin
     o_ctx = '0;
-    o_ctx.nstreams = mode_r.nstreams;
-    for (int j = 0; j < ANT_MAX; j++) begin
+    o_ctx.nstreams = STREAMS_W'(mode_r.nstreams);
+    for (int j = 0; j < QAM_FIELDS; j++) begin
       o_ctx.qam[j] = qam_e'(qam_r[j]);
     end
     o_ctx.kmode = kmode_e'(mode_r.kcode);
@@ -353,13 +363,13 @@ module ank_regs
       end else if (write_access) begin
         unique case (i_paddr)
           ADDR_CFG_MODE: begin
-            mode_r.nstreams <= i_pwdata[2:0];
+            mode_r.nstreams <= i_pwdata[NSTREAMS_BITS-1:0];
             mode_r.kcode <= i_pwdata[5:4];
             mode_r.llr_std <= i_pwdata[8];
             mode_r.clip <= i_pwdata[22:16];
           end
           ADDR_CFG_QAM: begin
-            for (int j = 0; j < ANT_MAX; j++) begin
+            for (int j = 0; j < QAM_FIELDS; j++) begin
               qam_r[j] <= i_pwdata[4*j+:2];
             end
           end
