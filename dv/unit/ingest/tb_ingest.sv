@@ -1,8 +1,20 @@
-// Unit testbench of ingest against a reference written from the specification
+// Unit testbench of ingest against a reference written from the specification.
+// With MODEL_VECTORS set it also runs the tones that gen.py wrote with the
+// bit-true model and checks the matrices against the model's.
 module tb_ingest #(
-    parameter int unsigned DUT_ANT = 4
+    parameter int unsigned DUT_ANT = 4,
+    parameter bit MODEL_VECTORS = 1'b0
 );
   import ank_pkg::*;
+
+  // Port formats and normalization of the build, from the interface and the
+  // specification: ports carry AW = max(N_ANT, 4) antennas, two H columns a beat
+  localparam int unsigned AW = (DUT_ANT > 4) ? DUT_ANT : 4;
+  localparam int unsigned BPT = AW / 2;
+  localparam int unsigned H_W = 64 * AW;
+  localparam int unsigned Y_W = 32 * AW;
+  localparam int NORM = (DUT_ANT > 4) ? 11 : 12;
+  localparam int E_BASE = (DUT_ANT > 4) ? 29 : 30;
 
   localparam int unsigned WATCHDOG_CLOCKS = 400000;
   localparam int unsigned DERIVE_LIMIT = 40;
@@ -37,12 +49,12 @@ module tb_ingest #(
   logic    [          1:0] ctx_level;
   logic                    h_tvalid;
   logic                    h_tready;
-  logic    [H_TDATA_W-1:0] h_tdata;
+  logic    [      H_W-1:0] h_tdata;
   logic    [H_TUSER_W-1:0] h_tuser;
   logic                    h_tlast;
   logic                    y_tvalid;
   logic                    y_tready;
-  logic    [Y_TDATA_W-1:0] y_tdata;
+  logic    [      Y_W-1:0] y_tdata;
   logic    [Y_TUSER_W-1:0] y_tuser;
   logic                    y_tlast;
   logic                    qrd_valid;
@@ -126,13 +138,13 @@ module tb_ingest #(
   endfunction
 
   typedef struct {
-    int re[4][4];
-    int im[4][4];
+    int re[AW][AW];
+    int im[AW][AW];
   } cmat_t;
 
   typedef struct {
     cmat_t a;
-    int    x [4];
+    int    x [AW];
     int    e_t;
   } norm_t;
 
@@ -147,19 +159,19 @@ module tb_ingest #(
 
   function automatic norm_t ref_tone(input cmat_t h, input ctx_t c, input derived_t d);
     norm_t  out;
-    longint a_re [4] [4];
-    longint a_im [4] [4];
-    longint x_raw[4];
+    longint a_re [AW] [AW];
+    longint a_im [AW] [AW];
+    longint x_raw[AW];
     longint mx;
     int     b;
     int     sh;
     mx = 0;
-    for (int j = 0; j < 4; j++) begin
+    for (int j = 0; j < AW; j++) begin
       bit active;
       active   = (j < int'(c.nstreams));
       x_raw[j] = active ? longint'(d.sqrt_n0) * col_scale(int'(c.qam[j])) : 0;
       if (x_raw[j] > mx) mx = x_raw[j];
-      for (int r = 0; r < 4; r++) begin
+      for (int r = 0; r < AW; r++) begin
         a_re[r][j] = (active && (r < DUT_ANT)) ?
             longint'(h.re[r][j]) * col_scale(int'(c.qam[j])) * 4 : 0;
         a_im[r][j] = (active && (r < DUT_ANT)) ?
@@ -172,16 +184,36 @@ module tb_ingest #(
     end
     b = 0;
     while ((mx >> (b + 1)) != 0) b++;
-    sh = 12 - b;
-    out.e_t = 30 - b;
-    for (int j = 0; j < 4; j++) begin
+    sh = NORM - b;
+    out.e_t = E_BASE - b;
+    for (int j = 0; j < AW; j++) begin
       out.x[j] = int'(ref_rnd(x_raw[j], -sh));
-      for (int r = 0; r < 4; r++) begin
+      for (int r = 0; r < AW; r++) begin
         out.a.re[r][j] = int'(ref_rnd(a_re[r][j], -sh));
         out.a.im[r][j] = int'(ref_rnd(a_im[r][j], -sh));
       end
     end
     return out;
+  endfunction
+
+  // One value of the model's file; N0 is written as a signed 32-bit value
+  function automatic int next_int(input int fd, inout bit bad);
+    int value;
+    value = 0;
+    if ($fscanf(fd, "%d", value) != 1) bad = 1'b1;
+    return value;
+  endfunction
+
+  function automatic bit norm_equal(input norm_t a, input norm_t b);
+    bit same;
+    same = (a.e_t == b.e_t);
+    for (int j = 0; j < AW; j++) begin
+      same &= (a.x[j] == b.x[j]);
+      for (int r = 0; r < AW; r++) begin
+        same &= (a.a.re[r][j] == b.a.re[r][j]) && (a.a.im[r][j] == b.a.im[r][j]);
+      end
+    end
+    return same;
   endfunction
 
   // Expected outputs
@@ -196,8 +228,8 @@ module tb_ingest #(
   } exp_qrd_t;
 
   typedef struct {
-    int re[4];
-    int im[4];
+    int re[AW];
+    int im[AW];
     int tone;
     int symbol;
     bit first;
@@ -207,14 +239,14 @@ module tb_ingest #(
 
   // err marks a beat that the framing rules call faulty
   typedef struct {
-    logic [H_TDATA_W-1:0] data;
+    logic [H_W-1:0]       data;
     logic [H_TUSER_W-1:0] user;
     logic                 last;
     bit                   err;
   } h_beat_t;
 
   typedef struct {
-    logic [Y_TDATA_W-1:0] data;
+    logic [Y_W-1:0]       data;
     logic [Y_TUSER_W-1:0] user;
     logic                 last;
     bit                   err;
@@ -251,8 +283,8 @@ module tb_ingest #(
   function automatic ctx_t rand_ctx(input int tones, input int symbols, input longint unsigned n0);
     ctx_t c;
     c = '0;
-    c.nstreams = 3'($urandom_range(1, DUT_ANT));
-    for (int j = 0; j < 4; j++) c.qam[j] = qam_e'($urandom_range(0, 3));
+    c.nstreams = STREAMS_W'($urandom_range(1, DUT_ANT));
+    for (int j = 0; j < AW; j++) c.qam[j] = qam_e'($urandom_range(0, 3));
     c.kmode = kmode_e'($urandom_range(0, 2));
     c.n0 = 32'(n0);
     c.tones_m1 = 10'(tones - 1);
@@ -275,9 +307,14 @@ module tb_ingest #(
     endcase
   endfunction
 
-  // One packet on both streams with an optional framing fault on each
+  cmat_t    no_channels         [];
+  norm_t    no_norms            [];
+
+  // One packet on both streams with an optional framing fault on each. The
+  // channels and expected matrices are drawn here unless given.
   function automatic void build_packet(input ctx_t c, input fault_e h_fault, input fault_e y_fault,
-                                       input int tone_style);
+                                       input int tone_style, input cmat_t given[] = no_channels,
+                                       input norm_t given_exp[] = no_norms);
     int       tones;
     int       symbols;
     int       beats;
@@ -291,15 +328,19 @@ module tb_ingest #(
     ctx_list.push_back(c);
 
     // H beats
-    beats = 2 * tones;
+    beats = BPT * tones;
     h = new[tones];
     sent = new[beats];
     cut = (beats > 1) ? $urandom_range(0, beats - 2) : 0;
     for (int t = 0; t < tones; t++) begin
       int style;
+      if (given.size() != 0) begin
+        h[t] = given[t];
+        continue;
+      end
       style = (tone_style >= 0) ? tone_style : $urandom_range(0, 3);
-      for (int r = 0; r < 4; r++) begin
-        for (int col = 0; col < 4; col++) begin
+      for (int r = 0; r < AW; r++) begin
+        for (int col = 0; col < AW; col++) begin
           h[t].re[r][col] = int'(rand_iq(style));
           h[t].im[r][col] = int'(rand_iq(style));
         end
@@ -308,16 +349,16 @@ module tb_ingest #(
     for (int b = 0; b < beats; b++) begin
       h_beat_t beat;
       int      t;
-      t = b / 2;
+      t = b / BPT;
       if ((h_fault == FR_EARLY) && (b > cut)) begin
         sent[b] = 1'b0;
         continue;
       end
       sent[b] = 1'b1;
       for (int k = 0; k < 2; k++) begin
-        for (int r = 0; r < 4; r++) begin
-          beat.data[32*(4*k+r)+:16] = 16'(h[t].re[r][2*(b%2)+k]);
-          beat.data[32*(4*k+r)+16+:16] = 16'(h[t].im[r][2*(b%2)+k]);
+        for (int r = 0; r < AW; r++) begin
+          beat.data[32*(AW*k+r)+:16] = 16'(h[t].re[r][2*(b%BPT)+k]);
+          beat.data[32*(AW*k+r)+16+:16] = 16'(h[t].im[r][2*(b%BPT)+k]);
         end
       end
       beat.user = 10'(t);
@@ -334,7 +375,7 @@ module tb_ingest #(
     end
     if (h_fault == FR_SURPLUS) begin
       h_beat_t extra;
-      extra.data = {8{32'hDEAD_BEEF}};
+      extra.data = {(2 * AW) {32'hDEAD_BEEF}};
       extra.user = 10'(tones + 1);
       extra.last = 1'b1;
       extra.err  = 1'b0;
@@ -347,9 +388,9 @@ module tb_ingest #(
       exp_qrd_t e;
       cmat_t    m;
       m = h[t];
-      for (int half = 0; half < 2; half++) begin
-        if (!sent[2*t+half]) begin
-          for (int r = 0; r < 4; r++) begin
+      for (int half = 0; half < BPT; half++) begin
+        if (!sent[BPT*t+half]) begin
+          for (int r = 0; r < AW; r++) begin
             for (int k = 0; k < 2; k++) begin
               m.re[r][2*half+k] = 0;
               m.im[r][2*half+k] = 0;
@@ -358,6 +399,14 @@ module tb_ingest #(
         end
       end
       e.n = ref_tone(m, c, d);
+      if (given_exp.size() != 0) begin
+        check(norm_equal(e.n, given_exp[t]), $sformatf(
+              "model tone %0d of packet %0d: the bench's reference agrees with the model",
+              t,
+              packets_built
+              ));
+        e.n = given_exp[t];
+      end
       e.tone = t;
       e.first = (t == 0);
       e.last = (t == tones - 1);
@@ -377,7 +426,7 @@ module tb_ingest #(
       int      s;
       t = b % tones;
       s = b / tones;
-      for (int r = 0; r < 4; r++) begin
+      for (int r = 0; r < AW; r++) begin
         e.re[r] = int'(rand_iq(0));
         e.im[r] = int'(rand_iq(0));
         beat.data[32*r+:16] = 16'(e.re[r]);
@@ -407,7 +456,7 @@ module tb_ingest #(
       end
       beat.err = (beat.user != {12'(s), 10'(t)}) || (beat.last != (b == beats - 1));
       if ((y_fault == FR_EARLY) && (b > cut)) begin
-        for (int r = 0; r < 4; r++) begin
+        for (int r = 0; r < AW; r++) begin
           e.re[r] = 0;
           e.im[r] = 0;
         end
@@ -419,7 +468,7 @@ module tb_ingest #(
     end
     if (y_fault == FR_SURPLUS) begin
       y_beat_t extra;
-      extra.data = {4{32'hBAD0_0BAD}};
+      extra.data = {AW{32'hBAD0_0BAD}};
       extra.user = {12'd3, 10'd5};
       extra.last = 1'b0;
       extra.err  = 1'b0;
@@ -542,15 +591,15 @@ module tb_ingest #(
           bit       ok;
           e  = exp_qrd.pop_front();
           ok = 1'b1;
-          for (int r = 0; r < 4; r++) begin
-            for (int col = 0; col < 4; col++) begin
+          for (int r = 0; r < AW; r++) begin
+            for (int col = 0; col < AW; col++) begin
               ok &= (int'(qrd.h[r][col].re) == e.n.a.re[r][col]);
               ok &= (int'(qrd.h[r][col].im) == e.n.a.im[r][col]);
             end
           end
           check(ok, $sformatf("matrix %0d tone %0d: scaled H", qrd_seen, e.tone));
           ok = 1'b1;
-          for (int j = 0; j < 4; j++) ok &= (int'(qrd.ext[j]) == e.n.x[j]);
+          for (int j = 0; j < AW; j++) ok &= (int'(qrd.ext[j]) == e.n.x[j]);
           check(ok, $sformatf(
                 "matrix %0d tone %0d: extension %p expected %p", qrd_seen, e.tone, qrd.ext, e.n.x));
           check(
@@ -598,7 +647,7 @@ module tb_ingest #(
           bit     ok;
           e  = exp_y.pop_front();
           ok = 1'b1;
-          for (int r = 0; r < 4; r++) begin
+          for (int r = 0; r < AW; r++) begin
             ok &= (int'(yv.y[r].re) == e.re[r]) && (int'(yv.y[r].im) == e.im[r]);
           end
           check(ok, $sformatf("y %0d: samples", y_seen));
@@ -698,6 +747,55 @@ module tb_ingest #(
       };
       foreach (n0s[i]) build_packet(rand_ctx(1, 1, n0s[i]), FR_CLEAN, FR_CLEAN, 0);
       wait_drained(5000, "noise terms");
+    end
+
+    // Tones of the bit-true model: per packet the tone count, stream count,
+    // constellations and N0, then per tone H and the model's A, X and e_t
+    if (MODEL_VECTORS) begin
+      string dir;
+      int    fd;
+      int    packets;
+      bit    bad;
+      dir = ".";
+      bad = 1'b0;
+      void'($value$plusargs("vecdir=%s", dir));
+      fd = $fopen({dir, "/ingest_model.txt"}, "r");
+      check(fd != 0, $sformatf("model vectors in %s/ingest_model.txt", dir));
+      packets = (fd != 0) ? next_int(fd, bad) : 0;
+      check(packets > 0, "model vector file names its packets");
+      for (int p = 0; p < packets; p++) begin
+        int    tones;
+        ctx_t  c;
+        cmat_t given[];
+        norm_t given_exp[];
+        tones = next_int(fd, bad);
+        c = rand_ctx(tones, $urandom_range(1, 2), 0);
+        c.nstreams = STREAMS_W'(next_int(fd, bad));
+        for (int j = 0; j < AW; j++) c.qam[j] = qam_e'(next_int(fd, bad));
+        c.n0 = 32'(next_int(fd, bad));
+        given = new[tones];
+        given_exp = new[tones];
+        for (int t = 0; t < tones; t++) begin
+          for (int r = 0; r < AW; r++) begin
+            for (int col = 0; col < AW; col++) begin
+              given[t].re[r][col] = next_int(fd, bad);
+              given[t].im[r][col] = next_int(fd, bad);
+            end
+          end
+          for (int r = 0; r < AW; r++) begin
+            for (int col = 0; col < AW; col++) begin
+              given_exp[t].a.re[r][col] = next_int(fd, bad);
+              given_exp[t].a.im[r][col] = next_int(fd, bad);
+            end
+          end
+          for (int j = 0; j < AW; j++) given_exp[t].x[j] = next_int(fd, bad);
+          given_exp[t].e_t = next_int(fd, bad);
+        end
+        check(!bad, $sformatf("model packet %0d read whole", p));
+        build_packet(c, FR_CLEAN, FR_CLEAN, -1, given, given_exp);
+      end
+      if (fd != 0) $fclose(fd);
+      wait_drained(20000, "model tones");
     end
 
     // Random packets on clean streams, then with gaps and back pressure
@@ -838,7 +936,7 @@ module tb_ingest #(
           count++;
         end
       end
-      check(last_clock - first_clock == 2 * (RATE_TONES - 1), $sformatf(
+      check(last_clock - first_clock == BPT * (RATE_TONES - 1), $sformatf(
             "H rate: %0d matrices over %0d clocks", count, last_clock - first_clock + 1));
       wait_drained(4000, "rate");
     end

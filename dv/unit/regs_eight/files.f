@@ -1,0 +1,3 @@
+rtl/ank_pkg.sv
+rtl/ank_regs.sv
+dv/unit/regs_eight/tb_regs_eight.sv
