@@ -21,8 +21,9 @@ SIM_RANDOM_J = $(subst $(TOP),ank_mimo_j,$(SIM_RANDOM))
 all: lint test elab
 
 # Lint: Verilator with every warning, then slang, on the full and the small build of
-# build S and build J
+# build S and build J, and on the eight-antenna build S
 SMALL_BUILD = N_ANT=2 QAM_MAX=1 KMAX=4
+EIGHT_BUILD = N_ANT=8
 TOP_J       = ank_mimo_j
 RTL_F_J     = rtl/ank_mimo_j.f
 
@@ -32,6 +33,8 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) rtl/lint.vlt
 	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(SMALL_BUILD)) \
 		-f $(RTL_F) rtl/lint.vlt
+	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(EIGHT_BUILD)) \
+		-f $(RTL_F) rtl/lint.vlt
 	verilator --lint-only -Wall --top-module $(TOP_J) -f $(RTL_F_J) rtl/lint.vlt
 	verilator --lint-only -Wall --top-module $(TOP_J) $(addprefix -G,$(SMALL_BUILD)) \
 		-f $(RTL_F_J) rtl/lint.vlt
@@ -39,6 +42,7 @@ lint-verilator:
 lint-slang:
 	slang --top $(TOP) -f $(RTL_F)
 	slang --top $(TOP) $(addprefix -G ,$(SMALL_BUILD)) -f $(RTL_F)
+	slang --top $(TOP) $(addprefix -G ,$(EIGHT_BUILD)) -f $(RTL_F)
 	slang --top $(TOP_J) -f $(RTL_F_J)
 	slang --top $(TOP_J) $(addprefix -G ,$(SMALL_BUILD)) -f $(RTL_F_J)
 
