@@ -7,6 +7,20 @@ over APB. Everything runs on ``i_clk``. This document gives what is seen at
 these ports and registers. The number formats are in the detector
 specification.
 
+Build S ships with two, four or eight antennas. Its stream ports carry
+``W = max(N_ANT, 4)`` antennas, so the two-antenna build has the ports of the
+four-antenna build, and the eight-antenna build has ports twice as wide. The
+register map is the same in every build.
+
+=========== ========= ===== =============== ============ =========== ============ ============
+build       ``N_ANT`` ``W`` H tdata         H beats per  y tdata     LLR tdata    LLR tkeep
+                                            tone
+=========== ========= ===== =============== ============ =========== ============ ============
+small       2         4     256             2            128         256          32
+full        4         4     256             2            128         256          32
+eight       8         8     512             4            256         512          64
+=========== ========= ===== =============== ============ =========== ============ ============
+
 Ports
 -----
 
@@ -25,18 +39,18 @@ port               dir   width  function
 ``o_pslverr``      out   1      APB error
 ``i_h_tvalid``     in    1      H stream valid
 ``o_h_tready``     out   1      H stream ready
-``i_h_tdata``      in    256    H beat
+``i_h_tdata``      in    64 W   H beat
 ``i_h_tuser``      in    10     tone index
 ``i_h_tlast``      in    1      last beat of the packet
 ``i_y_tvalid``     in    1      y stream valid
 ``o_y_tready``     out   1      y stream ready
-``i_y_tdata``      in    128    y beat
+``i_y_tdata``      in    32 W   y beat
 ``i_y_tuser``      in    22     symbol index [21:10], tone index [9:0]
 ``i_y_tlast``      in    1      last beat of the packet
 ``o_llr_tvalid``   out   1      LLR stream valid
 ``i_llr_tready``   in    1      LLR stream ready
-``o_llr_tdata``    out   256    LLR beat, one vector
-``o_llr_tkeep``    out   32     bytes that hold LLRs
+``o_llr_tdata``    out   64 W   LLR beat, one vector
+``o_llr_tkeep``    out   8 W    bytes that hold LLRs
 ``o_llr_tuser``    out   32     flags [26:22], symbol [21:10], tone [9:0]
 ``o_llr_tlast``    out   1      last vector of the packet
 ``o_irq``          out   1      interrupt, level, active high
@@ -48,18 +62,20 @@ Stream beats
 Every complex value on the streams is 32 bits with the real part in the low
 16 bits and the imaginary part in the high 16 bits, both two's complement.
 
-An H packet has two beats per tone. Beat 0 holds columns 0 and 1 and beat 1
-columns 2 and 3. Entry (row ``r``, column ``c``) is at bits
-``32 * ((c mod 2) * 4 + r)`` upwards. ``i_h_tuser`` carries the tone index on
-both beats of a tone.
+An H packet has ``W / 2`` beats per tone, two columns in each. Beat ``b``
+holds columns ``2b`` and ``2b + 1``, and entry (row ``r``, column ``c``) is at
+bits ``32 * ((c mod 2) * W + r)`` upwards. ``i_h_tuser`` carries the tone
+index on every beat of a tone. In the four-antenna build beat 0 holds columns
+0 and 1 and beat 1 columns 2 and 3. In the eight-antenna build beat 2 holds
+columns 4 and 5, and entry (6, 5) is at bits 448 to 479 of that beat.
 
 A y packet has one beat per tone and symbol, all tones of symbol 0 first.
 Antenna ``r`` is at bits ``32 r`` upwards. ``i_y_tuser`` carries the tone and
 symbol index.
 
-A build with fewer antennas than four (the BUILD register gives the count)
-ignores the H rows and y antennas from that count up, and H columns beyond its
-streams. Its LLR beats have zero in the bytes of absent streams.
+A build reads the H rows and y antennas below its antenna count (the BUILD
+register gives it) and the H columns of its active streams, and ignores the
+rest of each beat. Its LLR beats have zero in the bytes of absent streams.
 
 An LLR beat holds one detected vector. Stream ``j`` uses bytes ``8j`` to
 ``8j + 7``, one signed LLR per byte, in the bit order of the packet's
@@ -89,8 +105,8 @@ The two inputs are independent. A source may send the next packet's H while
 the current packet's y is still streaming, which lets the next packet's QRD
 overlap the current packet's detection. H may run one packet ahead of the y
 stream's packet. A packet's first matrix enters the QRD only when a bank is
-FREE, so the H stream of a packet two ahead stops after at most five beats,
-which fill the ingest pipeline. The first y beat of a packet can be accepted
+FREE, so the H stream of a packet two ahead stops after at most five beats
+(seven in the eight-antenna build), which fill the ingest pipeline. The first y beat of a packet can be accepted
 from the clock after the packet's first H beat, and the later y beats only
 after its H has been decomposed. A source with one thread must therefore send
 all of a packet's H before its y.
@@ -99,7 +115,8 @@ Framing
 -------
 
 Each packet takes its tone and symbol counts from its context, and framing is
-by count. The rules are in the specification's framing section. An index
+by count, so a packet of ``T`` tones and ``S`` symbols has ``T W / 2`` H beats
+and ``T S`` y beats. The rules are in the specification's framing section. An index
 error, an early tlast and a missing tlast each raise a protocol error. The
 packet still yields exactly tones x symbols LLR beats.
 
@@ -115,16 +132,16 @@ so each access takes two clocks.
 address   name               access reset        content
 ========= ================== ====== ============ ============================================
 0x000     ID                 RO     0x414E4B01   identification
-0x004     BUILD              RO     build        [3:0] antennas, [5:4] largest QAM code,
+0x004     BUILD              RO     build        [3:0] antennas (2, 4 or 8), [5:4] largest QAM code,
                                                  [12:8] largest K, [16] build J
 0x008     CTRL               RW     0            [0] SOFT_RESET, self-clearing
 0x00C     STATUS             RO     see below    state
 0x010     INT_STATUS         W1C    0            interrupt events
 0x014     INT_ENABLE         RW     0            interrupt mask
-0x020     CFG_MODE           RW     0x007F0014   [2:0] stream count N, [5:4] K code,
+0x020     CFG_MODE           RW     0x007F0014   [3:0] stream count N, [5:4] K code,
                                                  [8] LLR standard, [22:16] clip level
-0x024     CFG_QAM            RW     0x00002222   [1:0], [5:4], [9:8], [13:12]: QAM code
-                                                 of streams 0 to 3
+0x024     CFG_QAM            RW     see below    [4j+1:4j]: QAM code of stream ``j``,
+                                                 streams 0 to 7
 0x028     CFG_N0             RW     0            N0, unsigned, 4 fractional bits
 0x02C     CFG_SIZE           RW     0x000703FF   [9:0] tones - 1, [27:16] symbols - 1
 0x030     CFG_RANK_THRESH    RW     0            [15:0] RANK_THRESH
@@ -139,6 +156,19 @@ address   name               access reset        content
 0x05C     CNT_REFUSED        RC     0            refused commits
 0x060     CNT_STALL          RC     0            cycles with LLR valid and not ready
 ========= ================== ====== ============ ============================================
+
+Bit 3 of CFG_MODE and the CFG_QAM fields of streams 4 to 7 exist in the
+eight-antenna build only. In the two- and four-antenna builds they read as
+zero and writes to them are ignored, so a stream count written as 12 reads
+back and commits as 4, exactly as in release 1.0. CFG_QAM resets to
+0x22222222 in the eight-antenna build and to 0x00002222 in the others.
+
+============ =========================== ===================== =====================
+build        CFG_MODE writable bits      CFG_QAM writable bits CFG_QAM reset
+============ =========================== ===================== =====================
+small, full  0x007F0137                  0x00003333            0x00002222
+eight        0x007F013F                  0x33333333            0x22222222
+============ =========================== ===================== =====================
 
 An access is decoded and read in its setup clock, and a write takes effect
 in its access clock. An address that is not a multiple of 4 completes with
@@ -228,9 +258,10 @@ CFG_RANK_THRESH into one context and pushes it into the context queue of two
 entries. The commit is refused, and STATUS.COMMIT_RESULT, INT_STATUS bit 2 and
 CNT_REFUSED record it, when
 
-* a field is illegal: N of 0 or above the build's antennas, a K code of 3 or
-  above the build's largest K, a QAM code of an active stream above the
-  build's largest constellation, or a clip level of 0;
+* a field is illegal: N of 0 or above the build's antennas (so 9 to 15 in the
+  eight-antenna build), a K code of 3 or above the build's largest K, a QAM
+  code of an active stream above the build's largest constellation, or a clip
+  level of 0;
 * the queue holds two contexts at the start of the clock;
 * a soft reset is in progress.
 
@@ -281,6 +312,13 @@ memory, and the block reads each job's channel matrices and received vectors,
 detects them and writes the LLRs and a status word back. APB, ``o_irq``,
 ``i_clk`` and ``i_rst_n`` are as in build S, and every register of build S
 keeps its address and meaning except where this section says otherwise.
+
+Build J ships with two or four antennas and its memory formats are those of
+the four-antenna stream ports. Elaboration stops with an error at
+``N_ANT = 8``. Eight streams at one vector per clock and 8 symbols per packet
+would read 64 bytes per clock on average (y 32, H 32) and write 64, the whole
+512-bit bus in each direction before any latency or overlap peak, so the
+eight-antenna detector is offered as build S only.
 
 Ports
 -----
@@ -341,8 +379,8 @@ offset bytes  field             content
 0      8      H_ADDR            H buffer address
 8      8      Y_ADDR            y buffer address
 16     8      LLR_ADDR          LLR buffer address
-24     4      MODE              as CFG_MODE of build S
-28     4      QAM               as CFG_QAM
+24     4      MODE              as CFG_MODE of build S, bit 3 ignored
+28     4      QAM               as CFG_QAM, bits 31:16 ignored
 32     4      N0                as CFG_N0
 36     4      SIZE              as CFG_SIZE
 40     4      RANK_THRESH       as CFG_RANK_THRESH

@@ -33,6 +33,7 @@
 #define ANK_INT_ENABLE_RESET     0x00000000u
 #define ANK_CFG_MODE_RESET       0x007F0014u
 #define ANK_CFG_QAM_RESET        0x00002222u
+#define ANK_CFG_QAM_RESET_EIGHT  0x22222222u  /* eight-antenna build */
 #define ANK_CFG_N0_RESET         0x00000000u
 #define ANK_CFG_SIZE_RESET       0x000703FFu
 #define ANK_CFG_RANK_THRESH_RESET 0x00000000u
@@ -89,9 +90,9 @@
 #define ANK_INT_BUS_ERR          0x00000040u
 #define ANK_INT_MASK_J           0x0000007Fu
 
-/* CFG_MODE */
+/* CFG_MODE; bit 3 of N exists in the eight-antenna build only and reads zero in the others */
 #define ANK_CFG_MODE_N_SHIFT     0u
-#define ANK_CFG_MODE_N_MASK      0x00000007u
+#define ANK_CFG_MODE_N_MASK      0x0000000Fu
 #define ANK_CFG_MODE_K_SHIFT     4u
 #define ANK_CFG_MODE_K_MASK      0x00000030u
 #define ANK_CFG_MODE_STD_SHIFT   8u
@@ -105,9 +106,10 @@
 #define ANK_STD_80211            0u
 #define ANK_STD_38211            1u
 
-/* CFG_QAM, one field per stream */
+/* CFG_QAM, one field per stream; streams 4 to 7 in the eight-antenna build only */
 #define ANK_CFG_QAM_SHIFT(j)     (4u * (j))
 #define ANK_CFG_QAM_MASK(j)      (0x3u << (4u * (j)))
+#define ANK_STREAMS_MAX          8u
 
 #define ANK_QPSK                 0u
 #define ANK_QAM16                1u
