@@ -485,6 +485,8 @@ module tb_ingest #(
   int unsigned h_gap_pct = 0;
   int unsigned y_gap_pct = 0;
   int unsigned qrd_stall_pct = 0;
+  int unsigned qrd_period = 0;
+  int unsigned qrd_phase = 0;
   int unsigned y_stall_pct = 0;
   bit          auto_push = 1'b1;
   bit          sources_on = 1'b1;
@@ -531,7 +533,12 @@ module tb_ingest #(
     end else begin
       h_tvalid  <= h_hold || ((h_beats.size() != 0) && ($urandom_range(0, 99) >= h_gap_pct));
       y_tvalid  <= y_hold || ((y_beats.size() != 0) && ($urandom_range(0, 99) >= y_gap_pct));
-      qrd_ready <= ($urandom_range(0, 99) >= qrd_stall_pct);
+      if (qrd_period != 0) begin
+        qrd_ready <= (qrd_phase % qrd_period) == 0;
+        qrd_phase <= qrd_phase + 1;
+      end else begin
+        qrd_ready <= ($urandom_range(0, 99) >= qrd_stall_pct);
+      end
       yv_ready  <= ($urandom_range(0, 99) >= y_stall_pct);
     end
   end
@@ -994,6 +1001,40 @@ module tb_ingest #(
       build_packet(rand_ctx(3, 2, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
       build_packet(rand_ctx(2, 1, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
       wait_drained(4000, "after reset");
+    end
+
+    // A QRD that takes one matrix in every BPT clocks, as the QRD does, still
+    // takes an H beat in every clock
+    begin
+      int   first_clock;
+      int   last_clock;
+      int   count;
+      int   beats;
+      ctx_t c;
+      h_gap_pct = 0;
+      y_gap_pct = 0;
+      y_stall_pct = 0;
+      qrd_period = BPT;
+      c = rand_ctx(RATE_TONES, 1, 64'h100);
+      build_packet(c, FR_CLEAN, FR_CLEAN, 0);
+      first_clock = -1;
+      last_clock = 0;
+      count = 0;
+      beats = 0;
+      for (int clock = 0; (count < RATE_TONES) && (clock < 4000); clock++) begin
+        @(posedge clk);
+        if (h_tvalid && h_tready) beats++;
+        if (qrd_valid && qrd_ready) begin
+          if (first_clock < 0) first_clock = clock;
+          last_clock = clock;
+          count++;
+        end
+      end
+      check(last_clock - first_clock == BPT * (RATE_TONES - 1), $sformatf(
+            "paced QRD: %0d matrices over %0d clocks", count, last_clock - first_clock + 1));
+      check(beats == BPT * RATE_TONES, $sformatf("paced QRD: %0d H beats taken", beats));
+      wait_drained(4000, "paced QRD");
+      qrd_period = 0;
     end
 
     repeat (10) @(posedge clk);
