@@ -4,7 +4,8 @@
 // meta word, written only by the QRD and read by one fixed reader. The bank
 // state (FREE, FILLING, READY, ACTIVE) keeps the writer and the readers on
 // different banks, so a RAM never sees a read and a write in one clock. Every
-// read returns its data in the clock after the request.
+// read returns its data in the clock after the request. RAM words are sized
+// from N_ANT alone, so the meta word is packed from meta_t at its RAM.
 module ank_rstore
   import ank_pkg::*;
 #(
@@ -25,15 +26,15 @@ module ank_rstore
     input logic     i_release_bank,
 
     // QRD writes
-    // Rows and slices beyond N_ANT are unused in a smaller build
+    // Rows, slices and perm bits beyond the build are unused in a smaller build
     /* verilator lint_off UNUSEDSIGNAL */
     input store_wr_t [ANT_MAX-1:0]              i_qh_wr,
     input cplx16_t   [ANT_MAX-1:0][ANT_MAX-1:0] i_qh_wdata,
     input store_wr_t [ANT_MAX-1:0]              i_r_wr,
     input r_slice_t  [ANT_MAX-1:0]              i_r_wdata,
+    input meta_t                                i_meta_wdata,
     /* verilator lint_on UNUSEDSIGNAL */
     input store_wr_t                            i_meta_wr,
-    input meta_t                                i_meta_wdata,
 
     // Rotator reads of Q^H and meta
     input  store_rd_t                            i_qh_rd,
@@ -51,6 +52,33 @@ module ank_rstore
   localparam int unsigned BANKS = 2;
   localparam int unsigned CPLX_W = $bits(cplx16_t);
   localparam int unsigned QH_W = N_ANT * CPLX_W;
+
+  // Meta word of the build: ant_w(N_ANT) perm entries, then e_t and the rank flag
+  localparam int unsigned META_ENTRIES = ant_w(N_ANT);
+  localparam int unsigned PERM_W = meta_perm_bits(N_ANT);
+  localparam int unsigned META_WORD_W = meta_w(N_ANT);
+  localparam int unsigned META_TAIL_W = EXP_W + 1;
+
+  function automatic logic [META_WORD_W-1:0] meta_pack(meta_t meta);
+    logic [META_WORD_W-1:0] word;
+    word = '0;
+    word[META_TAIL_W-1:0] = {meta.e_t, meta.rank_def};
+    for (int m = 0; m < META_ENTRIES; m++) begin
+      word[META_TAIL_W+m*PERM_W+:PERM_W] = meta.perm[m][PERM_W-1:0];
+    end
+    return word;
+  endfunction
+
+  function automatic meta_t meta_unpack(logic [META_WORD_W-1:0] word);
+    meta_t meta;
+    meta          = '0;
+    meta.rank_def = word[0];
+    meta.e_t      = word[META_TAIL_W-1:1];
+    for (int m = 0; m < META_ENTRIES; m++) begin
+      meta.perm[m] = ANT_IDX_W'(word[META_TAIL_W+m*PERM_W+:PERM_W]);
+    end
+    return meta;
+  endfunction
 
   // Bank states and contexts
   bank_state_e [BANKS-1:0] state_r;
@@ -136,7 +164,7 @@ module ank_rstore
 
   // RAMs
   logic [BANKS-1:0][N_ANT-1:0][QH_W-1:0] qh_rdata_bank;
-  logic [BANKS-1:0][META_W-1:0] meta_rdata_bank;
+  logic [BANKS-1:0][META_WORD_W-1:0] meta_rdata_bank;
   r_slice_t [BANKS-1:0][N_ANT-1:0] r_rdata_bank;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -165,13 +193,13 @@ module ank_rstore
     // Meta word
     ank_ram_sp #(
         .DEPTH(TONES_MAX),
-        .WIDTH(META_W)
+        .WIDTH(META_WORD_W)
     ) u_meta_ram (
         .i_clk  (i_clk),
         .i_en   (meta_wr_hit[b] || qh_rd_hit[b]),
         .i_we   (meta_wr_hit[b]),
         .i_addr (meta_wr_hit[b] ? i_meta_wr.tone : i_qh_rd.tone),
-        .i_wdata(i_meta_wdata),
+        .i_wdata(meta_pack(i_meta_wdata)),
         .o_rdata(meta_rdata_bank[b])
     );
 
@@ -213,7 +241,7 @@ module ank_rstore
     end
   end
 
-  assign o_meta_rdata = meta_rdata_bank[qh_bank_r];
+  assign o_meta_rdata = meta_unpack(meta_rdata_bank[qh_bank_r]);
 
 `ifndef SYNTHESIS
   // Events only from their named states

@@ -218,6 +218,18 @@ module fv_rstore
     return (bank == watch_bank_r) && (tone == watch_tone_r);
   endfunction
 
+  // The meta word keeps ant_w(N_ANT) perm entries of meta_perm_bits(N_ANT) bits
+  function automatic meta_t meta_kept(meta_t meta);
+    meta_t kept;
+    kept          = '0;
+    kept.e_t      = meta.e_t;
+    kept.rank_def = meta.rank_def;
+    for (int unsigned m = 0; m < ant_w(N_ANT); m++) begin
+      kept.perm[m] = meta.perm[m] & ANT_IDX_W'((1 << meta_perm_bits(N_ANT)) - 1);
+    end
+    return kept;
+  endfunction
+
   meta_t meta_shadow_r;
   logic  meta_known_r = 1'b0;
   meta_t meta_expect_r;
@@ -225,7 +237,7 @@ module fv_rstore
 
   always_ff @(posedge i_clk) begin
     if (i_meta_wr.we && watched(i_meta_wr.bank, i_meta_wr.tone) && watch_filling) begin
-      meta_shadow_r <= i_meta_wdata;
+      meta_shadow_r <= meta_kept(i_meta_wdata);
       meta_known_r  <= 1'b1;
     end
     meta_check_r <= started_r && i_rst_n && i_qh_rd.re && watched(

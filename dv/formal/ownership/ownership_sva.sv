@@ -95,13 +95,25 @@ module ownership_sva
     return 32'({bank, tone});
   endfunction
 
+  // The meta word keeps ant_w(N_ANT) perm entries of meta_perm_bits(N_ANT) bits
+  function automatic meta_t meta_kept(meta_t meta);
+    meta_t kept;
+    kept          = '0;
+    kept.e_t      = meta.e_t;
+    kept.rank_def = meta.rank_def;
+    for (int unsigned m = 0; m < ant_w(N_ANT); m++) begin
+      kept.perm[m] = meta.perm[m] & ANT_IDX_W'((1 << meta_perm_bits(N_ANT)) - 1);
+    end
+    return kept;
+  endfunction
+
   meta_t meta_shadow   [int unsigned];
   meta_t meta_expect_r;
   logic  meta_check_r;
 
   always_ff @(posedge i_clk) begin
     if (i_meta_wr.we && filling[i_meta_wr.bank]) begin
-      meta_shadow[key(i_meta_wr.bank, i_meta_wr.tone)] = i_meta_wdata;
+      meta_shadow[key(i_meta_wr.bank, i_meta_wr.tone)] = meta_kept(i_meta_wdata);
     end
     meta_check_r <= i_rst_n && i_qh_rd.re && meta_shadow.exists(key(i_qh_rd.bank, i_qh_rd.tone));
     if (i_qh_rd.re && meta_shadow.exists(key(i_qh_rd.bank, i_qh_rd.tone))) begin

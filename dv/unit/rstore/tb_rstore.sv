@@ -7,6 +7,9 @@ module tb_rstore #(
   localparam int BANKS = 2;
   localparam int WATCHDOG_CYCLES = 100000;
 
+  // Rows, slices and meta entries that the build's words carry
+  localparam int ANT_W = ant_w(N_ANT);
+
   typedef enum int {
     MODE_IDLE,
     MODE_RANDOM,
@@ -105,11 +108,23 @@ module tb_rstore #(
     return kept;
   endfunction
 
+  // The meta word keeps ANT_W perm entries of meta_perm_bits(N_ANT) bits
+  function automatic meta_t meta_kept(input meta_t value);
+    meta_t kept;
+    kept          = '0;
+    kept.e_t      = value.e_t;
+    kept.rank_def = value.rank_def;
+    for (int m = 0; m < ANT_W; m++) begin
+      kept.perm[m] = value.perm[m] & ANT_IDX_W'((1 << meta_perm_bits(N_ANT)) - 1);
+    end
+    return kept;
+  endfunction
+
   // Coverage of the corners
   int write_beside_read = 0;
   int take_with_read = 0;
   int both_active = 0;
-  int four_slice_reads = 0;
+  int every_slice_reads = 0;
   int releases = 0;
   int reads_checked = 0;
 
@@ -135,7 +150,7 @@ module tb_rstore #(
         check(meta_rdata == expected_meta, "meta read data");
         reads_checked++;
       end
-      for (int p = 0; p < ANT_MAX; p++) begin
+      for (int p = 0; p < ANT_W; p++) begin
         if (pending_r[p]) begin
           check(r_rdata[p] == expected_r[p], $sformatf(
                 "R slice %0d read data %h, expected %h", p + 1, r_rdata[p], expected_r[p]));
@@ -159,22 +174,22 @@ module tb_rstore #(
             expected_qh[i][r] = shadow_qh[qh_rd.bank][qh_rd.tone][i][r];
           end
         end
-        expected_meta = shadow_meta[qh_rd.bank][qh_rd.tone];
+        expected_meta = meta_kept(shadow_meta[qh_rd.bank][qh_rd.tone]);
       end
       slice_reads = 0;
-      for (int p = 0; p < ANT_MAX; p++) begin
+      for (int p = 0; p < ANT_W; p++) begin
         pending_r[p] = r_rd[p].re;
         if (r_rd[p].re) begin
           expected_r[p] = (p < N_ANT) ? shadow_r[r_rd[p].bank][r_rd[p].tone][p] : '0;
           slice_reads++;
         end
       end
-      if (slice_reads == ANT_MAX) begin
-        four_slice_reads++;
+      if (slice_reads == ANT_W) begin
+        every_slice_reads++;
       end
 
       // Writes
-      for (int i = 0; i < ANT_MAX; i++) begin
+      for (int i = 0; i < ANT_W; i++) begin
         if (qh_wr[i].we) begin
           shadow_qh[qh_wr[i].bank][qh_wr[i].tone][i] = qh_wdata[i];
           if (qh_rd.re && (qh_rd.bank != qh_wr[i].bank)) begin
@@ -369,18 +384,24 @@ module tb_rstore #(
 
   function automatic cplx16_t [ANT_MAX-1:0] random_row();
     cplx16_t [ANT_MAX-1:0] row;
-    for (int r = 0; r < ANT_MAX; r++) begin
+    for (int r = 0; r < ANT_W; r++) begin
       row[r] = $urandom;
     end
     return row;
   endfunction
 
+  // Slices of up to four antennas fit in 128 bits
   function automatic r_slice_t random_slice();
+    if (N_ANT > 4) begin
+      return r_slice_t'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
+    end
     return r_slice_t'({$urandom, $urandom, $urandom, $urandom});
   endfunction
 
   task automatic write_all(input logic bank, input int tone);
-    for (int i = 0; i < ANT_MAX; i++) begin
+    for (int i = 0; i < ANT_W; i++) begin
       qh_wr[i]    = '{we: 1'b1, bank: bank, tone: TONE_W'(tone)};
       qh_wdata[i] = random_row();
       r_wr[i]     = '{we: 1'b1, bank: bank, tone: TONE_W'(tone)};
@@ -406,7 +427,7 @@ module tb_rstore #(
             end
           end
           BANK_FILLING: begin
-            for (int i = 0; i < ANT_MAX; i++) begin
+            for (int i = 0; i < ANT_W; i++) begin
               if (!qh_wr[i].we && ($urandom_range(99) < 40)) begin
                 qh_wr[i]    = '{we: 1'b1, bank: bank, tone: TONE_W'($urandom)};
                 qh_wdata[i] = random_row();
@@ -438,7 +459,7 @@ module tb_rstore #(
             if (!qh_rd.re && ($urandom_range(99) < 60)) begin
               qh_rd = '{re: 1'b1, bank: bank, tone: TONE_W'($urandom)};
             end
-            for (int p = 0; p < ANT_MAX; p++) begin
+            for (int p = 0; p < ANT_W; p++) begin
               if (!r_rd[p].re && ($urandom_range(99) < 60)) begin
                 r_rd[p] = '{re: 1'b1, bank: bank, tone: TONE_W'($urandom)};
               end
@@ -492,7 +513,7 @@ module tb_rstore #(
       end
       qh_rd = '{re: 1'b1, bank: bank, tone: TONE_W'(order[t])};
       if (t > 0) begin
-        for (int p = 0; p < ANT_MAX; p++) begin
+        for (int p = 0; p < ANT_W; p++) begin
           r_rd[p] = '{re: 1'b1, bank: bank, tone: TONE_W'(order[(t+p)%tones])};
         end
       end
@@ -625,7 +646,7 @@ module tb_rstore #(
     check(write_beside_read > 0, "no write beside a read of the other bank");
     check(take_with_read > 0, "no Q^H read in a take clock");
     check(both_active > 0, "never both banks ACTIVE");
-    check(four_slice_reads > 0, "never all four slices read in one clock");
+    check(every_slice_reads > 0, "never every slice read in one clock");
     check(releases > 10, $sformatf("only %0d releases", releases));
     check(wrapper_reads > 1000, $sformatf("only %0d wrapper reads", wrapper_reads));
     $display("reads checked %0d, releases %0d, writes beside reads %0d", reads_checked, releases,
