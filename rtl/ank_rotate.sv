@@ -3,8 +3,9 @@
 // A vector is admitted when its packet holds a bank and an output FIFO credit
 // is free. A packet's first vector waits for its bank to be READY and takes
 // it, and the later ones follow the bank we recorded then. Q^H and meta are
-// read in the admission clock, and a K=16 vector leaves on two consecutive
-// clocks, so nothing is admitted in the clock after it.
+// read in the admission clock, and z leaves rot_lat(N_ANT) clocks later. A
+// K=16 vector leaves on two consecutive clocks, so nothing is admitted in the
+// clock after it.
 module ank_rotate
   import ank_pkg::*;
 #(
@@ -37,17 +38,34 @@ module ank_rotate
     output logic    o_drained
 );
 
+  // Antennas 2h and 2h + 1 are summed first
+  localparam int unsigned PAIRS = (N_ANT + 1) / 2;
+
+  // Sums of up to eight full-scale products need one bit more than four
   localparam int unsigned PROD_W = 2 * IQ_W;
   localparam int unsigned DIFF_W = PROD_W + 1;
   localparam int unsigned PAIR_W = DIFF_W + 1;
-  localparam int unsigned ACC_W = PAIR_W + 1;
+  localparam int unsigned ACC_W = (PAIRS > 2) ? PAIR_W + 2 : PAIR_W + 1;
   localparam int unsigned SHIFT_LEFT_MAX = 16;
   localparam int unsigned WIDE_W = ACC_W + SHIFT_LEFT_MAX + 1;
   localparam int unsigned SHIFT_W = 5;
   localparam logic signed [Z_W-1:0] Z_POS = {1'b0, {(Z_W - 1) {1'b1}}};
   localparam logic signed [Z_W-1:0] Z_NEG = {1'b1, {(Z_W - 1) {1'b0}}};
-  // Antennas 2h and 2h + 1 are summed first
-  localparam int unsigned PAIRS = (N_ANT + 1) / 2;
+
+  // Output FIFO credits, and the sideband fields a build carries: the meta
+  // word's perm entries and the stream count up to ant_w(N_ANT)
+  localparam int unsigned CREDITS = out_fifo_depth(N_ANT);
+  localparam int unsigned CREDITS_W = credit_w(N_ANT);
+  localparam int unsigned ANT_W = ant_w(N_ANT);
+  localparam int unsigned PERM_W = meta_perm_bits(N_ANT);
+  localparam int unsigned NSTREAMS_W = $clog2(ANT_W + 1);
+
+  // Above two pairs the pairs are summed into two quads in a clock of their
+  // own, because four pairs and the rounding constant in one sum missed the
+  // clock. The last sum thus never has more than two terms and the constant.
+  localparam bit QUADS = PAIRS > 2;
+  localparam int unsigned TERMS = QUADS ? 2 : PAIRS;
+  localparam int unsigned QUAD_W = PAIR_W + 1;
 
   // Products of one output row: Re*Re, Im*Im, Re*Im and Im*Re per antenna
   typedef struct packed {
@@ -63,22 +81,37 @@ module ank_rotate
   } pair_t;
 
   typedef struct packed {
+    logic signed [QUAD_W-1:0] im;
+    logic signed [QUAD_W-1:0] re;
+  } quad_t;
+
+  typedef struct packed {
     logic signed [ACC_W-1:0] im;
     logic signed [ACC_W-1:0] re;
   } acc_t;
 
+  function automatic meta_t meta_cut(meta_t meta);
+    meta_t cut;
+    cut      = meta;
+    cut.perm = '0;
+    for (int m = 0; m < ANT_W; m++) begin
+      cut.perm[m] = ANT_IDX_W'(meta.perm[m][PERM_W-1:0]);
+    end
+    return cut;
+  endfunction
+
   // Admission
-  logic                    bank_r;
-  logic                    hold_r;
-  logic     [CREDIT_W-1:0] credits_r;
-  logic                    pace_r;
-  logic                    bank_ok;
-  logic                    admit;
-  kmode_e                  kmode;
+  logic                     bank_r;
+  logic                     hold_r;
+  logic     [CREDITS_W-1:0] credits_r;
+  logic                     pace_r;
+  logic                     bank_ok;
+  logic                     admit;
+  kmode_e                   kmode;
 
   // The rotator takes only the stream settings from the context
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_der_t                ctx;
+  ctx_der_t                 ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ctx       = i_bank_ctx[bank_r];
@@ -91,7 +124,7 @@ module ank_rotate
     if (!i_rst_n) begin
       bank_r    <= 1'b0;
       hold_r    <= 1'b0;
-      credits_r <= CREDIT_W'(OUT_FIFO_DEPTH);
+      credits_r <= CREDITS_W'(CREDITS);
       pace_r    <= 1'b0;
     end else begin
       if (admit) begin
@@ -100,7 +133,7 @@ module ank_rotate
           bank_r <= !bank_r;
         end
       end
-      credits_r <= credits_r - CREDIT_W'(admit) + CREDIT_W'(i_credit_return);
+      credits_r <= credits_r - CREDITS_W'(admit) + CREDITS_W'(i_credit_return);
       pace_r    <= admit && (kmode == KMODE_16);
     end
   end
@@ -134,7 +167,7 @@ module ank_rotate
       sb1_r.first    <= i_y.first;
       sb1_r.last     <= i_y.last;
       sb1_r.perr     <= i_y.perr;
-      sb1_r.nstreams <= ctx.cfg.nstreams;
+      sb1_r.nstreams <= STREAMS_W'(ctx.cfg.nstreams[NSTREAMS_W-1:0]);
       sb1_r.kmode    <= kmode;
       qam1_r         <= ctx.cfg.qam;
       y1_r           <= i_y.y;
@@ -146,6 +179,9 @@ module ank_rotate
   vec_sb_t                            sb2_r;
   cplx16_t [ANT_MAX-1:0]              y2_r;
   cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] qh2_r;
+  meta_t                              meta1;
+
+  assign meta1 = meta_cut(i_meta_rdata);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,9 +194,9 @@ module ank_rotate
   always_ff @(posedge i_clk) begin
     if (valid1_r) begin
       sb2_r      <= sb1_r;
-      sb2_r.meta <= i_meta_rdata;
+      sb2_r.meta <= meta1;
       for (int m = 0; m < N_ANT; m++) begin
-        sb2_r.row_qam[m] <= qam_limit(qam1_r[i_meta_rdata.perm[m]], QAM_MAX);
+        sb2_r.row_qam[m] <= qam_limit(qam1_r[meta1.perm[m]], QAM_MAX);
       end
       y2_r  <= y1_r;
       qh2_r <= i_qh_rdata;
@@ -212,12 +248,12 @@ module ank_rotate
   end
 
   // Stage 4: two levels of the adder tree
-  logic                       valid4_r;
-  vec_sb_t                    sb4_r;
-  pair_t   [ANT_MAX-1:0][1:0] pair4_r;
-  logic                       right4_r;
-  logic    [SHIFT_W-1:0]      shift4_r;
-  logic    [  ACC_W-1:0]      round4_r;
+  logic                             valid4_r;
+  vec_sb_t                          sb4_r;
+  pair_t   [ANT_MAX-1:0][PAIRS-1:0] pair4_r;
+  logic                             right4_r;
+  logic    [SHIFT_W-1:0]            shift4_r;
+  logic    [  ACC_W-1:0]            round4_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -247,31 +283,114 @@ module ank_rotate
     end
   end
 
+  // Terms of the last sum, the pairs themselves or the quads of the next clock
+  logic                             valid_terms;
+  vec_sb_t                          sb_terms;
+  acc_t    [ANT_MAX-1:0][TERMS-1:0] terms;
+  logic                             right_terms;
+  logic    [SHIFT_W-1:0]            shift_terms;
+  logic    [  ACC_W-1:0]            round_terms;
+
+  if (QUADS) begin : g_quads
+    logic                             valid_r;
+    vec_sb_t                          sb_r;
+    quad_t   [ANT_MAX-1:0][TERMS-1:0] quad_r;
+    logic                             right_r;
+    logic    [SHIFT_W-1:0]            shift_r;
+    logic    [  ACC_W-1:0]            round_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        valid_r <= 1'b0;
+      end else begin
+        valid_r <= valid4_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (valid4_r) begin
+        sb_r    <= sb4_r;
+        right_r <= right4_r;
+        shift_r <= shift4_r;
+        round_r <= round4_r;
+        quad_r  <= '0;
+        for (int i = 0; i < N_ANT; i++) begin
+          for (int q = 0; q < TERMS; q++) begin
+            quad_r[i][q].re <= QUAD_W'(pair4_r[i][2*q].re) + QUAD_W'(pair4_r[i][2*q+1].re);
+            quad_r[i][q].im <= QUAD_W'(pair4_r[i][2*q].im) + QUAD_W'(pair4_r[i][2*q+1].im);
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      terms = '0;
+      for (int i = 0; i < N_ANT; i++) begin
+        for (int q = 0; q < TERMS; q++) begin
+          terms[i][q].re = ACC_W'(quad_r[i][q].re);
+          terms[i][q].im = ACC_W'(quad_r[i][q].im);
+        end
+      end
+    end
+
+    assign valid_terms = valid_r;
+    assign sb_terms    = sb_r;
+    assign right_terms = right_r;
+    assign shift_terms = shift_r;
+    assign round_terms = round_r;
+
+  end else begin : g_pairs
+    always_comb begin
+      terms = '0;
+      for (int i = 0; i < N_ANT; i++) begin
+        for (int h = 0; h < TERMS; h++) begin
+          terms[i][h].re = ACC_W'(pair4_r[i][h].re);
+          terms[i][h].im = ACC_W'(pair4_r[i][h].im);
+        end
+      end
+    end
+
+    assign valid_terms = valid4_r;
+    assign sb_terms    = sb4_r;
+    assign right_terms = right4_r;
+    assign shift_terms = shift4_r;
+    assign round_terms = round4_r;
+  end
+
   // Stage 5: last sum with the rounding constant
   logic                  valid5_r;
   vec_sb_t               sb5_r;
+  acc_t    [ANT_MAX-1:0] acc_nxt;
   acc_t    [ANT_MAX-1:0] acc5_r;
   logic                  right5_r;
   logic    [SHIFT_W-1:0] shift5_r;
+
+  always_comb begin
+    acc_nxt = '0;
+    for (int i = 0; i < N_ANT; i++) begin
+      for (int t = 0; t < TERMS; t++) begin
+        acc_nxt[i].re = acc_nxt[i].re + terms[i][t].re;
+        acc_nxt[i].im = acc_nxt[i].im + terms[i][t].im;
+      end
+      acc_nxt[i].re = acc_nxt[i].re + round_terms;
+      acc_nxt[i].im = acc_nxt[i].im + round_terms;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid5_r <= 1'b0;
     end else begin
-      valid5_r <= valid4_r;
+      valid5_r <= valid_terms;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid4_r) begin
-      sb5_r    <= sb4_r;
-      right5_r <= right4_r;
-      shift5_r <= shift4_r;
-      acc5_r   <= '0;
-      for (int i = 0; i < N_ANT; i++) begin
-        acc5_r[i].re <= ACC_W'(pair4_r[i][0].re) + ACC_W'(pair4_r[i][1].re) + round4_r;
-        acc5_r[i].im <= ACC_W'(pair4_r[i][0].im) + ACC_W'(pair4_r[i][1].im) + round4_r;
-      end
+    if (valid_terms) begin
+      sb5_r    <= sb_terms;
+      right5_r <= right_terms;
+      shift5_r <= shift_terms;
+      acc5_r   <= acc_nxt;
     end
   end
 
@@ -341,7 +460,7 @@ module ank_rotate
   end
 
   // A vector holds its credit from admission, so this also covers our own stages
-  assign o_drained = (credits_r == CREDIT_W'(OUT_FIFO_DEPTH));
+  assign o_drained = (credits_r == CREDITS_W'(CREDITS));
 
 `ifndef SYNTHESIS
   a_ready_in_reset :
@@ -364,7 +483,7 @@ module ank_rotate
 
   a_credit_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_credit_return |-> (credits_r != CREDIT_W'(OUT_FIFO_DEPTH)) || admit)
+    i_credit_return |-> (credits_r != CREDITS_W'(CREDITS)) || admit)
   else $error("ank_rotate: credit returned while every credit is free");
 
   a_credit_needed :

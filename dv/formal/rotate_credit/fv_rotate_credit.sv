@@ -5,7 +5,9 @@
 // Outputs outside the properties are left open
 module fv_rotate_credit
   import ank_pkg::*;
-(
+#(
+    parameter int unsigned N_ANT = 4
+) (
     input logic                                   i_clk,
     input logic                                   i_rst_n,
     input logic                                   i_y_valid,
@@ -27,7 +29,12 @@ module fv_rotate_credit
   logic      ev_zsat;
   logic      drained;
 
-  ank_rotate u_dut (
+  localparam int unsigned CREDITS = out_fifo_depth(N_ANT);
+  localparam int unsigned CREDITS_W = credit_w(N_ANT);
+
+  ank_rotate #(
+      .N_ANT(N_ANT)
+  ) u_dut (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_y_valid      (i_y_valid),
@@ -63,7 +70,7 @@ module fv_rotate_credit
 
   // Vectors admitted whose FIFO entry has not been handed back yet
   logic admit;
-  logic [CREDIT_W-1:0] held_r;
+  logic [CREDITS_W-1:0] held_r;
 
   assign admit = i_y_valid && y_ready;
 
@@ -71,7 +78,7 @@ module fv_rotate_credit
     if (!i_rst_n) begin
       held_r <= '0;
     end else begin
-      held_r <= held_r + CREDIT_W'(admit) - CREDIT_W'(i_credit_return);
+      held_r <= held_r + CREDITS_W'(admit) - CREDITS_W'(i_credit_return);
     end
   end
 
@@ -86,11 +93,11 @@ module fv_rotate_credit
   // Credits never exceed the FIFO depth, and nothing is admitted without one
   always_comb begin
     if (started_r && i_rst_n) begin
-      assert (u_dut.credits_r <= CREDIT_W'(OUT_FIFO_DEPTH));
-      assert (32'(u_dut.credits_r) + 32'(held_r) == OUT_FIFO_DEPTH);
+      assert (u_dut.credits_r <= CREDITS_W'(CREDITS));
+      assert (32'(u_dut.credits_r) + 32'(held_r) == CREDITS);
       assert (drained == (held_r == '0));
       if (admit) begin
-        assert (held_r < CREDIT_W'(OUT_FIFO_DEPTH));
+        assert (held_r < CREDITS_W'(CREDITS));
       end
     end
     if (!i_rst_n) begin

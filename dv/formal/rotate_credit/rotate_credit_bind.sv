@@ -1,5 +1,7 @@
 // Credit properties on every rotator
-bind ank_rotate rotate_credit_sva u_rotate_credit_sva (
+bind ank_rotate rotate_credit_sva #(
+    .N_ANT(N_ANT)
+) u_rotate_credit_sva (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_admit        (admit),

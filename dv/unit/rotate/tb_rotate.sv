@@ -4,7 +4,11 @@ module tb_rotate #(
 );
   import ank_pkg::*;
 
-  localparam int ROT_LAT = 6;
+  localparam int ROT_LAT = rot_lat(N_ANT);
+  localparam int CREDITS = out_fifo_depth(N_ANT);
+
+  // Rows, antennas and meta entries that the build's words carry
+  localparam int ANT_W = ant_w(N_ANT);
   localparam int PKT_MAX = 12;
   localparam int TONE_MAX = 256;
   localparam int WATCHDOG_CYCLES = 200000;
@@ -144,7 +148,12 @@ module tb_rotate #(
   logic signed [EXP_W-1:0] model_e_t[TONE_MAX];
   logic model_zsat[TONE_MAX];
 
+  // A line holds e_t, Q^H, y, z and the saturation flag of N_ANT antennas
   function automatic bit load_model(input string path);
+    localparam int QH_AT = 1;
+    localparam int Y_AT = QH_AT + 2 * N_ANT * N_ANT;
+    localparam int Z_AT = Y_AT + 2 * N_ANT;
+    localparam int SAT_AT = Z_AT + 2 * N_ANT;
     int fd;
     int words[$];
     int word;
@@ -155,22 +164,25 @@ module tb_rotate #(
     void'($fscanf(fd, "%d", model_count));
     for (int t = 0; t < model_count && t < TONE_MAX; t++) begin
       words.delete();
-      for (int w = 0; w < 1 + 32 + 8 + 8 + 1; w++) begin
+      for (int w = 0; w <= SAT_AT; w++) begin
         void'($fscanf(fd, "%d", word));
         words.push_back(word);
       end
       model_e_t[t] = EXP_W'(words[0]);
-      for (int i = 0; i < ANT_MAX; i++) begin
-        for (int r = 0; r < ANT_MAX; r++) begin
-          model_qh[t][i][r].re = IQ_W'(words[1+8*i+2*r]);
-          model_qh[t][i][r].im = IQ_W'(words[2+8*i+2*r]);
+      model_qh[t]  = '0;
+      model_y[t]   = '0;
+      model_z[t]   = '0;
+      for (int i = 0; i < N_ANT; i++) begin
+        for (int r = 0; r < N_ANT; r++) begin
+          model_qh[t][i][r].re = IQ_W'(words[QH_AT+2*N_ANT*i+2*r]);
+          model_qh[t][i][r].im = IQ_W'(words[QH_AT+2*N_ANT*i+2*r+1]);
         end
-        model_y[t][i].re = IQ_W'(words[33+2*i]);
-        model_y[t][i].im = IQ_W'(words[34+2*i]);
-        model_z[t][i].re = Z_W'(words[41+2*i]);
-        model_z[t][i].im = Z_W'(words[42+2*i]);
+        model_y[t][i].re = IQ_W'(words[Y_AT+2*i]);
+        model_y[t][i].im = IQ_W'(words[Y_AT+2*i+1]);
+        model_z[t][i].re = Z_W'(words[Z_AT+2*i]);
+        model_z[t][i].im = Z_W'(words[Z_AT+2*i+1]);
       end
-      model_zsat[t] = 1'(words[49]);
+      model_zsat[t] = 1'(words[SAT_AT]);
     end
     $fclose(fd);
     return (model_count > 0) && (model_count <= TONE_MAX);
@@ -222,10 +234,8 @@ module tb_rotate #(
     bound[1] = bound[0] + 1;
     bound[3] = bound[2] - 1;
     unsaturated_only = 1'($urandom);
-    for (int i = 0; i < ANT_MAX; i++) begin
-      for (int r = 0; r < ANT_MAX; r++) begin
-        packet_qh[n][t][i][r] = '0;
-      end
+    packet_qh[n][t] = '0;
+    for (int i = 0; i < ANT_W; i++) begin
       packet_target[n][t][i] = unsaturated_only ? bound[2*$urandom_range(1)] :
           bound[$urandom_range(3)];
     end
@@ -237,21 +247,31 @@ module tb_rotate #(
 
   // Fill packet n with random settings and store contents
   task automatic make_packet(input int n, input int tones, input int symbols, input int kcode);
-    int perm[ANT_MAX];
+    int perm[];
+    perm                        = new[ANT_W];
     packets[n].tones            = tones;
     packets[n].symbols          = symbols;
     packets[n].bank             = bank_base ^ 1'(n);
     packets[n].ctx              = ctx_der_t'({$urandom, $urandom, $urandom, $urandom});
-    packets[n].ctx.cfg.nstreams = 3'($urandom_range(N_ANT, 1));
+    packets[n].ctx.cfg.nstreams = STREAMS_W'($urandom_range(N_ANT, 1));
     packets[n].ctx.cfg.kmode    = kmode_e'(kcode);
+
+    // The four words above leave the constellations of streams 5 to 7 at zero
+    if (N_ANT > 4) begin
+      for (int j = 0; j < ANT_MAX; j++) begin
+        packets[n].ctx.cfg.qam[j] = qam_e'($urandom_range(3));
+      end
+    end
     for (int t = 0; t < tones; t++) begin
-      for (int i = 0; i < ANT_MAX; i++) begin
+      packet_meta[n][t] = '0;
+      packet_qh[n][t]   = '0;
+      for (int i = 0; i < ANT_W; i++) begin
         perm[i] = i;
       end
       perm.shuffle();
-      for (int i = 0; i < ANT_MAX; i++) begin
-        packet_meta[n][t].perm[i] = 2'(perm[i]);
-        for (int r = 0; r < ANT_MAX; r++) begin
+      for (int i = 0; i < ANT_W; i++) begin
+        packet_meta[n][t].perm[i] = ANT_IDX_W'(perm[i]);
+        for (int r = 0; r < ANT_W; r++) begin
           packet_qh[n][t][i][r].re = random_value(data_mode);
           packet_qh[n][t][i][r].im = random_value(data_mode);
         end
@@ -427,7 +447,7 @@ module tb_rotate #(
     beat.first  = (index == 0);
     beat.last   = (index == packets[n].tones * packets[n].symbols - 1);
     beat.perr   = ($urandom_range(15) == 0);
-    for (int r = 0; r < ANT_MAX; r++) begin
+    for (int r = 0; r < ANT_W; r++) begin
       if (data_mode == 3) begin
         beat.y[r] = model_y[int'(beat.tone)][r];
       end else if (data_mode == 2) begin
@@ -470,7 +490,7 @@ module tb_rotate #(
       ingest_index  <= 0;
     end else begin
       // Expected admission
-      ready_expected = (outstanding < OUT_FIFO_DEPTH) && !model_pace &&
+      ready_expected = (outstanding < CREDITS) && !model_pace &&
                        (model_hold || (bank_state[model_bank] == BANK_READY));
       check(y_ready == ready_expected, $sformatf(
             "ready %0b, expected %0b (outstanding %0d, hold %0b, bank %0d state %0d)",
@@ -737,14 +757,14 @@ module tb_rotate #(
 
     // Every credit taken, then returned
     fifo_latency = 20;
-    stall_until = 600;
+    stall_until = 600 * CREDITS / 256;
     ready_pct = 50;
-    add_packet(64, 5, 1);
+    add_packet(64, 5 * CREDITS / 256, 1);
     add_packet(30, 2, 2);
     run_phase("credit exhaustion", 0);
     stall_until = 0;
-    check(outstanding_peak == OUT_FIFO_DEPTH, $sformatf(
-          "outstanding peak %0d, expected %0d", outstanding_peak, OUT_FIFO_DEPTH));
+    check(outstanding_peak == CREDITS, $sformatf(
+          "outstanding peak %0d, expected %0d", outstanding_peak, CREDITS));
 
     // Full-scale values at the extreme exponents
     ready_pct = 100;
@@ -758,8 +778,9 @@ module tb_rotate #(
     data_mode = 0;
 
     // The bit-true model's own vectors
-    if ($value$plusargs("vecdir=%s", vecdir) && (N_ANT == ANT_MAX)) begin
-      check(load_model({vecdir, "/rotate_vectors.txt"}), $sformatf("model vectors in %s", vecdir));
+    if ($value$plusargs("vecdir=%s", vecdir) && ((N_ANT == 4) || (N_ANT == 8))) begin
+      check(load_model($sformatf("%s/rotate_vectors_%0d.txt", vecdir, N_ANT)), $sformatf(
+            "model vectors in %s", vecdir));
       if (model_count > 0) begin
         data_mode = 3;
         add_packet(model_count, 1, 1);

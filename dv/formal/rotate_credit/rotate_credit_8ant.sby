@@ -1,0 +1,15 @@
+# Rotator credits against the eight-antenna output FIFO depth of 512, unbounded
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -G N_ANT=8 --top fv_rotate_credit ank_pkg.sv ank_rotate.sv fv_rotate_credit.sv
+prep -top fv_rotate_credit
+
+[files]
+rtl/ank_pkg.sv
+rtl/ank_rotate.sv
+dv/formal/rotate_credit/fv_rotate_credit.sv

@@ -1,0 +1,10 @@
+rtl/ank_pkg.sv
+-f rtl/macros.f
+rtl/ank_ram_sp_macro.sv
+rtl/ank_ram_sp.sv
+rtl/ank_rstore.sv
+rtl/ank_rotate.sv
+dv/formal/rotate_credit/rotate_credit_sva.sv
+dv/formal/rotate_credit/rotate_credit_bind.sv
+dv/unit/rotate/tb_rotate.sv
+dv/unit/rotate_eight/tb_rotate_eight.sv
