@@ -59,6 +59,19 @@ module ank_rstore
   localparam int unsigned META_WORD_W = meta_w(N_ANT);
   localparam int unsigned META_TAIL_W = EXP_W + 1;
 
+  // Streams of the build's context; the fields above are zero in a smaller build
+  localparam int unsigned NSTREAMS_W = $clog2(META_ENTRIES + 1);
+
+  function automatic ctx_der_t ctx_cut(ctx_der_t ctx);
+    ctx_der_t cut;
+    cut              = ctx;
+    cut.cfg.nstreams = STREAMS_W'(ctx.cfg.nstreams[NSTREAMS_W-1:0]);
+    for (int j = META_ENTRIES; j < ANT_MAX; j++) begin
+      cut.cfg.qam[j] = QAM4;
+    end
+    return cut;
+  endfunction
+
   function automatic logic [META_WORD_W-1:0] meta_pack(meta_t meta);
     logic [META_WORD_W-1:0] word;
     word = '0;
@@ -111,7 +124,7 @@ module ank_rstore
       state_r <= state_nxt;
       for (int b = 0; b < BANKS; b++) begin
         if (i_claim && (i_claim_bank == 1'(b)) && (state_r[b] == BANK_FREE)) begin
-          ctx_r[b] <= i_claim_ctx;
+          ctx_r[b] <= ctx_cut(i_claim_ctx);
         end
       end
     end

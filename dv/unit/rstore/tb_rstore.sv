@@ -120,6 +120,19 @@ module tb_rstore #(
     return kept;
   endfunction
 
+  // A bank keeps the stream count and constellations of up to ANT_W streams
+  function automatic ctx_der_t ctx_kept(input ctx_der_t value);
+    ctx_der_t kept;
+    kept = value;
+    if (ANT_W < 8) begin
+      kept.cfg.nstreams[STREAMS_W-1] = 1'b0;
+    end
+    for (int j = ANT_W; j < ANT_MAX; j++) begin
+      kept.cfg.qam[j] = QAM4;
+    end
+    return kept;
+  endfunction
+
   // Coverage of the corners
   int write_beside_read = 0;
   int take_with_read = 0;
@@ -213,7 +226,7 @@ module tb_rstore #(
       end
       if (claim && (model_state[claim_bank] == BANK_FREE)) begin
         model_state[claim_bank] = BANK_FILLING;
-        model_ctx[claim_bank]   = claim_ctx;
+        model_ctx[claim_bank]   = ctx_kept(claim_ctx);
       end
       if (done && (model_state[done_bank] == BANK_FILLING)) begin
         model_state[done_bank] = BANK_READY;
