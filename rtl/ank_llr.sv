@@ -51,7 +51,8 @@ module ank_llr
   // Metric widths
   localparam int unsigned SSQ_W = 9;
   localparam int unsigned TERM_W = REG_X_W + SSQ_W;
-  localparam int unsigned MMSE_W = TERM_W + 2;
+  // Up to four pairs need two carry bits, eight need three
+  localparam int unsigned MMSE_W = TERM_W + ((N_ANT > 4) ? 3 : 2);
   localparam int unsigned PEDC_SUM_W = MMSE_W + 2;
   localparam int unsigned DIFF_W = PEDC_W + 1;
   localparam int signed PEDC_MIN = -(2 ** (PEDC_W - 1));
@@ -67,7 +68,7 @@ module ank_llr
     logic [SYMBOL_W-1:0]          symbol;
     logic                         last;
     kmode_e                       kmode;
-    logic [2:0]                   nstreams;
+    logic [STREAMS_W-1:0]         nstreams;
     qam_e [ANT_MAX-1:0]           qam;
     llr_std_e                     llr_std;
     logic [CLIP_W-1:0]            clip;
@@ -165,37 +166,37 @@ module ank_llr
   // Stage 1: context, pair map, coarse noise shift, lane labels
   /* verilator lint_off UNUSEDSIGNAL */
   // Sizes, thresholds and the square root of N0 are for the front end
-  ctx_der_t                                     ctx;
+  ctx_der_t                                       ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [        PAIRS-1:0]              pair_active;
-  logic        [        PAIRS-1:0][        1:0] pair_stream;
-  qam_e        [        PAIRS-1:0]              pair_qam;
-  logic signed [   X2_SHIFT_W+1:0]              x2_shift;
-  logic        [   X2_SHIFT_W-1:0]              x2_shift_clamped;
-  logic        [      X2_SPAN-1:0]              x2_coarse;
-  logic signed [SCALE_SHIFT_W+3:0]              scale_shift;
-  logic                                         lane_ped_sat;
-  vec_info_t                                    info_nxt;
-  logic        [        PAIRS-1:0][X2_KEEP-1:0] x2_low_nxt;
-  logic        [        PAIRS-1:0]              x2_sticky_nxt;
-  lane_ssq_t   [   USED_LANES-1:0]              ssq_nxt;
-  lane_label_t [   USED_LANES-1:0]              label_nxt;
+  logic        [        PAIRS-1:0]                pair_active;
+  logic        [        PAIRS-1:0][ANT_IDX_W-1:0] pair_stream;
+  qam_e        [        PAIRS-1:0]                pair_qam;
+  logic signed [   X2_SHIFT_W+1:0]                x2_shift;
+  logic        [   X2_SHIFT_W-1:0]                x2_shift_clamped;
+  logic        [      X2_SPAN-1:0]                x2_coarse;
+  logic signed [SCALE_SHIFT_W+3:0]                scale_shift;
+  logic                                           lane_ped_sat;
+  vec_info_t                                      info_nxt;
+  logic        [        PAIRS-1:0][  X2_KEEP-1:0] x2_low_nxt;
+  logic        [        PAIRS-1:0]                x2_sticky_nxt;
+  lane_ssq_t   [   USED_LANES-1:0]                ssq_nxt;
+  lane_label_t [   USED_LANES-1:0]                label_nxt;
 
   always_comb begin
     ctx      = i_bank_ctx[sb_in.bank];
     info_nxt = '0;
 
     for (int pair = 0; pair < PAIRS; pair++) begin
-      logic [1:0] row;
-      row               = 2'(sb_in.nstreams - 3'(pair + 1));
+      logic [ANT_IDX_W-1:0] row;
+      row               = ANT_IDX_W'(sb_in.nstreams - STREAMS_W'(pair + 1));
       pair_active[pair] = (pair < int'(sb_in.nstreams)) && (pair < N_ANT);
-      pair_stream[pair] = pair_active[pair] ? sb_in.meta.perm[row] : 2'd0;
+      pair_stream[pair] = pair_active[pair] ? sb_in.meta.perm[row] : '0;
       pair_qam[pair]    = qam_limit(ctx.cfg.qam[pair_stream[pair]], QAM_MAX);
     end
 
     for (int stream = 0; stream < N_ANT; stream++) begin
       for (int pair = 0; pair < PAIRS; pair++) begin
-        if (pair_active[pair] && (pair_stream[pair] == 2'(stream))) begin
+        if (pair_active[pair] && (pair_stream[pair] == ANT_IDX_W'(stream))) begin
           info_nxt.stream_active[stream] = 1'b1;
           info_nxt.stream_pair[stream]   = PAIR_W'(pair);
         end

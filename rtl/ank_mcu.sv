@@ -114,7 +114,7 @@ module ank_mcu
 
   // Row decode
   logic                                    pass;
-  logic        [           1:0]            row;
+  logic        [ ANT_IDX_W-1:0]            row;
   // Only first stages read z, and only those past the root multiply by
   // decided symbols
   /* verilator lint_off UNUSEDSIGNAL */
@@ -124,19 +124,19 @@ module ank_mcu
   logic        [     LANES-1:0][B_MAX-1:0] want;
 
   always_comb begin
-    pass  = sb_in.nstreams < 3'(PAIR);
-    row   = 2'(sb_in.nstreams - 3'(PAIR));
+    pass  = sb_in.nstreams < STREAMS_W'(PAIR);
+    row   = ANT_IDX_W'(sb_in.nstreams - STREAMS_W'(PAIR));
     // A row above ROW_TOP would need more streams than the build has
     z_row = '0;
     for (int m = 0; m <= ROW_TOP; m++) begin
-      if (!pass && (row == 2'(m))) begin
+      if (!pass && (row == ANT_IDX_W'(m))) begin
         z_row = sb_in.z[m];
       end
     end
     qam_below = '0;
     for (int k = 1; k < ANT_MAX; k++) begin
       if (PAIR > k) begin
-        qam_below[k-1] = sb_in.row_qam[2'(row+2'(k))];
+        qam_below[k-1] = sb_in.row_qam[ANT_IDX_W'(row+ANT_IDX_W'(k))];
       end
     end
   end
@@ -406,7 +406,7 @@ module ank_mcu
 
   assign kmode_legal = i_sb.kmode inside {KMODE_4, KMODE_8, KMODE_16};
   assign kmode_ok = kmode_legal && (k_value(i_sb.kmode) <= KMAX);
-  assign nstreams_ok = (i_sb.nstreams >= 3'd1) && (i_sb.nstreams <= 3'(N_ANT));
+  assign nstreams_ok = (i_sb.nstreams >= STREAMS_W'(1)) && (i_sb.nstreams <= STREAMS_W'(N_ANT));
 
   // The input cut relies on every row in use holding a constellation of the build
   logic qam_ok;

@@ -118,4 +118,30 @@ module ank_mcu_u
     o_im  <= u_im;
   end
 
+`ifndef SYNTHESIS
+  // uc in U_W bits is exact because every R row of the QRD is bounded by the
+  // Frobenius norm of the normalized matrix; random R slices can break that
+  localparam int unsigned WIDE_W = U_W + 4;
+
+  logic signed [WIDE_W-1:0] wide_re;
+  logic signed [WIDE_W-1:0] wide_im;
+
+  always_comb begin
+    wide_re = WIDE_W'(z_r2.re);
+    wide_im = WIDE_W'(z_r2.im);
+    if (PAIR > 1) begin
+      for (int k = 0; k < TERMS; k++) begin
+        wide_re = wide_re - WIDE_W'(prod_re_r[k]);
+        wide_im = wide_im - WIDE_W'(prod_im_r[k]);
+      end
+    end
+  end
+
+  a_u_range :
+  assert property (@(posedge i_clk) !$isunknown(
+      {wide_re, wide_im}
+  ) |-> (wide_re == WIDE_W'(u_re)) && (wide_im == WIDE_W'(u_im)))
+  else $error("ank_mcu_u: uc (%0d, %0d) beyond %0d bits", wide_re, wide_im, U_W);
+`endif
+
 endmodule

@@ -9,9 +9,11 @@
 module ank_out
   import ank_pkg::*;
 #(
-    parameter int unsigned N_ANT      = 4,
-    parameter int unsigned QAM_MAX    = 3,
-    parameter int unsigned FIFO_DEPTH = OUT_FIFO_DEPTH
+    parameter  int unsigned N_ANT      = 4,
+    parameter  int unsigned QAM_MAX    = 3,
+    parameter  int unsigned FIFO_DEPTH = out_fifo_depth(N_ANT),
+    localparam int unsigned TDATA_W    = o_tdata_w(N_ANT),
+    localparam int unsigned TKEEP_W    = o_tkeep_w(N_ANT)
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -20,8 +22,8 @@ module ank_out
     input  llr_sb_t                  i_sb,
     output logic                     o_llr_tvalid,
     input  logic                     i_llr_tready,
-    output logic     [O_TDATA_W-1:0] o_llr_tdata,
-    output logic     [O_TKEEP_W-1:0] o_llr_tkeep,
+    output logic     [  TDATA_W-1:0] o_llr_tdata,
+    output logic     [  TKEEP_W-1:0] o_llr_tkeep,
     output logic     [O_TUSER_W-1:0] o_llr_tuser,
     output logic                     o_llr_tlast,
     output logic                     o_credit_return,
@@ -35,7 +37,7 @@ module ank_out
     output logic                     o_empty
 );
 
-  localparam int unsigned STREAM_BYTES = O_TDATA_W / 8 / ANT_MAX;
+  localparam int unsigned STREAM_BYTES = TDATA_W / 8 / ant_w(N_ANT);
   // Bytes of a stream that the build can fill, the only ones the FIFO holds
   localparam int unsigned USED_BYTES = llr_bytes(QAM_MAX);
   localparam int unsigned KEPT_BYTES = N_ANT * USED_BYTES;
@@ -44,8 +46,8 @@ module ank_out
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 3);
 
   typedef struct packed {
-    logic [O_TDATA_W-1:0]    tdata;
-    logic [O_TKEEP_W-1:0]    tkeep;
+    logic [TDATA_W-1:0]      tdata;
+    logic [TKEEP_W-1:0]      tkeep;
     logic [TUSER_USED_W-1:0] tuser;
     logic                    tlast;
   } beat_t;

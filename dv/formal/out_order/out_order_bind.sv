@@ -1,5 +1,9 @@
 // Ordering and release properties on every output unit
-bind ank_out out_order_sva u_out_order_sva (
+bind ank_out out_order_sva #(
+    .DEPTH  (FIFO_DEPTH),
+    .TDATA_W(TDATA_W),
+    .TKEEP_W(TKEEP_W)
+) u_out_order_sva (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_valid        (i_valid),

@@ -2,7 +2,9 @@
 module out_order_sva
   import ank_pkg::*;
 #(
-    parameter int unsigned DEPTH = OUT_FIFO_DEPTH
+    parameter int unsigned DEPTH   = OUT_FIFO_DEPTH,
+    parameter int unsigned TDATA_W = O_TDATA_W,
+    parameter int unsigned TKEEP_W = O_TKEEP_W
 ) (
     input logic                    i_clk,
     input logic                    i_rst_n,
@@ -11,12 +13,12 @@ module out_order_sva
     /* verilator lint_off UNUSEDSIGNAL */
     input llr_sb_t                 i_sb,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    [O_TDATA_W-1:0] i_tdata_in,
-    input logic    [O_TKEEP_W-1:0] i_tkeep_in,
+    input logic    [  TDATA_W-1:0] i_tdata_in,
+    input logic    [  TKEEP_W-1:0] i_tkeep_in,
     input logic                    i_tvalid,
     input logic                    i_tready,
-    input logic    [O_TDATA_W-1:0] i_tdata,
-    input logic    [O_TKEEP_W-1:0] i_tkeep,
+    input logic    [  TDATA_W-1:0] i_tdata,
+    input logic    [  TKEEP_W-1:0] i_tkeep,
     input logic    [O_TUSER_W-1:0] i_tuser,
     input logic                    i_tlast,
     input logic                    i_credit_return,
@@ -28,8 +30,8 @@ module out_order_sva
   localparam int unsigned PRESENT_LAT = 3;
 
   typedef struct {
-    logic [O_TDATA_W-1:0] tdata;
-    logic [O_TKEEP_W-1:0] tkeep;
+    logic [TDATA_W-1:0]   tdata;
+    logic [TKEEP_W-1:0]   tkeep;
     logic [O_TUSER_W-1:0] tuser;
     logic                 tlast;
     longint unsigned      written;

@@ -11,6 +11,9 @@ PEDC_BITS = 24
 COL_SCALE_SQ = [32768, 6554, 1560, 386]
 K_OF_MODE = {0: 4, 1: 8, 2: 16}
 
+# Antennas of the bench, which sizes every stream list of the vector file
+N_ANT = 4
+
 # IEEE 802.11 OFDM PHY modulation mapping, bits b0.. of one dimension per level
 LABELS_80211 = {
     0: {-1: "0", 1: "1"},
@@ -106,7 +109,7 @@ def expected(ctx, vec):
 
     table = LABELS_38211 if ctx["std"] else LABELS_80211
     clip = ctx["clip"]
-    llr = [[[0] * 4 for _ in range(2)] for _ in range(4)]
+    llr = [[[0] * 4 for _ in range(2)] for _ in range(N_ANT)]
     any_clip = False
     for j in range(n):
         qam = ctx["qam"][j]
@@ -145,6 +148,7 @@ class Writer:
         self.stats = {"llr": 0, "clipped": 0, "zero": 0}
 
     def packet(self, nstreams, qam, n0, std, clip, kmode=1):
+        assert len(qam) == N_ANT, "one constellation per antenna"
         self.bank ^= 1
         ctx = {"nstreams": nstreams, "qam": list(qam), "n0": n0, "std": std,
                "clip": clip, "kmode": kmode}
@@ -161,7 +165,7 @@ class Writer:
         assert len(paths) <= k and all(0 <= p["ped"] <= PED_MAX for p in paths)
         lanes = 16 if k == 16 else 8
         full = list(paths) + [{"valid": 0, "ped": self.rng.randrange(1 << 20),
-                               "hist": [self.rng.randrange(16) for _ in range(8)]}
+                               "hist": [self.rng.randrange(16) for _ in range(2 * N_ANT)]}
                               for _ in range(lanes - len(paths))]
         vec = {"nstreams": ctx["nstreams"], "perm": perm, "e_t": e_t, "paths": full,
                "perr": flags[0], "zsat": flags[1], "rank": flags[2]}
@@ -172,9 +176,9 @@ class Writer:
             " ".join(str(x) for x in perm), e_t, flags[2], flags[1], flags[0], lanes))
         for p in full:
             hist = sum(h << (4 * s) for s, h in enumerate(p["hist"]))
-            self.lines.append("P %d %d %08x %d" % (p["valid"], p["ped"], hist,
+            self.lines.append("P %d %d %0*x %d" % (p["valid"], p["ped"], 2 * N_ANT, hist,
                                                    self.rng.randrange(1 << 24)))
-        flat = [llr[j][d][b] for j in range(4) for d in range(2) for b in range(4)]
+        flat = [llr[j][d][b] for j in range(N_ANT) for d in range(2) for b in range(4)]
         self.lines.append("E %s %s" % (" ".join(str(v) for v in flat),
                                        " ".join(str(f) for f in out_flags)))
         for j in range(ctx["nstreams"]):
@@ -196,12 +200,12 @@ class Writer:
 def random_perm(rng, n):
     active = list(range(n))
     rng.shuffle(active)
-    return active + list(range(n, 4))
+    return active + list(range(n, N_ANT))
 
 
 def random_path(rng, ctx, perm, ped):
     n = ctx["nstreams"]
-    hist = [0] * 8
+    hist = [0] * (2 * N_ANT)
     for m in range(n):
         p = n - m
         big_l = levels(ctx["qam"][perm[m]])
@@ -415,11 +419,132 @@ def case_reset(w, rng):
                  last=int(i == 11))
 
 
-def main():
+def case8_labels(w, rng):
+    for std in (0, 1):
+        for qam in range(4):
+            e_t, n0, unit = pick_scale(rng)
+            ctx = w.packet(8, [qam] * 8, n0, std, rng.randrange(60, 128))
+            for i in range(8):
+                perm = random_perm(rng, 8)
+                w.vector(random_list(rng, ctx, perm, 8, unit), perm, e_t, 1, last=int(i == 7))
+
+
+def case8_permuted(w, rng):
+    # distinct constellations per stream expose any mapping error
+    e_t, n0, unit = pick_scale(rng)
+    for n, qam in ((8, [0, 1, 2, 3, 3, 2, 1, 0]), (7, [3, 0, 2, 1, 0, 3, 1, 0]),
+                   (5, [1, 3, 0, 2, 3, 0, 0, 0])):
+        for std in (0, 1):
+            ctx = w.packet(n, qam, n0, std, 127)
+            for i in range(8):
+                perm = list(range(n - 1, -1, -1)) + list(range(n, 8)) if i < 2 \
+                    else random_perm(rng, n)
+                w.vector(random_list(rng, ctx, perm, 8, unit), perm, e_t, 1, last=int(i == 7))
+
+
+def case8_missing(w, rng):
+    # every path shares its levels on all but one stage, for each of the 16 stages
+    for qam in range(4):
+        e_t, n0, unit = pick_scale(rng)
+        ctx = w.packet(8, [qam, 3 - qam, qam, 1, 2, 3 - qam, 0, qam], n0, qam % 2, 100)
+        for i in range(16):
+            perm = random_perm(rng, 8)
+            base = random_path(rng, ctx, perm, 0)
+            paths = []
+            for ped in sorted(rng.randrange(0, 160 * unit) for _ in range(8)):
+                path = {"valid": 1, "ped": ped, "hist": list(base["hist"])}
+                row = 8 - (i // 2 + 1)
+                path["hist"][i] = rng.randrange(levels(ctx["qam"][perm[row]]))
+                paths.append(path)
+            w.vector(paths, perm, e_t, 1, last=int(i == 15))
+
+
+def case8_mmse(w, rng):
+    """Eight 256-QAM streams whose MMSE term T reaches past 2^39 on some paths,
+    the range that needs a third carry bit over four streams. e_t = 13 makes
+    X2 = N0 * COL_SCALE_SQ exactly. Such an N0 scales every metric difference
+    to below one LLR step, so these vectors check the saturated metrics and
+    the flags rather than the carry itself."""
+    for target in (1400, 1800, 2056, 2400, 3000, 3600):
+        n0 = -(-(1 << 39) // (target * COL_SCALE_SQ[3]))
+        ctx = w.packet(8, [3] * 8, n0, rng.randrange(2), 127)
+        for i in range(8):
+            perm = random_perm(rng, 8)
+            paths = []
+            for ped in sorted(rng.randrange(0, PED_MAX) for _ in range(8)):
+                hist = [rng.choice([0, 1, 2, 13, 14, 15]) for _ in range(16)]
+                paths.append({"valid": 1, "ped": ped, "hist": hist})
+            w.vector(paths, perm, 13, 1, last=int(i == 7))
+    # Paths whose sum of |s|^2 puts T just past 2^39, beside paths with other labels
+    for target in (2056, 2064, 2072):
+        n0 = -(-(1 << 39) // (target * COL_SCALE_SQ[3]))
+        ctx = w.packet(8, [3] * 8, n0, rng.randrange(2), 127)
+        for i in range(6):
+            perm = random_perm(rng, 8)
+            paths = []
+            for n, ped in enumerate(sorted(rng.randrange(0, 1 << 16) for _ in range(8))):
+                hist = exact_square_sum(rng, target) if n % 3 == i % 3 else \
+                    [rng.randrange(16) for _ in range(16)]
+                paths.append({"valid": 1, "ped": ped, "hist": hist})
+            w.vector(paths, perm, 13, 1, last=int(i == 5))
+    # X2 and PEDC saturated, PEDs at their maximum
+    ctx = w.packet(8, [3, 2, 3, 2, 1, 0, 3, 3], 0xFFFFFFFF, 0, 90)
+    for i in range(8):
+        perm = random_perm(rng, 8)
+        paths = random_list(rng, ctx, perm, 8, 1 << 13)
+        for p in paths[4 + i % 4:]:
+            p["ped"] = PED_MAX
+        w.vector(paths, perm, 29 - i % 3, 1, last=int(i == 7))
+    # exponent extremes at eight antennas
+    for n0, e_t in ((1, -3), (0xFFFFFFFF, -3), (1, 29), (0x8000, 29)):
+        ctx = w.packet(6, [1, 2, 3, 0, 3, 1, 2, 0], n0, rng.randrange(2), 77)
+        for i in range(4):
+            perm = random_perm(rng, 6)
+            w.vector(random_list(rng, ctx, perm, 8, 1 << rng.randrange(20)), perm, e_t, 1,
+                     last=int(i == 3))
+
+
+def exact_square_sum(rng, target):
+    """256-QAM levels of eight streams whose sI^2 + sQ^2 add up to target."""
+    pairs = [(i, q) for i in range(16) for q in range(16)]
+    while True:
+        hist = [rng.randrange(16) for _ in range(14)]
+        partial = sum((2 * h - 15) ** 2 for h in hist)
+        last = [p for p in pairs if (2 * p[0] - 15) ** 2 + (2 * p[1] - 15) ** 2 == target - partial]
+        if last:
+            return hist + list(rng.choice(last))
+
+
+def case8_mixed(w, rng, count):
+    for packet in range(count):
+        n = 1 + packet % 8
+        qam = [rng.randrange(4) for _ in range(8)]
+        e_t, n0, unit = pick_scale(rng)
+        if packet % 7 == 3:
+            n0 = 0
+        ctx = w.packet(n, qam, n0, rng.randrange(2), rng.randrange(1, 128))
+        for i in range(8):
+            kmode = rng.randrange(3)
+            k = K_OF_MODE[kmode]
+            perm = random_perm(rng, n)
+            valid = k if rng.random() < 0.8 else rng.randrange(1, k + 1)
+            flags = (rng.randrange(2), rng.randrange(2), rng.randrange(2))
+            if packet == count // 2 and i == 4:
+                w.reset(3)
+            w.vector(random_list(rng, ctx, perm, k, unit, valid), perm, e_t, kmode,
+                     last=int(i == 7), flags=flags)
+        if rng.random() < 0.3:
+            w.gap(rng.randrange(1, 12))
+
+
+def main(argv=None):
+    global N_ANT
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    args = parser.parse_args()
+    parser.add_argument("--n-ant", type=int, choices=(4, 8), default=4)
+    args = parser.parse_args(argv)
+    N_ANT = args.n_ant
 
     for qam in range(4):
         for level, bits in LABELS_80211[qam].items():
@@ -428,15 +553,22 @@ def main():
 
     rng = random.Random(args.seed)
     w = Writer(rng)
-    case_labels(w, rng)
-    case_permuted(w, rng)
-    case_missing(w, rng)
-    case_saturation(w, rng)
-    case_n0_zero(w, rng)
-    case_review(w, rng)
-    case_k16(w, rng)
-    case_reset(w, rng)
-    case_mixed(w, rng, 30)
+    if N_ANT == 4:
+        case_labels(w, rng)
+        case_permuted(w, rng)
+        case_missing(w, rng)
+        case_saturation(w, rng)
+        case_n0_zero(w, rng)
+        case_review(w, rng)
+        case_k16(w, rng)
+        case_reset(w, rng)
+        case_mixed(w, rng, 30)
+    else:
+        case8_labels(w, rng)
+        case8_permuted(w, rng)
+        case8_missing(w, rng)
+        case8_mmse(w, rng)
+        case8_mixed(w, rng, 48)
     w.lines.append("X")
 
     os.makedirs(args.out, exist_ok=True)

@@ -5,13 +5,16 @@
 // Bench state starts from its declared value and the reset task sets it again
 /* verilator lint_off UNUSEDSIGNAL */
 // Vector file fields are read as 32-bit integers
-module tb_llr;
+module tb_llr #(
+    parameter int unsigned N_ANT = 4
+);
   import ank_pkg::*;
 
   localparam int unsigned LLR_LAT = 8;
   localparam int unsigned SETTLE_CYCLES = 3;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
-  localparam int unsigned LLR_COUNT = ANT_MAX * 2 * BITS_PER_DIM_MAX;
+  localparam int unsigned LLR_COUNT = N_ANT * 2 * BITS_PER_DIM_MAX;
+  localparam int unsigned HIST_W = 2 * N_ANT * PAM_IDX_W;
   localparam int unsigned FLAG_COUNT = 5;
   localparam int unsigned NOISE_W = 2048;
 
@@ -27,7 +30,7 @@ module tb_llr;
   llr_sb_t        out_sb;
 
   ank_llr #(
-      .N_ANT(ANT_MAX)
+      .N_ANT(N_ANT)
   ) dut (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
@@ -103,7 +106,7 @@ module tb_llr;
               int want;
               seen = (d == 0) ? int'($signed(out_llr.llr_i[j][b])) :
                   int'($signed(out_llr.llr_q[j][b]));
-              want = exp.llr[j*8+d*4+b];
+              want = (j < N_ANT) ? exp.llr[j*8+d*4+b] : 0;
               if (seen != want) begin
                 ok = 1'b0;
                 diffs = {
@@ -164,37 +167,26 @@ module tb_llr;
   endtask
 
   task automatic read_ctx();
-    int bank, nstreams, q0, q1, q2, q3, kmode, n0, standard, clip, inv_mant, inv_exp, n0_zero, root;
+    int bank, nstreams, kmode, n0, standard, clip, inv_mant, inv_exp, n0_zero, root;
+    int qam[N_ANT];
     ctx_der_t ctx;
+    void'($fscanf(fd, "%d %d", bank, nstreams));
+    for (int j = 0; j < N_ANT; j++) void'($fscanf(fd, "%d", qam[j]));
     void'($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-        bank,
-        nstreams,
-        q0,
-        q1,
-        q2,
-        q3,
-        kmode,
-        n0,
-        standard,
-        clip,
-        inv_mant,
-        inv_exp,
-        n0_zero,
-        root
+        fd, "%d %d %d %d %d %d %d %d", kmode, n0, standard, clip, inv_mant, inv_exp, n0_zero, root
     ));
     ctx              = $bits(ctx_der_t)'(noise());
-    ctx.cfg.nstreams = 3'(nstreams);
-    ctx.cfg.qam      = {qam_e'(q3), qam_e'(q2), qam_e'(q1), qam_e'(q0)};
-    ctx.cfg.kmode    = kmode_e'(kmode);
-    ctx.cfg.n0       = 32'(n0);
-    ctx.cfg.llr_std  = llr_std_e'(standard);
-    ctx.cfg.clip     = 7'(clip);
-    ctx.sqrt_n0      = 16'(root);
-    ctx.inv_mant     = 16'(inv_mant);
-    ctx.inv_exp      = 6'(inv_exp);
-    ctx.n0_zero      = 1'(n0_zero);
+    ctx.cfg.nstreams = STREAMS_W'(nstreams);
+    ctx.cfg.qam      = '0;
+    for (int j = 0; j < N_ANT; j++) ctx.cfg.qam[j] = qam_e'(qam[j]);
+    ctx.cfg.kmode   = kmode_e'(kmode);
+    ctx.cfg.n0      = 32'(n0);
+    ctx.cfg.llr_std = llr_std_e'(standard);
+    ctx.cfg.clip    = 7'(clip);
+    ctx.sqrt_n0     = 16'(root);
+    ctx.inv_mant    = 16'(inv_mant);
+    ctx.inv_exp     = 6'(inv_exp);
+    ctx.n0_zero     = 1'(n0_zero);
     // a bank's context is only rewritten once its vectors have left
     while (in_flight[bank] != 0) idle();
     bank_ctx[bank] <= ctx;
@@ -205,38 +197,24 @@ module tb_llr;
   endtask
 
   task automatic read_vector();
-    int tone, symbol, last, nstreams, kmode, p0, p1, p2, p3, e_t, rank, zsat, perr, lanes;
+    int tone, symbol, last, nstreams, kmode, e_t, rank, zsat, perr, lanes;
+    int perm[N_ANT];
     int valid, ped, upend;
-    logic [31:0] hist;
+    logic [HIST_W-1:0] hist;
     vec_sb_t sb;
     list_t halves[2];
     expect_t exp;
-    void'($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-        tone,
-        symbol,
-        last,
-        nstreams,
-        kmode,
-        p0,
-        p1,
-        p2,
-        p3,
-        e_t,
-        rank,
-        zsat,
-        perr,
-        lanes
-    ));
-    sb               = $bits(vec_sb_t)'(noise());
-    sb.bank          = 1'(bank_now);
-    sb.tone          = 10'(tone);
-    sb.symbol        = 12'(symbol);
-    sb.last          = 1'(last);
-    sb.nstreams      = 3'(nstreams);
-    sb.kmode         = kmode_e'(kmode);
-    sb.meta.perm     = {2'(p3), 2'(p2), 2'(p1), 2'(p0)};
+    void'($fscanf(fd, "%d %d %d %d %d", tone, symbol, last, nstreams, kmode));
+    for (int m = 0; m < N_ANT; m++) void'($fscanf(fd, "%d", perm[m]));
+    void'($fscanf(fd, "%d %d %d %d %d", e_t, rank, zsat, perr, lanes));
+    sb          = $bits(vec_sb_t)'(noise());
+    sb.bank     = 1'(bank_now);
+    sb.tone     = 10'(tone);
+    sb.symbol   = 12'(symbol);
+    sb.last     = 1'(last);
+    sb.nstreams = STREAMS_W'(nstreams);
+    sb.kmode    = kmode_e'(kmode);
+    for (int m = 0; m < N_ANT; m++) sb.meta.perm[m] = ANT_IDX_W'(perm[m]);
     sb.meta.e_t      = 6'(e_t);
     sb.meta.rank_def = 1'(rank);
     sb.zsat          = 1'(zsat);

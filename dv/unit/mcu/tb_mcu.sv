@@ -319,8 +319,8 @@ module tb_mcu #(
       sb.row_qam[m]   = QAM4;
       sb.meta.perm[m] = '0;
     end
-    if (N_ANT <= 2) begin
-      for (int m = 0; m < N_ANT; m++) sb.meta.perm[m][1] = 1'b0;
+    for (int m = 0; m < N_ANT; m++) begin
+      sb.meta.perm[m] = sb.meta.perm[m] & ANT_IDX_W'((1 << perm_bits(N_ANT)) - 1);
     end
     return sb;
   endfunction
@@ -454,7 +454,7 @@ module tb_mcu #(
   function automatic vec_sb_t random_sb();
     vec_sb_t sb;
     for (int n = 0; n < $bits(vec_sb_t); n += 32) sb[n+:32] = $urandom;
-    sb.nstreams = 3'($urandom_range(1, N_ANT));
+    sb.nstreams = STREAMS_W'($urandom_range(1, N_ANT));
     sb.kmode = kmode_e'($urandom_range(0, KMODE_TOP));
     for (int m = 0; m < ANT_MAX; m++) begin
       sb.row_qam[m] = qam_e'($urandom_range(0, QAM_MAX));
@@ -568,7 +568,7 @@ module tb_mcu #(
         r_slice_t slice;
         int pick;
         sb = random_sb();
-        sb.nstreams = 3'(N_ANT);
+        sb.nstreams = STREAMS_W'(N_ANT);
         sb.kmode = kmode_e'((first / LANES) % (KMODE_TOP + 1));
         for (int m = 0; m < ANT_MAX; m++) sb.row_qam[m] = qam_e'(q);
         list = full_list(random_list(sb));
@@ -609,7 +609,7 @@ module tb_mcu #(
       list_t list;
       r_slice_t slice;
       sb = random_sb();
-      sb.nstreams = 3'(N_ANT);
+      sb.nstreams = STREAMS_W'(N_ANT);
       sb.kmode = (KMAX >= 8) ? KMODE_8 : KMODE_4;
       list = full_list(random_list(sb));
       slice = random_slice();
@@ -640,7 +640,7 @@ module tb_mcu #(
       vec_sb_t sb;
       list_t   list;
       sb = random_sb();
-      sb.nstreams = 3'(1 + n % N_ANT);
+      sb.nstreams = STREAMS_W'(1 + n % N_ANT);
       sb.kmode = kmode_e'((n / 4) % (KMODE_TOP + 1));
       for (int m = 0; m < ANT_MAX; m++) sb.row_qam[m] = qam_e'((n / 12 + m) % (QAM_MAX + 1));
       list = full_list(random_list(sb));

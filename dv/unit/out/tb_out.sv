@@ -17,6 +17,11 @@ module tb_out #(
   localparam int unsigned FALL_THROUGH = 3;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned STREAM_BYTES = 8;
+  localparam int unsigned TDATA_W = o_tdata_w(N_ANT);
+  localparam int unsigned TKEEP_W = o_tkeep_w(N_ANT);
+  localparam int unsigned DEPTH = out_fifo_depth(N_ANT);
+  // Vectors offered during the long stall, more than the FIFO holds
+  localparam int unsigned STALL_SEND = DEPTH + 144;
 
   logic                     clk;
   logic                     rst_n;
@@ -25,8 +30,8 @@ module tb_out #(
   llr_sb_t                  in_sb;
   logic                     tvalid;
   logic                     tready;
-  logic     [O_TDATA_W-1:0] tdata;
-  logic     [O_TKEEP_W-1:0] tkeep;
+  logic     [  TDATA_W-1:0] tdata;
+  logic     [  TKEEP_W-1:0] tkeep;
   logic     [O_TUSER_W-1:0] tuser;
   logic                     tlast;
   logic                     credit_return;
@@ -69,8 +74,8 @@ module tb_out #(
   always #1 clk = !clk;
 
   typedef struct {
-    logic [O_TDATA_W-1:0] tdata;
-    logic [O_TKEEP_W-1:0] tkeep;
+    logic [TDATA_W-1:0]   tdata;
+    logic [TKEEP_W-1:0]   tkeep;
     logic [O_TUSER_W-1:0] tuser;
     logic                 tlast;
   } beat_t;
@@ -142,18 +147,19 @@ module tb_out #(
   bit          pattern = 1'b0;
   int          pattern_qam = 0;
   int          pattern_std = 0;
+  int          pattern_streams = N_ANT;
   bit          inject_now = 1'b0;
-  int          credits = OUT_FIFO_DEPTH;
+  int          credits = DEPTH;
   int          tone_next = 0;
   int          packet_left = 5;
   bit          bank_next = 1'b0;
-  vec_t        pipe                     [$];
+  vec_t        pipe                    [$];
 
   // Scoreboard state
   longint      cycle = 0;
-  beat_t       expected                 [$];
-  longint      write_cycle              [$];
-  bit          release_banks            [$];
+  beat_t       expected                [$];
+  longint      write_cycle             [$];
+  bit          release_banks           [$];
   int          count_hs = 0;
   int          count_last = 0;
   int          count_stall = 0;
@@ -173,10 +179,16 @@ module tb_out #(
   longint      last_out = -1;
   int          out_in_window = 0;
 
+  function automatic llr_vec_t random_llr();
+    llr_vec_t llr;
+    for (int n = 0; n < $bits(llr_vec_t); n += 32) llr[n+:32] = $urandom;
+    return llr;
+  endfunction
+
   // A smaller build has no LLRs and no constellation beyond its own, which
   // the LLR unit drives with zero
   function automatic vec_t build_vector(vec_t v);
-    if (int'(v.sb.nstreams) > N_ANT) v.sb.nstreams = 3'(N_ANT);
+    if (int'(v.sb.nstreams) > N_ANT) v.sb.nstreams = STREAMS_W'(N_ANT);
     for (int j = 0; j < ANT_MAX; j++) begin
       if (j >= N_ANT) begin
         v.sb.qam[j]    = QAM4;
@@ -195,18 +207,18 @@ module tb_out #(
 
   function automatic vec_t random_vector();
     vec_t v;
-    v.llr = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    v.llr = random_llr();
     v.sb.bank = bank_next;
     v.sb.tone = 10'(tone_next);
     v.sb.symbol = 12'($urandom);
-    v.sb.nstreams = 3'($urandom_range(N_ANT, 1));
-    v.sb.qam = 8'($urandom);
+    v.sb.nstreams = STREAMS_W'($urandom_range(N_ANT, 1));
+    v.sb.qam = $bits(v.sb.qam)'($urandom);
     v.sb.llr_std = llr_std_e'($urandom_range(1));
     v.sb.flags = 5'($urandom);
     v.sb.last = 1'b0;
     if (pattern) begin
-      v.sb.nstreams = 3'(N_ANT);
-      v.sb.qam      = {4{qam_e'(pattern_qam)}};
+      v.sb.nstreams = STREAMS_W'(pattern_streams);
+      v.sb.qam      = {ANT_MAX{qam_e'(pattern_qam)}};
       v.sb.llr_std  = llr_std_e'(pattern_std);
       for (int j = 0; j < ANT_MAX; j++) begin
         for (int b = 0; b < BITS_PER_DIM_MAX; b++) begin
@@ -345,7 +357,7 @@ module tb_out #(
 
     // Source: admission against credits, then the modelled pipeline
     in_valid <= 1'b0;
-    in_llr   <= {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    in_llr   <= random_llr();
     in_sb    <= llr_sb_t'($urandom);
     if (rst_n && !in_reset) begin
       if (inject_now && credits > 0) begin
@@ -394,7 +406,7 @@ module tb_out #(
     release_banks.delete();
     pipe.delete();
     to_send          = 0;
-    credits          = OUT_FIFO_DEPTH;
+    credits          = DEPTH;
     count_hs         = 0;
     count_last       = 0;
     count_stall      = 0;
@@ -418,7 +430,7 @@ module tb_out #(
     check(seen_stall == count_stall, "stall_cycle count");
     check(seen_ped_sat == count_ped_sat && seen_clip == count_clip, "ped_sat and llr_clip counts");
     check(release_banks.size() == 0, "last vectors without release");
-    check(credits == OUT_FIFO_DEPTH, $sformatf("%0d credits back of %0d", credits, OUT_FIFO_DEPTH));
+    check(credits == DEPTH, $sformatf("%0d credits back of %0d", credits, DEPTH));
   endtask
 
   initial begin
@@ -441,11 +453,22 @@ module tb_out #(
 
     // Byte order and tkeep of every constellation in both standards
     pattern = 1'b1;
+    pattern_streams = N_ANT;
     for (int standard = 0; standard < 2; standard++) begin
       for (int qam = 0; qam <= QAM_MAX; qam++) begin
         pattern_std = standard;
         pattern_qam = qam;
         phase(4, 100, READY_RANDOM, 70);
+      end
+    end
+
+    // tkeep of every stream count with every constellation
+    for (int streams = 1; streams <= N_ANT; streams++) begin
+      for (int qam = 0; qam <= QAM_MAX; qam++) begin
+        pattern_streams = streams;
+        pattern_std     = (streams + qam) % 2;
+        pattern_qam     = qam;
+        phase(2, 100, READY_RANDOM, 70);
       end
     end
     pattern = 1'b0;
@@ -458,18 +481,17 @@ module tb_out #(
     // Long stall: the FIFO fills to exactly the credit count, then drains at full rate
     ready_mode   = READY_LOW;
     send_percent = 100;
-    to_send      = 400;
-    repeat (OUT_FIFO_DEPTH + PIPE_LAT + 50) @(posedge clk);
-    check(credits == 0 && to_send == 400 - OUT_FIFO_DEPTH && pipe.size() == 0, $sformatf(
-          "stalled: %0d credits left, %0d admitted", credits, 400 - to_send));
-    check(write_cycle.size() == OUT_FIFO_DEPTH, $sformatf(
-          "FIFO holds %0d of %0d", write_cycle.size(), OUT_FIFO_DEPTH));
+    to_send      = STALL_SEND;
+    repeat (DEPTH + PIPE_LAT + 50) @(posedge clk);
+    check(credits == 0 && to_send == STALL_SEND - DEPTH && pipe.size() == 0, $sformatf(
+          "stalled: %0d credits left, %0d admitted", credits, STALL_SEND - to_send));
+    check(write_cycle.size() == DEPTH, $sformatf("FIFO holds %0d of %0d", write_cycle.size(), DEPTH
+          ));
     first_out     = -1;
     out_in_window = 0;
     ready_mode    = READY_HIGH;
-    while (out_in_window < OUT_FIFO_DEPTH) @(posedge clk);
-    check(out_in_window == OUT_FIFO_DEPTH && last_out - first_out == longint'(OUT_FIFO_DEPTH) - 1,
-          $sformatf(
+    while (out_in_window < DEPTH) @(posedge clk);
+    check(out_in_window == DEPTH && last_out - first_out == longint'(DEPTH) - 1, $sformatf(
           "release after stall: %0d beats over %0d clocks", out_in_window, last_out - first_out + 1
           ));
     wait_drained();
