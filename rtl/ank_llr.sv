@@ -38,6 +38,10 @@ module ank_llr
   localparam int unsigned QAM_CODES = QAM_MAX + 1;
   localparam int unsigned PAIR_W = perm_bits(N_ANT);
   localparam int unsigned CODE_W = (QAM_CODES > 2) ? $clog2(QAM_CODES) : 1;
+  // Stream count and row widths of the build, three and two bits up to four
+  // antennas as before the eight-antenna package
+  localparam int unsigned COUNT_W = (N_ANT > 4) ? STREAMS_W : 3;
+  localparam int unsigned ROW_W = (N_ANT > 4) ? ANT_IDX_W : 2;
 
   // Noise term widths
   localparam int unsigned NOISE_W = N0_W + 16;
@@ -159,7 +163,11 @@ module ank_llr
   /* verilator lint_on UNUSEDSIGNAL */
   logic    half_in;
 
-  assign sb_in   = sb_limit(i_sb, N_ANT, QAM_MAX, KMAX);
+  always_comb begin
+    sb_in          = sb_limit(i_sb, N_ANT, QAM_MAX, KMAX);
+    sb_in.nstreams = STREAMS_W'(i_sb.nstreams[COUNT_W-1:0]);
+  end
+
   assign list_in = list_limit(i_list, N_ANT, QAM_MAX, KMAX);
   assign half_in = TWO_HALVES && i_half;
 
@@ -187,8 +195,8 @@ module ank_llr
     info_nxt = '0;
 
     for (int pair = 0; pair < PAIRS; pair++) begin
-      logic [ANT_IDX_W-1:0] row;
-      row               = ANT_IDX_W'(sb_in.nstreams - STREAMS_W'(pair + 1));
+      logic [ROW_W-1:0] row;
+      row               = ROW_W'(sb_in.nstreams - STREAMS_W'(pair + 1));
       pair_active[pair] = (pair < int'(sb_in.nstreams)) && (pair < N_ANT);
       pair_stream[pair] = pair_active[pair] ? sb_in.meta.perm[row] : '0;
       pair_qam[pair]    = qam_limit(ctx.cfg.qam[pair_stream[pair]], QAM_MAX);

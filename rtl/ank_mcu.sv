@@ -40,6 +40,10 @@ module ank_mcu
   localparam int unsigned MAG_W = (QAM_MAX > 1) ? QAM_MAX : 1;
   // Rows of this stage pair are 0 .. N_ANT - PAIR
   localparam int unsigned ROW_TOP = N_ANT - PAIR;
+  // Stream count and row widths of the build, three and two bits up to four
+  // antennas as before the eight-antenna package
+  localparam int unsigned COUNT_W = (N_ANT > 4) ? STREAMS_W : 3;
+  localparam int unsigned ROW_W = (N_ANT > 4) ? ANT_IDX_W : 2;
 
   if (STAGE < 1 || STAGE > 2 * N_ANT || N_ANT > ANT_MAX || QAM_MAX < 1 || QAM_MAX > 3 ||
       !(KMAX inside {4, 8, 16})) begin : g_bad_config
@@ -75,7 +79,11 @@ module ank_mcu
   vec_sb_t sb_in;
   list_t   list_in;
 
-  assign sb_in   = sb_limit(i_sb, N_ANT, QAM_MAX, KMAX);
+  always_comb begin
+    sb_in          = sb_limit(i_sb, N_ANT, QAM_MAX, KMAX);
+    sb_in.nstreams = STREAMS_W'(i_sb.nstreams[COUNT_W-1:0]);
+  end
+
   assign list_in = list_limit(i_list, N_ANT, QAM_MAX, KMAX);
 
   // Vector pipeline
@@ -114,7 +122,7 @@ module ank_mcu
 
   // Row decode
   logic                                    pass;
-  logic        [ ANT_IDX_W-1:0]            row;
+  logic        [     ROW_W-1:0]            row;
   // Only first stages read z, and only those past the root multiply by
   // decided symbols
   /* verilator lint_off UNUSEDSIGNAL */
@@ -125,18 +133,18 @@ module ank_mcu
 
   always_comb begin
     pass  = sb_in.nstreams < STREAMS_W'(PAIR);
-    row   = ANT_IDX_W'(sb_in.nstreams - STREAMS_W'(PAIR));
+    row   = ROW_W'(sb_in.nstreams - STREAMS_W'(PAIR));
     // A row above ROW_TOP would need more streams than the build has
     z_row = '0;
     for (int m = 0; m <= ROW_TOP; m++) begin
-      if (!pass && (row == ANT_IDX_W'(m))) begin
+      if (!pass && (row == ROW_W'(m))) begin
         z_row = sb_in.z[m];
       end
     end
     qam_below = '0;
     for (int k = 1; k < ANT_MAX; k++) begin
       if (PAIR > k) begin
-        qam_below[k-1] = sb_in.row_qam[ANT_IDX_W'(row+ANT_IDX_W'(k))];
+        qam_below[k-1] = sb_in.row_qam[ROW_W'(row+ROW_W'(k))];
       end
     end
   end
