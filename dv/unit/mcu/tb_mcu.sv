@@ -14,6 +14,11 @@ module tb_mcu #(
   localparam int LATENCY = 7;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam longint PED_LIMIT = (64'd1 << PED_W) - 1;
+  // Off-diagonal entries of R drawn at full range would take the seven-term
+  // u of eight antennas past U_W, which the QRD's row norm rules out, so they
+  // keep within one bit less there
+  localparam int OFF_W = (N_ANT > 4) ? IQ_W - 1 : IQ_W;
+  localparam longint OFF_MAX = (64'd1 << (OFF_W - 1)) - 1;
 
   // Branch counts per rank, typed in from the specification
   localparam int COUNT_K4[LANES] = '{3, 3, 2, 2, 0, 0, 0, 0};
@@ -487,8 +492,8 @@ module tb_mcu #(
     r_slice_t slice;
     slice.rmm = pick_r();
     for (int k = 0; k < ANT_MAX - 1; k++) begin
-      slice.off[k].re = IQ_W'(pick_signed(IQ_W));
-      slice.off[k].im = IQ_W'(pick_signed(IQ_W));
+      slice.off[k].re = IQ_W'(pick_signed(OFF_W));
+      slice.off[k].im = IQ_W'(pick_signed(OFF_W));
     end
     return slice;
   endfunction
@@ -627,8 +632,8 @@ module tb_mcu #(
       end
       slice.rmm = (n % 2) ? 16'h8000 : 16'h7fff;
       for (int k = 0; k < ANT_MAX - 1; k++) begin
-        slice.off[k].re = (n % 2) ? 16'h7fff : 16'h8000;
-        slice.off[k].im = (n % 2) ? 16'h8000 : 16'h7fff;
+        slice.off[k].re = IQ_W'((n % 2) ? OFF_MAX : -OFF_MAX - 1);
+        slice.off[k].im = IQ_W'((n % 2) ? -OFF_MAX - 1 : OFF_MAX);
       end
       send(sb, list, full_list(random_list(sb)), slice);
     end
