@@ -411,6 +411,12 @@ package ank_pkg;
     return MCU_LAT + sorter_lat(kmax) + PATHS_LAT;
   endfunction
 
+  // Rotator latency of a build. Eight antennas take one more clock in the
+  // adder tree of z.
+  function automatic int unsigned rot_lat(int unsigned n_ant);
+    return (n_ant > 4) ? ROT_LAT + 1 : ROT_LAT;
+  endfunction
+
   // Settings above the build's largest never arrive, because a commit with
   // them is refused, so the limits only tell synthesis what can occur
   function automatic qam_e qam_limit(qam_e qam, int unsigned qam_max);
