@@ -35,8 +35,9 @@ module fv_pipeline_order
 );
 
   localparam int unsigned LAYERS = 2 * N_ANT;
+  localparam int unsigned ROTATE_LAT = rot_lat(N_ANT);
   localparam int unsigned STAGE_LAT = layer_lat(KMAX);
-  localparam int unsigned CHAIN_LAT = ROT_LAT + LAYERS * STAGE_LAT;
+  localparam int unsigned CHAIN_LAT = ROTATE_LAT + LAYERS * STAGE_LAT;
   localparam int unsigned LLR_OUT_LAT = CHAIN_LAT + LLR_LAT;
   // A K=16 vector leaves the LLR unit with its second half, one clock later
   localparam int unsigned HISTORY = LLR_OUT_LAT + 1;
@@ -241,7 +242,7 @@ module fv_pipeline_order
   logic               admit_k16;
   logic [HISTORY-1:0] age_valid_r;
   logic [HISTORY-1:0] age_k16_r;
-  tag_t               age_tag_r   [ROT_LAT+1];
+  tag_t               age_tag_r   [ROTATE_LAT+1];
 
   always_comb begin
     admit_tag        = '0;
@@ -262,7 +263,7 @@ module fv_pipeline_order
     end
     age_k16_r    <= {age_k16_r[HISTORY-2:0], admit_k16};
     age_tag_r[0] <= admit_tag;
-    for (int d = 1; d <= ROT_LAT; d++) begin
+    for (int d = 1; d <= ROTATE_LAT; d++) begin
       age_tag_r[d] <= age_tag_r[d-1];
     end
   end
@@ -316,7 +317,7 @@ module fv_pipeline_order
                    (age_valid_r[LLR_OUT_LAT] && age_k16_r[LLR_OUT_LAT]);
 
   for (genvar s = 0; s <= LAYERS; s++) begin : g_due
-    localparam int unsigned AT = ROT_LAT + s * STAGE_LAT;
+    localparam int unsigned AT = ROTATE_LAT + s * STAGE_LAT;
 
     always_comb begin
       if (ORDER_CHECKS && started_r && i_rst_n) begin
@@ -342,11 +343,11 @@ module fv_pipeline_order
   // admitted with.
   always_comb begin
     if (TAG_CHECKS && started_r && i_rst_n) begin
-      if (age_valid_r[ROT_LAT-1]) begin
-        assert (chain_tag(chain_sb[0]) == age_tag_r[ROT_LAT-1]);
+      if (age_valid_r[ROTATE_LAT-1]) begin
+        assert (chain_tag(chain_sb[0]) == age_tag_r[ROTATE_LAT-1]);
       end
-      if (age_valid_r[ROT_LAT] && age_k16_r[ROT_LAT]) begin
-        assert (chain_tag(chain_sb[0]) == age_tag_r[ROT_LAT]);
+      if (age_valid_r[ROTATE_LAT] && age_k16_r[ROTATE_LAT]) begin
+        assert (chain_tag(chain_sb[0]) == age_tag_r[ROTATE_LAT]);
       end
     end
   end

@@ -27,8 +27,9 @@ module pipeline_order_sva
 );
 
   localparam int unsigned LAYERS = 2 * N_ANT;
+  localparam int unsigned ROTATE_LAT = rot_lat(N_ANT);
   localparam int unsigned STAGE_LAT = layer_lat(KMAX);
-  localparam int unsigned LLR_OUT_LAT = ROT_LAT + LAYERS * STAGE_LAT + LLR_LAT;
+  localparam int unsigned LLR_OUT_LAT = ROTATE_LAT + LAYERS * STAGE_LAT + LLR_LAT;
   // A K=16 vector leaves the LLR unit with its second half, one clock later
   localparam int unsigned HISTORY = LLR_OUT_LAT + 1;
 
@@ -109,7 +110,7 @@ module pipeline_order_sva
   // at its fixed latency, a K=16 vector as half 0 and half 1 on consecutive
   // clocks in the chain and once with its second half out of the LLR unit
   for (genvar s = 0; s <= LAYERS; s++) begin : g_due
-    localparam int unsigned AT = ROT_LAT + s * STAGE_LAT;
+    localparam int unsigned AT = ROTATE_LAT + s * STAGE_LAT;
 
     a_chain_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
