@@ -38,8 +38,7 @@ module ank_llr
   localparam int unsigned QAM_CODES = QAM_MAX + 1;
   localparam int unsigned PAIR_W = perm_bits(N_ANT);
   localparam int unsigned CODE_W = (QAM_CODES > 2) ? $clog2(QAM_CODES) : 1;
-  // Stream count and row widths of the build, three and two bits up to four
-  // antennas as before the eight-antenna package
+  // Up to four antennas the stream count needs three bits and the row two
   localparam int unsigned COUNT_W = (N_ANT > 4) ? STREAMS_W : 3;
   localparam int unsigned ROW_W = (N_ANT > 4) ? ANT_IDX_W : 2;
 

@@ -40,8 +40,7 @@ module ank_mcu
   localparam int unsigned MAG_W = (QAM_MAX > 1) ? QAM_MAX : 1;
   // Rows of this stage pair are 0 .. N_ANT - PAIR
   localparam int unsigned ROW_TOP = N_ANT - PAIR;
-  // Stream count and row widths of the build, three and two bits up to four
-  // antennas as before the eight-antenna package
+  // Up to four antennas the stream count needs three bits and the row two
   localparam int unsigned COUNT_W = (N_ANT > 4) ? STREAMS_W : 3;
   localparam int unsigned ROW_W = (N_ANT > 4) ? ANT_IDX_W : 2;
 

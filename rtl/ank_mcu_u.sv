@@ -119,8 +119,8 @@ module ank_mcu_u
   end
 
 `ifndef SYNTHESIS
-  // uc in U_W bits is exact because every R row of the QRD is bounded by the
-  // Frobenius norm of the normalized matrix; random R slices can break that
+  // uc fits U_W bits because every row of R is bounded by the Frobenius norm
+  // of the normalized matrix. R slices drawn at random can break that bound.
   localparam int unsigned WIDE_W = U_W + 4;
 
   logic signed [WIDE_W-1:0] wide_re;
