@@ -14,6 +14,11 @@ module tb_mcu #(
   localparam int LATENCY = 7;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam longint PED_LIMIT = (64'd1 << PED_W) - 1;
+  // Off-diagonal entries of R drawn at full range would take the seven-term
+  // u of eight antennas past U_W, which the QRD's row norm rules out, so they
+  // keep within one bit less there
+  localparam int OFF_W = (N_ANT > 4) ? IQ_W - 1 : IQ_W;
+  localparam longint OFF_MAX = (64'd1 << (OFF_W - 1)) - 1;
 
   // Branch counts per rank, typed in from the specification
   localparam int COUNT_K4[LANES] = '{3, 3, 2, 2, 0, 0, 0, 0};
@@ -319,8 +324,8 @@ module tb_mcu #(
       sb.row_qam[m]   = QAM4;
       sb.meta.perm[m] = '0;
     end
-    if (N_ANT <= 2) begin
-      for (int m = 0; m < N_ANT; m++) sb.meta.perm[m][1] = 1'b0;
+    for (int m = 0; m < N_ANT; m++) begin
+      sb.meta.perm[m] = sb.meta.perm[m] & ANT_IDX_W'((1 << perm_bits(N_ANT)) - 1);
     end
     return sb;
   endfunction
@@ -454,7 +459,7 @@ module tb_mcu #(
   function automatic vec_sb_t random_sb();
     vec_sb_t sb;
     for (int n = 0; n < $bits(vec_sb_t); n += 32) sb[n+:32] = $urandom;
-    sb.nstreams = 3'($urandom_range(1, N_ANT));
+    sb.nstreams = STREAMS_W'($urandom_range(1, N_ANT));
     sb.kmode = kmode_e'($urandom_range(0, KMODE_TOP));
     for (int m = 0; m < ANT_MAX; m++) begin
       sb.row_qam[m] = qam_e'($urandom_range(0, QAM_MAX));
@@ -487,8 +492,8 @@ module tb_mcu #(
     r_slice_t slice;
     slice.rmm = pick_r();
     for (int k = 0; k < ANT_MAX - 1; k++) begin
-      slice.off[k].re = IQ_W'(pick_signed(IQ_W));
-      slice.off[k].im = IQ_W'(pick_signed(IQ_W));
+      slice.off[k].re = IQ_W'(pick_signed(OFF_W));
+      slice.off[k].im = IQ_W'(pick_signed(OFF_W));
     end
     return slice;
   endfunction
@@ -568,7 +573,7 @@ module tb_mcu #(
         r_slice_t slice;
         int pick;
         sb = random_sb();
-        sb.nstreams = 3'(N_ANT);
+        sb.nstreams = STREAMS_W'(N_ANT);
         sb.kmode = kmode_e'((first / LANES) % (KMODE_TOP + 1));
         for (int m = 0; m < ANT_MAX; m++) sb.row_qam[m] = qam_e'(q);
         list = full_list(random_list(sb));
@@ -609,7 +614,7 @@ module tb_mcu #(
       list_t list;
       r_slice_t slice;
       sb = random_sb();
-      sb.nstreams = 3'(N_ANT);
+      sb.nstreams = STREAMS_W'(N_ANT);
       sb.kmode = (KMAX >= 8) ? KMODE_8 : KMODE_4;
       list = full_list(random_list(sb));
       slice = random_slice();
@@ -627,8 +632,8 @@ module tb_mcu #(
       end
       slice.rmm = (n % 2) ? 16'h8000 : 16'h7fff;
       for (int k = 0; k < ANT_MAX - 1; k++) begin
-        slice.off[k].re = (n % 2) ? 16'h7fff : 16'h8000;
-        slice.off[k].im = (n % 2) ? 16'h8000 : 16'h7fff;
+        slice.off[k].re = IQ_W'((n % 2) ? OFF_MAX : -OFF_MAX - 1);
+        slice.off[k].im = IQ_W'((n % 2) ? -OFF_MAX - 1 : OFF_MAX);
       end
       send(sb, list, full_list(random_list(sb)), slice);
     end
@@ -640,7 +645,7 @@ module tb_mcu #(
       vec_sb_t sb;
       list_t   list;
       sb = random_sb();
-      sb.nstreams = 3'(1 + n % N_ANT);
+      sb.nstreams = STREAMS_W'(1 + n % N_ANT);
       sb.kmode = kmode_e'((n / 4) % (KMODE_TOP + 1));
       for (int m = 0; m < ANT_MAX; m++) sb.row_qam[m] = qam_e'((n / 12 + m) % (QAM_MAX + 1));
       list = full_list(random_list(sb));
