@@ -401,11 +401,13 @@ module tb_jobdma;
                                         input logic [31:0] n0, input logic [31:0] size,
                                         input logic [31:0] rank);
     ctx_t c;
-    c.nstreams = mode[2:0];
+    c = '0;
+    c.nstreams = {1'b0, mode[2:0]};
     c.kmode = kmode_e'(mode[5:4]);
     c.llr_std = llr_std_e'(mode[8]);
     c.clip = mode[22:16];
-    for (int s = 0; s < ANT_MAX; s++) c.qam[s] = qam_e'(qam[4*s+:2]);
+    // Build J has at most four streams, and the QAM bits of streams 4 to 7 are ignored
+    for (int s = 0; s < 4; s++) c.qam[s] = qam_e'(qam[4*s+:2]);
     c.n0 = n0;
     c.tones_m1 = size[TONE_W-1:0];
     c.symbols_m1 = size[16+:SYMBOL_W];
