@@ -344,7 +344,9 @@ The rotator forms ``z = Q^H y`` exactly and takes it to the scale of R::
    acc_im[i] = sum over r of (Re QH[i][r] Im y[r] + Im QH[i][r] Re y[r])
    z[i]      = sat(rnd(acc, 14 - e_t), 22)
 
-A saturated component sets the vector's ``zsat`` flag.
+A saturated component sets the vector's ``zsat`` flag. The shift ``14 - e_t``
+reaches 16 in builds of up to four antennas and 17 at eight, and the
+accumulator takes 35 bits, or 36 at eight antennas.
 
 Detection
 ---------
@@ -367,7 +369,9 @@ with ``s = sI + j sQ`` the symbol the path decided at stage pair ``p - k``
 keeps ``Im uc`` as the path's pending u for the second stage, which uses it
 unchanged. Both use ``R = rmm``. ``u`` is 24-bit signed and exact. At eight
 antennas ``uc`` sums up to seven decided symbols. A row of R is bounded by the
-Frobenius norm of the normalized extended matrix, below ``sqrt(72) 2^12``, and
+Frobenius norm of the normalized extended matrix, below ``sqrt(136) 2^12``
+(every real and imaginary part of the nine entries of a column is below
+``2^12``), and
 seven 256-QAM symbols have a sum of ``|s|^2`` of at most 3,150, so ``|uc|``
 stays below ``2^21 + 2^21.4``, inside 24 bits.
 
@@ -469,7 +473,9 @@ and per valid path::
 
 The eight-stream build forms 64 LLRs per vector and undoes a permutation of
 eight 3-bit entries. The sum ``T`` takes up to eight terms below
-``450 * 2^28`` and is held in 40 bits (39 up to four streams).
+``450 * 2^28`` and is held in 40 bits (39 up to four streams). The rounding
+shift ``26 - 2 e_t`` of ``X2_j`` reaches 30 in builds of up to four antennas
+and 32 at eight, where ``e_t`` goes down to -3.
 
 Labels
 ~~~~~~
@@ -489,6 +495,8 @@ With both present, ``D = M1 - M0`` and::
    sh  = 11 + INV_EXP + 2 e_t
    LLR = clamp(rnd(D * INV_MANT, sh), -CLIP, CLIP)
 
+The shift ``sh`` goes down to -8 in builds of up to four antennas and to -10
+at eight (``INV_EXP = -15`` and ``e_t = -3``), where it is a left shift.
 LLRs have 2 fractional bits and are positive for bit 0. When ``N0_ZERO`` is
 set, ``LLR = CLIP`` for ``D > 0``, ``-CLIP`` for ``D < 0`` and 0 for ``D = 0``.
 A bit with no path at 1 gets ``+CLIP``, and a bit with no path at 0 gets
