@@ -47,6 +47,7 @@ def vectors(antennas, seed):
         lines.append(" ".join(str(w) for w in words))
     if antennas > 4:
         lines += full_scale(antennas)
+        lines += half_way(antennas, rng)
     return lines
 
 
@@ -71,6 +72,71 @@ def full_scale(antennas):
         lines.append(line_of(antennas, e_t, -32768, -32768, -32768, 32767))
         lines.append(line_of(antennas, e_t, -32768, 32767, 32767, -32768))
         lines.append(line_of(antennas, e_t, 32767, -32768, -32768, 32767))
+    return lines
+
+
+def half_way(antennas, rng):
+    """Sums at e_t = -3, the largest right shift (17), that lie on the rounding
+    point k 2^17 + 2^16 of every output or one below it, with both signs, small
+    and up to 2^33. Antennas 2 and up give a random part and antennas 0 and 1
+    (2^14 and 1 on the real or the imaginary part of y) bring each sum to its
+    target."""
+    e_t = -3
+    shift = 14 - e_t
+    lines = []
+    for n in range(12):
+        on_imag = n % 2 == 1
+        below = (n // 2) % 2 == 1
+        large = n >= 4
+        y = [0] * antennas
+        y[0] = 1 << 14
+        y[1] = 1
+        for r in range(2, antennas):
+            y[r] = rng.choice([-32768, 32767]) if large else 0
+        qh_re = [[0] * antennas for _ in range(antennas)]
+        qh_im = [[0] * antennas for _ in range(antennas)]
+        for i in range(antennas):
+            for r in range(2, antennas):
+                qh_re[i][r] = value(rng)
+                qh_im[i][r] = value(rng)
+            # real and imaginary sums of row i as c_re x + d_re and c_im x + d_im in the
+            # entries x of antennas 0 and 1 that set them
+            rest_re = sum(qh_re[i][r] * y[r] for r in range(2, antennas))
+            rest_im = sum(qh_im[i][r] * y[r] for r in range(2, antennas))
+            if on_imag:
+                rest_re, rest_im = -rest_im, rest_re
+            targets = []
+            for rest in (rest_re, rest_im):
+                k = (rest >> shift) + rng.randint(-3, 3) if large else rng.randint(-4, 3)
+                targets.append(k * (1 << shift) + (1 << (shift - 1)) - int(below) - rest)
+            high_re, low_re = divmod(targets[0], 1 << 14)
+            high_im, low_im = divmod(targets[1], 1 << 14)
+            if on_imag:
+                # acc_re = -sum Im QH Im y and acc_im = sum Re QH Im y
+                qh_im[i][0], qh_im[i][1] = -high_re, -low_re
+                qh_re[i][0], qh_re[i][1] = high_im, low_im
+            else:
+                qh_re[i][0], qh_re[i][1] = high_re, low_re
+                qh_im[i][0], qh_im[i][1] = high_im, low_im
+        y_re = [0] * antennas if on_imag else y
+        y_im = y if on_imag else [0] * antennas
+        for i in range(antennas):
+            acc_re = sum(qh_re[i][r] * y_re[r] - qh_im[i][r] * y_im[r] for r in range(antennas))
+            acc_im = sum(qh_re[i][r] * y_im[r] + qh_im[i][r] * y_re[r] for r in range(antennas))
+            for acc in (acc_re, acc_im):
+                assert acc % (1 << shift) == (1 << (shift - 1)) - int(below), "sum off its point"
+            assert all(-32768 <= v <= 32767 for v in qh_re[i] + qh_im[i]), "entry out of range"
+        z_re, z_im, zsat = rotate(qh_re, qh_im, y_re, y_im, e_t, n_ant=antennas)
+        words = [e_t]
+        for i in range(antennas):
+            for r in range(antennas):
+                words += [qh_re[i][r], qh_im[i][r]]
+        for r in range(antennas):
+            words += [y_re[r], y_im[r]]
+        for i in range(antennas):
+            words += [z_re[i], z_im[i]]
+        words.append(int(zsat))
+        lines.append(" ".join(str(w) for w in words))
     return lines
 
 
