@@ -4,6 +4,13 @@
 import argparse
 import os
 import random
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from ankmodel import kbest as model_kbest  # noqa: E402
+from ankmodel import llr as model_llr  # noqa: E402
 
 PED_MAX = (1 << 20) - 1
 REG_X_MAX = (1 << 28) - 1
@@ -515,6 +522,71 @@ def exact_square_sum(rng, target):
             return hist + list(rng.choice(last))
 
 
+def model_check(w, vec_paths, perm, e_t):
+    """The last vector's LLRs and clip flag against the bit-true model."""
+    ctx = w.ctx[w.bank]
+    n = ctx["nstreams"]
+    inv_mant, inv_exp, n0_zero, _ = derive(ctx["n0"])
+    paths = [model_kbest.Path(ped=p["ped"], hist=list(p["hist"])) for p in vec_paths if p["valid"]]
+    res = model_llr.llr_vector(paths, perm, ctx["qam"], n, e_t, ctx["n0"], inv_mant, inv_exp,
+                               n0_zero, ctx["clip"], ctx["std"], n_ant=N_ANT)
+    words = w.lines[-1].split()
+    flat = [int(v) for v in words[1:1 + 8 * N_ANT]]
+    for j in range(n):
+        for d, per_bit in enumerate((res.llr_i, res.llr_q)):
+            for b in range(ctx["qam"][j] + 1):
+                assert flat[(j * 2 + d) * 4 + b] == per_bit[j][b], "LLR differs from the model"
+    assert int(words[2 + 8 * N_ANT]) == int(res.llr_clip), "clip flag differs from the model"
+
+
+def case8_lowest_exponent(w, rng):
+    """e_t = -3, which only eight antennas reach. With N0 = 1 (INV_EXP = -15) the
+    scaling shift is -10, two below the four-antenna bound, and metric gaps of 0
+    and 1 tell a clipped LLR from zero. Then N0 on both sides of the rounding
+    points of X2 = rnd(P, 32), with paths near a tie after the MMSE term, so
+    that one step of X2 moves LLRs. Every vector is also checked against the
+    bit-true model."""
+    # Scaling shift -10 and its neighbours, the released -8 among them
+    for n0, e_t, n, qam in ((1, -3, 1, [0] * 8), (1, -3, 8, [0] * 8),
+                            (1, -3, 8, [0, 1, 2, 3, 3, 2, 1, 0]), (2, -3, 6, [1, 0, 3, 2, 0, 1, 0, 0]),
+                            (3, -3, 8, [3] * 8), (1, -2, 8, [2, 0, 1, 3, 0, 0, 2, 1])):
+        for clip in (1, 100, 127):
+            ctx = w.packet(n, qam, n0, rng.randrange(2), clip)
+            for i in range(6):
+                kmode = i % 3
+                k = K_OF_MODE[kmode]
+                perm = random_perm(rng, n)
+                base = rng.randrange(0, PED_MAX - (1 << 12))
+                paths = [random_path(rng, ctx, perm, base + rng.choice([0, 0, 1, 2, 1 << 12]))
+                         for _ in range(k - i // 3)]
+                paths.sort(key=lambda path: path["ped"])
+                w.vector(paths, perm, e_t, kmode, last=int(i == 5))
+                model_check(w, paths, perm, e_t)
+    # X2 rounded by 32: P = N0 x COL_SCALE_SQ at k 2^32 + 2^31 and just below
+    for n0 in (1 << 30, (1 << 30) - 1, 1 << 28, (1 << 28) - 1, 3 << 30, (3 << 30) - 1, 0xFFFFFFFF):
+        qam = [1, 2, 3, 1, 2, 3, 3, 1]
+        ctx = w.packet(8, qam, n0, rng.randrange(2), 127)
+        x2 = [min(rnd(n0 * COL_SCALE_SQ[q], 32), REG_X_MAX) for q in qam]
+        for i in range(8):
+            perm = random_perm(rng, 8)
+            base = 1 << 14
+            paths = []
+            for _ in range(8):
+                path = random_path(rng, ctx, perm, 0)
+                t = 0
+                for m in range(8):
+                    p = 8 - m
+                    big_l = levels(qam[perm[m]])
+                    s_i = 2 * path["hist"][2 * p - 2] - (big_l - 1)
+                    s_q = 2 * path["hist"][2 * p - 1] - (big_l - 1)
+                    t += (s_i * s_i + s_q * s_q) * x2[perm[m]]
+                path["ped"] = base + rnd(t, 8) + rng.randrange(0, 1000)
+                paths.append(path)
+            paths.sort(key=lambda path: path["ped"])
+            w.vector(paths, perm, -3, 1, last=int(i == 7))
+            model_check(w, paths, perm, -3)
+
+
 def case8_mixed(w, rng, count):
     for packet in range(count):
         n = 1 + packet % 8
@@ -569,6 +641,7 @@ def main(argv=None):
         case8_missing(w, rng)
         case8_mmse(w, rng)
         case8_mixed(w, rng, 48)
+        case8_lowest_exponent(w, rng)
     w.lines.append("X")
 
     os.makedirs(args.out, exist_ok=True)
