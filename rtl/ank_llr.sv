@@ -229,7 +229,10 @@ module ank_llr
       x2_sticky_nxt[pair] = |x2_coarse[X2_SPAN-1:X2_KEEP];
     end
 
-    // LLR shift 11 + INV_EXP + 2 e_t, biased so that it is never negative
+    // LLR shift 11 + INV_EXP + 2 e_t, biased so that it is never negative.
+    // Shifts below -8 (-10 at eight antennas with INV_EXP = -15 and e_t = -3,
+    // or any zero N0) are taken as -8. INV_MANT is at least 2^15, so every
+    // nonzero D already clips at -8 and the result is exact.
     scale_shift = (SCALE_SHIFT_W + 4)'(SCALE_SHIFT_BASE) +
                   (SCALE_SHIFT_W + 4)'(ctx.inv_exp) +
                   (SCALE_SHIFT_W + 4)'(2 * sb_in.meta.e_t);
@@ -541,6 +544,12 @@ module ank_llr
                 (n0_r[i_sb.bank] == n0_past_r[i_sb.bank][0]) &&
                 (n0_past_r[i_sb.bank][0] == n0_past_r[i_sb.bank][1]))
   else $error("ank_llr: bank context changed within three clocks of a vector");
+
+  // The clamped LLR shift is exact only with a normalized mantissa
+  a_low_shift_mantissa :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[1] && (info_r[1].scale_shift == '0) |-> info_r[1].inv_mant[INV_MANT_W-1])
+  else $error("ank_llr: LLR shift clamped with INV_MANT %0d below 2^15", info_r[1].inv_mant);
 
   // K=16 halves come on consecutive clocks
   a_k16_second_half :
