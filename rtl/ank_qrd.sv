@@ -39,6 +39,9 @@ module ank_qrd
   // Clocks from a matrix taken to its last store write
   localparam int unsigned LATENCY = 4 + 8 * N_ANT * PASSES + 3 * (N_ANT - 1);
   localparam int unsigned INFLIGHT_W = 8;
+  localparam int unsigned COL_W = meta_perm_bits(N_ANT);
+  // Stream count bits carried, three as before up to four antennas
+  localparam int unsigned NSTREAMS_BITS = (N_ANT > 4) ? STREAMS_W : 3;
 
   if (N_ANT < 2 || N_ANT > ANT_MAX) begin : g_bad_size
     $error("N_ANT %0d outside 2 to %0d", N_ANT, ANT_MAX);
@@ -109,7 +112,7 @@ module ank_qrd
       tag_in_r.bank        <= i_mat.bank;
       tag_in_r.last        <= i_mat.last;
       tag_in_r.e_t         <= i_mat.e_t;
-      tag_in_r.nstreams    <= i_mat.ctx.cfg.nstreams;
+      tag_in_r.nstreams    <= STREAMS_W'(i_mat.ctx.cfg.nstreams[NSTREAMS_BITS-1:0]);
       tag_in_r.rank_thresh <= i_mat.ctx.cfg.rank_thresh;
     end
   end
@@ -160,7 +163,7 @@ module ank_qrd
   qrd_tag_t tag_head_r;
   logic [N_ANT-1:0][IQ_W-1:0] ext_head_r;
   logic [N_ANT-1:0][NORM_W-1:0] norm_head_r;
-  logic [N_ANT-1:0][ANT_IDX_W-1:0] col_head;
+  logic [N_ANT-1:0][COL_W-1:0] col_head;
   cplx_w_t [N_ANT-1:0][N_ANT-1:0] word_a_r;
   cplx_w_t [N_ANT-1:0][N_ANT-1:0] word_ident;
   cplx_w_t [N_ANT-1:0][N_ANT-1:0] word_head;
@@ -187,7 +190,7 @@ module ank_qrd
   end
 
   for (genvar j = 0; j < N_ANT; j++) begin : g_col_head
-    assign col_head[j] = ANT_IDX_W'(j);
+    assign col_head[j] = COL_W'(j);
   end
 
   assign word_head = acc_r[3] ? word_ident : word_a_r;
@@ -197,7 +200,7 @@ module ank_qrd
   logic [STAGES:0] st_half;
   cplx_w_t [STAGES:0][N_ANT-1:0][N_ANT-1:0] st_word;
   qrd_tag_t [STAGES:0] st_tag;
-  logic [STAGES:0][N_ANT-1:0][ANT_IDX_W-1:0] st_col;
+  logic [STAGES:0][N_ANT-1:0][COL_W-1:0] st_col;
   cplx16_t [STAGES:0][N_ANT-2:0][N_ANT-1:0] st_rrow;
   logic [STAGES:0] st_sb_live;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -265,7 +268,7 @@ module ank_qrd
   logic last_valid;
   cplx16_t [N_ANT:0] last_q16;
   qrd_tag_t last_tag;
-  logic [N_ANT-1:0][ANT_IDX_W-1:0] last_col;
+  logic [N_ANT-1:0][COL_W-1:0] last_col;
   cplx16_t [N_ANT-2:0][N_ANT-1:0] last_rrow;
 
   ank_qrd_last #(
@@ -331,7 +334,7 @@ module ank_qrd
     slice = '0;
     for (int p = 1; p <= N_ANT; p++) begin
       for (int n = p; n <= N_ANT; n++) begin
-        if (last_tag.nstreams == 3'(n)) begin
+        if (last_tag.nstreams == STREAMS_W'(n)) begin
           slice[p-1].rmm = rrow[n-p][n-p].re;
           for (int k = 1; k < p; k++) begin
             slice[p-1].off[k-1] = rrow[n-p][n-p+k];
@@ -359,7 +362,7 @@ module ank_qrd
   always_comb begin
     rank_def = 1'b0;
     for (int m = 0; m < N_ANT; m++) begin
-      if (3'(m) < last_tag.nstreams && $unsigned(rrow[m][m].re) < last_tag.rank_thresh) begin
+      if (STREAMS_W'(m) < last_tag.nstreams && $unsigned(rrow[m][m].re) < last_tag.rank_thresh) begin
         rank_def = 1'b1;
       end
     end
@@ -368,7 +371,7 @@ module ank_qrd
   always_comb begin
     perm = '0;
     for (int m = 0; m < N_ANT; m++) begin
-      perm[m] = last_col[m];
+      perm[m] = ANT_IDX_W'(last_col[m]);
     end
   end
 
@@ -486,7 +489,7 @@ module ank_qrd
 
   a_streams_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept |-> i_mat.ctx.cfg.nstreams >= 3'd1 && i_mat.ctx.cfg.nstreams <= 3'(N_ANT))
+      accept |-> i_mat.ctx.cfg.nstreams >= STREAMS_W'(1) && i_mat.ctx.cfg.nstreams <= STREAMS_W'(N_ANT))
   else $error("stream count %0d outside 1 to %0d", i_mat.ctx.cfg.nstreams, N_ANT);
 
   a_valid_held :

@@ -7,7 +7,8 @@
 module ank_qrd_last
   import ank_pkg::*;
 #(
-    parameter int unsigned N_ANT = 4
+    parameter int unsigned N_ANT = 4,
+    localparam int unsigned COL_W = meta_perm_bits(N_ANT)
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
@@ -20,13 +21,13 @@ module ank_qrd_last
     input  cplx_w_t  [N_ANT-1:0][    N_ANT-1:0] i_word_b,
     input  qrd_tag_t                            i_tag,
     input  logic     [ IQ_W-1:0]                i_ext,
-    input  logic     [N_ANT-1:0][ANT_IDX_W-1:0] i_col,
+    input  logic     [N_ANT-1:0][COL_W-1:0] i_col,
     input  cplx16_t  [N_ANT-2:0][    N_ANT-1:0] i_rrow,
     input  logic                                i_sb_live,
     output logic                                o_valid,
     output cplx16_t  [  N_ANT:0]                o_q16,
     output qrd_tag_t                            o_tag,
-    output logic     [N_ANT-1:0][ANT_IDX_W-1:0] o_col,
+    output logic     [N_ANT-1:0][COL_W-1:0] o_col,
     output cplx16_t  [N_ANT-2:0][    N_ANT-1:0] o_rrow
 );
 
@@ -37,7 +38,7 @@ module ank_qrd_last
 
   typedef struct packed {
     qrd_tag_t                        tag;
-    logic [N_ANT-1:0][ANT_IDX_W-1:0] col;
+    logic [N_ANT-1:0][COL_W-1:0] col;
     cplx16_t [N_ANT-2:0][N_ANT-1:0]  rrow;
   } side_t;
 

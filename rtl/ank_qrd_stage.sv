@@ -9,7 +9,8 @@ module ank_qrd_stage
   import ank_pkg::*;
 #(
     parameter int unsigned N_ANT = 4,
-    parameter int unsigned STAGE = 0
+    parameter int unsigned STAGE = 0,
+    localparam int unsigned COL_W = meta_perm_bits(N_ANT)
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -20,7 +21,7 @@ module ank_qrd_stage
     input  qrd_tag_t                             i_tag,
     input  logic     [ N_ANT-1:0][     IQ_W-1:0] i_ext,
     input  logic     [ N_ANT-1:0][   NORM_W-1:0] i_norm,
-    input  logic     [ N_ANT-1:0][ANT_IDX_W-1:0] i_col,
+    input  logic     [ N_ANT-1:0][COL_W-1:0] i_col,
     input  cplx16_t  [ N_ANT-2:0][    N_ANT-1:0] i_rrow,
     input  logic                                 i_sb_live,
     output logic                                 o_valid,
@@ -32,7 +33,7 @@ module ank_qrd_stage
     output qrd_tag_t                             o_tag,
     output logic     [ N_ANT-1:0][     IQ_W-1:0] o_ext,
     output logic     [ N_ANT-1:0][   NORM_W-1:0] o_norm,
-    output logic     [ N_ANT-1:0][ANT_IDX_W-1:0] o_col,
+    output logic     [ N_ANT-1:0][COL_W-1:0] o_col,
     output cplx16_t  [ N_ANT-2:0][    N_ANT-1:0] o_rrow,
     output logic                                 o_sb_live,
     output logic                                 o_g_valid,
@@ -48,14 +49,14 @@ module ank_qrd_stage
   // an odd number, so the pick of stage i sees the first half of a matrix on
   // clocks of parity i + 1
   localparam bit SHIFT_PHASE = 1'((STAGE + 1) % 2);
-  localparam int unsigned KEY_W = 1 + NORM_W + ANT_IDX_W;
+  localparam int unsigned KEY_W = 1 + NORM_W + COL_W;
   localparam int unsigned POS_W = $clog2(N_ANT);
 
   typedef struct packed {
     qrd_tag_t                        tag;
     logic [N_ANT-1:0][IQ_W-1:0]      ext;
     logic [N_ANT-1:0][NORM_W-1:0]    norm;
-    logic [N_ANT-1:0][ANT_IDX_W-1:0] col;
+    logic [N_ANT-1:0][COL_W-1:0] col;
     cplx16_t [N_ANT-2:0][N_ANT-1:0]  rrow;
   } side_t;
 
@@ -74,7 +75,7 @@ module ank_qrd_stage
 
   always_comb begin
     for (int j = 0; j < N_ANT; j++) begin
-      if ({1'b0, i_col[j]} >= i_tag.nstreams) begin
+      if (STREAMS_W'(i_col[j]) >= i_tag.nstreams) begin
         key[j] = {1'b1, {NORM_W{1'b0}}, i_col[j]};
       end else begin
         key[j] = {1'b0, i_norm[j], i_col[j]};

@@ -3,7 +3,7 @@
 module tb_qrd
   import ank_pkg::*;
 #(
-    parameter int unsigned N_ANT = ANT_MAX
+    parameter int unsigned N_ANT = 4
 );
 
   localparam int unsigned WATCHDOG_CYCLES = 20000;
@@ -216,8 +216,8 @@ module tb_qrd
   function automatic ctx_der_t make_ctx(input int p);
     ctx_der_t ctx;
     ctx = '0;
-    ctx.cfg.nstreams = 3'(packets[p].nstreams);
-    ctx.cfg.qam = 8'(packets[p].qam_word);
+    ctx.cfg.nstreams = STREAMS_W'(packets[p].nstreams);
+    ctx.cfg.qam = $bits(ctx.cfg.qam)'(packets[p].qam_word);
     ctx.cfg.kmode = kmode_e'(p % 3);
     ctx.cfg.n0 = 32'(packets[p].n0);
     ctx.cfg.tones_m1 = 10'(packets[p].tones_m1);
