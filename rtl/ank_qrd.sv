@@ -1,7 +1,7 @@
 // MMSE-extended sorted QR decomposition on a pipelined CORDIC array
 //
-// We take one normalized matrix every two clocks, on the even phase of a
-// free-running toggle, form its column norms and run N_ANT stages of pivot
+// We take one normalized matrix every qrd_ii(N_ANT) clocks, on phase 0 of a
+// free-running counter, form its column norms and run N_ANT stages of pivot
 // pick and CORDIC passes. Q^H row i is written as soon as stage i ends. The R
 // rows wait beside the array until the last stage and go out with the meta
 // word, because slice p holds row N - p and every slice must be written at the
@@ -33,11 +33,21 @@ module ank_qrd
     output logic                                   o_busy
 );
 
-  localparam int unsigned STAGES = N_ANT - 1;
+  localparam int unsigned WORDS = qrd_ii(N_ANT);
+  localparam int unsigned MWORDS = WORDS / 2;
+  localparam int unsigned COLS = 2 * N_ANT / WORDS;
+  localparam int unsigned WORD_IDX_W = $clog2(WORDS);
+  // With two words a matrix the last stage joins its one matrix column with
+  // the Q^H columns (ank_qrd_last). At eight antennas it is a stage like the
+  // others, and its Q^H row ends its last word.
+  localparam bit JOIN = WORDS == 2;
+  localparam int unsigned STAGES = JOIN ? N_ANT - 1 : N_ANT;
   localparam int unsigned TERMS = 2 * N_ANT + 1;
   localparam int unsigned PASSES = 1 + $clog2(N_ANT + 1);
+  localparam int unsigned PASS_LAT = 2 + QRD_ITER / 2;
   // Clocks from a matrix taken to its last store write
-  localparam int unsigned LATENCY = 4 + 8 * N_ANT * PASSES + 3 * (N_ANT - 1);
+  localparam int unsigned LATENCY = 3 + (N_ANT - 1) * (2 + MWORDS + PASSES * PASS_LAT) + 1 +
+      PASSES * PASS_LAT + (JOIN ? 0 : WORDS - 1);
   localparam int unsigned INFLIGHT_W = 8;
   localparam int unsigned COL_W = meta_perm_bits(N_ANT);
   // Stream count bits carried, three as before up to four antennas
@@ -47,21 +57,21 @@ module ank_qrd
     $error("N_ANT %0d outside 2 to %0d", N_ANT, ANT_MAX);
   end
 
-  // Input handshake on the even phase
-  logic phase_r;
+  // Input handshake on phase 0
+  logic [WORD_IDX_W-1:0] phase_r;
   logic accept;
   logic bank_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r <= 1'b0;
+      phase_r <= '0;
     end else begin
-      phase_r <= !phase_r;
+      phase_r <= phase_r + 1'b1;
     end
   end
 
   assign bank_ok = !i_mat.first || (i_bank_state[i_mat.bank] == BANK_FREE);
-  assign o_ready = i_rst_n && !phase_r && bank_ok;
+  assign o_ready = i_rst_n && phase_r == '0 && bank_ok;
   assign accept  = i_valid && o_ready;
 
   // Bank claim
@@ -77,10 +87,21 @@ module ank_qrd
     end
   end
 
+  // Stream fields past the build's port format are zero
+  ctx_der_t claim_ctx_nxt;
+
+  always_comb begin
+    claim_ctx_nxt = i_mat.ctx;
+    claim_ctx_nxt.cfg.nstreams = STREAMS_W'(i_mat.ctx.cfg.nstreams[NSTREAMS_BITS-1:0]);
+    for (int j = ant_w(N_ANT); j < ANT_MAX; j++) begin
+      claim_ctx_nxt.cfg.qam[j] = QAM4;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (accept && i_mat.first) begin
       claim_bank_r <= i_mat.bank;
-      claim_ctx_r  <= i_mat.ctx;
+      claim_ctx_r  <= claim_ctx_nxt;
     end
   end
 
@@ -92,13 +113,13 @@ module ank_qrd
   cplx16_t [N_ANT-1:0][N_ANT-1:0] h_r;
   logic [N_ANT-1:0][IQ_W-1:0] ext_r;
   qrd_tag_t tag_in_r;
-  logic [3:0] acc_r;
+  logic [WORDS+1:0] acc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_r <= '0;
     end else begin
-      acc_r <= {acc_r[2:0], accept};
+      acc_r <= {acc_r[WORDS:0], accept};
     end
   end
 
@@ -166,7 +187,9 @@ module ank_qrd
   logic [N_ANT-1:0][COL_W-1:0] col_head;
   cplx_w_t [N_ANT-1:0][N_ANT-1:0] word_a_r;
   cplx_w_t [N_ANT-1:0][N_ANT-1:0] word_ident;
-  cplx_w_t [N_ANT-1:0][N_ANT-1:0] word_head;
+  cplx_w_t [N_ANT-1:0][COLS-1:0] word_head;
+  cplx_w_t [N_ANT-1:0][COLS-1:0] word_head_next;
+  logic [WORD_IDX_W-1:0] slot_head;
 
   always_ff @(posedge i_clk) begin
     if (acc_r[1]) begin
@@ -193,40 +216,71 @@ module ank_qrd
     assign col_head[j] = COL_W'(j);
   end
 
-  assign word_head = acc_r[3] ? word_ident : word_a_r;
+  // Matrix words, then the identity words
+  if (JOIN) begin : g_head_two
+    assign word_head      = acc_r[3] ? word_ident : word_a_r;
+    assign word_head_next = word_ident;
+    assign slot_head      = acc_r[3];
+  end else begin : g_head_words
+    always_comb begin
+      slot_head = '0;
+      for (int s = 1; s < WORDS; s++) begin
+        if (acc_r[2+s]) slot_head = WORD_IDX_W'(s);
+      end
+
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int c = 0; c < COLS; c++) begin
+          word_head[r][c]      = word_a_r[r][c];
+          word_head_next[r][c] = word_a_r[r][COLS+c];
+          for (int s = 1; s < WORDS; s++) begin
+            if (slot_head == WORD_IDX_W'(s)) begin
+              if (s < MWORDS) begin
+                word_head[r][c] = word_a_r[r][s*COLS+c];
+              end else begin
+                word_head[r][c] = word_ident[r][(s-MWORDS)*COLS+c];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
 
   // Stages, each handing its rows and sideband to the next
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [STAGES:0] st_sb_live;
+  // The joined last stage takes the Q^H word of the stage before it early
+  // and needs just the extension entry of its pivot. Without the join, the
+  // last stage hands nothing on and only its pivot's R entry is read.
   logic [STAGES:0] st_valid;
-  logic [STAGES:0] st_half;
-  cplx_w_t [STAGES:0][N_ANT-1:0][N_ANT-1:0] st_word;
+  logic [STAGES:0][WORD_IDX_W-1:0] st_slot;
+  cplx_w_t [STAGES:0][N_ANT-1:0][COLS-1:0] st_word;
+  cplx_w_t [STAGES:0][N_ANT-1:0][COLS-1:0] st_word_next;
   qrd_tag_t [STAGES:0] st_tag;
   logic [STAGES:0][N_ANT-1:0][COL_W-1:0] st_col;
   cplx16_t [STAGES:0][N_ANT-2:0][N_ANT-1:0] st_rrow;
-  logic [STAGES:0] st_sb_live;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the stage before the last hands over its Q^H half early, and the
-  // last stage needs just the extension entry of its pivot
   logic [STAGES-1:0] st_valid_early;
-  logic [STAGES-1:0] st_half_early;
-  cplx_w_t [STAGES-1:0][N_ANT-1:0][N_ANT-1:0] st_word_early;
+  logic [STAGES-1:0][WORD_IDX_W-1:0] st_slot_early;
   logic [STAGES:0][N_ANT-1:0][IQ_W-1:0] st_ext;
   logic [STAGES:0][N_ANT-1:0][NORM_W-1:0] st_norm;
+  cplx16_t [STAGES-1:0] g_diag;
+  logic [STAGES-1:0][N_ANT-1:0][COL_W-1:0] g_col;
+  cplx16_t [STAGES-1:0][N_ANT-2:0][N_ANT-1:0] g_rrow;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [STAGES-1:0] g_valid;
-  logic [STAGES-1:0] g_half;
   cplx16_t [STAGES-1:0][N_ANT-1:0] g_q16;
-  logic [STAGES-1:0] g_bank;
-  logic [STAGES-1:0][TONE_W-1:0] g_tone;
+  qrd_tag_t [STAGES-1:0] g_tag;
 
-  assign st_valid[0]   = acc_r[2] || acc_r[3];
-  assign st_half[0]    = acc_r[3];
-  assign st_word[0]    = word_head;
-  assign st_tag[0]     = tag_head_r;
-  assign st_ext[0]     = ext_head_r;
-  assign st_norm[0]    = norm_head_r;
-  assign st_col[0]     = col_head;
-  assign st_rrow[0]    = '0;
-  assign st_sb_live[0] = acc_r[2];
+  assign st_valid[0]     = |acc_r[WORDS+1:2];
+  assign st_slot[0]      = slot_head;
+  assign st_word[0]      = word_head;
+  assign st_word_next[0] = word_head_next;
+  assign st_tag[0]       = tag_head_r;
+  assign st_ext[0]       = ext_head_r;
+  assign st_norm[0]      = norm_head_r;
+  assign st_col[0]       = col_head;
+  assign st_rrow[0]      = '0;
+  assign st_sb_live[0]   = acc_r[2];
 
   for (genvar i = 0; i < STAGES; i++) begin : g_stage
     ank_qrd_stage #(
@@ -237,8 +291,9 @@ module ank_qrd
         .i_rst_n      (i_rst_n),
         .i_phase      (phase_r),
         .i_valid      (st_valid[i]),
-        .i_half       (st_half[i]),
+        .i_slot       (st_slot[i]),
         .i_word       (st_word[i]),
+        .i_word_next  (st_word_next[i]),
         .i_tag        (st_tag[i]),
         .i_ext        (st_ext[i]),
         .i_norm       (st_norm[i]),
@@ -246,11 +301,11 @@ module ank_qrd
         .i_rrow       (st_rrow[i]),
         .i_sb_live    (st_sb_live[i]),
         .o_valid      (st_valid[i+1]),
-        .o_half       (st_half[i+1]),
+        .o_slot       (st_slot[i+1]),
         .o_word       (st_word[i+1]),
         .o_valid_early(st_valid_early[i]),
-        .o_half_early (st_half_early[i]),
-        .o_word_early (st_word_early[i]),
+        .o_slot_early (st_slot_early[i]),
+        .o_word_early (st_word_next[i+1]),
         .o_tag        (st_tag[i+1]),
         .o_ext        (st_ext[i+1]),
         .o_norm       (st_norm[i+1]),
@@ -258,61 +313,80 @@ module ank_qrd
         .o_rrow       (st_rrow[i+1]),
         .o_sb_live    (st_sb_live[i+1]),
         .o_g_valid    (g_valid[i]),
-        .o_g_half     (g_half[i]),
         .o_g_q16      (g_q16[i]),
-        .o_g_bank     (g_bank[i]),
-        .o_g_tone     (g_tone[i])
+        .o_g_diag     (g_diag[i]),
+        .o_g_tag      (g_tag[i]),
+        .o_g_col      (g_col[i]),
+        .o_g_rrow     (g_rrow[i])
     );
   end
 
+  // Last stage results
   logic last_valid;
-  cplx16_t [N_ANT:0] last_q16;
+  cplx16_t last_diag;
   qrd_tag_t last_tag;
   logic [N_ANT-1:0][COL_W-1:0] last_col;
   cplx16_t [N_ANT-2:0][N_ANT-1:0] last_rrow;
+  logic [N_ANT-1:0] qh_valid;
+  cplx16_t [N_ANT-1:0][N_ANT-1:0] qh_row;
+  qrd_tag_t [N_ANT-1:0] qh_tag;
 
-  ank_qrd_last #(
-      .N_ANT(N_ANT)
-  ) u_last (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_phase  (phase_r),
-      .i_valid  (st_valid[STAGES]),
-      .i_half   (st_half[STAGES]),
-      .i_word   (st_word[STAGES]),
-      .i_valid_b(st_valid_early[STAGES-1]),
-      .i_half_b (st_half_early[STAGES-1]),
-      .i_word_b (st_word_early[STAGES-1]),
-      .i_tag    (st_tag[STAGES]),
-      .i_ext    (st_ext[STAGES][N_ANT-1]),
-      .i_col    (st_col[STAGES]),
-      .i_rrow   (st_rrow[STAGES]),
-      .i_sb_live(st_sb_live[STAGES]),
-      .o_valid  (last_valid),
-      .o_q16    (last_q16),
-      .o_tag    (last_tag),
-      .o_col    (last_col),
-      .o_rrow   (last_rrow)
-  );
+  for (genvar i = 0; i < STAGES; i++) begin : g_qh_stage
+    assign qh_valid[i] = g_valid[i];
+    assign qh_row[i]   = g_q16[i];
+    assign qh_tag[i]   = g_tag[i];
+  end
+
+  if (JOIN) begin : g_join
+    cplx16_t [N_ANT:0] last_q16;
+
+    ank_qrd_last #(
+        .N_ANT(N_ANT)
+    ) u_last (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_phase  (phase_r),
+        .i_valid  (st_valid[STAGES]),
+        .i_slot   (st_slot[STAGES]),
+        .i_word   (st_word[STAGES]),
+        .i_valid_b(st_valid_early[STAGES-1]),
+        .i_slot_b (st_slot_early[STAGES-1]),
+        .i_word_b (st_word_next[STAGES]),
+        .i_tag    (st_tag[STAGES]),
+        .i_ext    (st_ext[STAGES][N_ANT-1]),
+        .i_col    (st_col[STAGES]),
+        .i_rrow   (st_rrow[STAGES]),
+        .i_sb_live(st_sb_live[STAGES]),
+        .o_valid  (last_valid),
+        .o_q16    (last_q16),
+        .o_tag    (last_tag),
+        .o_col    (last_col),
+        .o_rrow   (last_rrow)
+    );
+
+    assign last_diag         = last_q16[0];
+    assign qh_valid[N_ANT-1] = last_valid;
+    assign qh_row[N_ANT-1]   = last_q16[N_ANT:1];
+    assign qh_tag[N_ANT-1]   = last_tag;
+  end else begin : g_no_join
+    assign last_valid = g_valid[STAGES-1];
+    assign last_diag  = g_diag[STAGES-1];
+    assign last_tag   = g_tag[STAGES-1];
+    assign last_col   = g_col[STAGES-1];
+    assign last_rrow  = g_rrow[STAGES-1];
+  end
 
   // Q^H rows as each stage ends
   always_comb begin
     o_qh_wr    = '0;
     o_qh_wdata = '0;
-    for (int i = 0; i < STAGES; i++) begin
-      o_qh_wr[i].we   = g_valid[i] && g_half[i];
-      o_qh_wr[i].bank = g_bank[i];
-      o_qh_wr[i].tone = g_tone[i];
+    for (int i = 0; i < N_ANT; i++) begin
+      o_qh_wr[i].we   = qh_valid[i];
+      o_qh_wr[i].bank = qh_tag[i].bank;
+      o_qh_wr[i].tone = qh_tag[i].tone;
       for (int r = 0; r < N_ANT; r++) begin
-        o_qh_wdata[i][r] = g_q16[i][r];
+        o_qh_wdata[i][r] = qh_row[i][r];
       end
-    end
-
-    o_qh_wr[STAGES].we   = last_valid;
-    o_qh_wr[STAGES].bank = last_tag.bank;
-    o_qh_wr[STAGES].tone = last_tag.tone;
-    for (int r = 0; r < N_ANT; r++) begin
-      o_qh_wdata[STAGES][r] = last_q16[r+1];
     end
   end
 
@@ -321,10 +395,10 @@ module ank_qrd
 
   always_comb begin
     rrow = '0;
-    for (int m = 0; m < STAGES; m++) begin
+    for (int m = 0; m < N_ANT - 1; m++) begin
       rrow[m] = last_rrow[m];
     end
-    rrow[STAGES][STAGES] = last_q16[0];
+    rrow[N_ANT-1][N_ANT-1] = last_diag;
   end
 
   // Slice p holds row N - p and the entries to its right
@@ -355,14 +429,25 @@ module ank_qrd
 
   assign o_r_wdata = slice;
 
-  // Meta word and rank flag
+  // Meta word and rank flag. At eight antennas the flag compares 2 R_mm, so
+  // RANK_THRESH keeps its four-antenna scale.
+  function automatic logic rank_low(input logic signed [IQ_W-1:0] rmm, input logic [15:0] thresh);
+    logic low;
+    if (N_ANT > 4) begin
+      low = {$unsigned(rmm), 1'b0} < {1'b0, thresh};
+    end else begin
+      low = $unsigned(rmm) < thresh;
+    end
+    return low;
+  endfunction
+
   logic rank_def;
   logic [ANT_MAX-1:0][ANT_IDX_W-1:0] perm;
 
   always_comb begin
     rank_def = 1'b0;
     for (int m = 0; m < N_ANT; m++) begin
-      if (STREAMS_W'(m) < last_tag.nstreams && $unsigned(rrow[m][m].re) < last_tag.rank_thresh) begin
+      if (STREAMS_W'(m) < last_tag.nstreams && rank_low(rrow[m][m].re, last_tag.rank_thresh)) begin
         rank_def = 1'b1;
       end
     end
@@ -483,9 +568,9 @@ module ank_qrd
       accept && i_mat.first |-> i_bank_state[i_mat.bank] == BANK_FREE && !claimed_r[i_mat.bank])
   else $error("first matrix accepted for bank %0d, which is not free", i_mat.bank);
 
-  a_one_per_two :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> !o_ready)
-  else $error("two matrices accepted on consecutive clocks");
+  a_one_per_ii :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> !o_ready [* WORDS - 1])
+  else $error("two matrices accepted within %0d clocks", WORDS);
 
   a_streams_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -501,7 +586,7 @@ module ank_qrd
 
   a_inflight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      inflight_r <= INFLIGHT_W'((LATENCY + 1) / 2))
+      inflight_r <= INFLIGHT_W'((LATENCY + WORDS - 1) / WORDS))
   else $error("more matrices in flight than the array holds");
 
   // Ingest zeroes what lies beyond N_ANT, and nothing here reads it

@@ -8,43 +8,48 @@ module ank_qrd_last
   import ank_pkg::*;
 #(
     parameter int unsigned N_ANT = 4,
-    localparam int unsigned COL_W = meta_perm_bits(N_ANT)
+    localparam int unsigned COL_W = meta_perm_bits(N_ANT),
+    localparam int unsigned WORD_IDX_W = $clog2(qrd_ii(N_ANT))
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  logic                                i_phase,
-    input  logic                                i_valid,
-    input  logic                                i_half,
-    input  cplx_w_t  [N_ANT-1:0][    N_ANT-1:0] i_word,
-    input  logic                                i_valid_b,
-    input  logic                                i_half_b,
-    input  cplx_w_t  [N_ANT-1:0][    N_ANT-1:0] i_word_b,
-    input  qrd_tag_t                            i_tag,
-    input  logic     [ IQ_W-1:0]                i_ext,
-    input  logic     [N_ANT-1:0][COL_W-1:0] i_col,
-    input  cplx16_t  [N_ANT-2:0][    N_ANT-1:0] i_rrow,
-    input  logic                                i_sb_live,
-    output logic                                o_valid,
-    output cplx16_t  [  N_ANT:0]                o_q16,
-    output qrd_tag_t                            o_tag,
-    output logic     [N_ANT-1:0][COL_W-1:0] o_col,
-    output cplx16_t  [N_ANT-2:0][    N_ANT-1:0] o_rrow
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic     [WORD_IDX_W-1:0]            i_phase,
+    input  logic                                 i_valid,
+    input  logic     [WORD_IDX_W-1:0]            i_slot,
+    input  cplx_w_t  [     N_ANT-1:0][N_ANT-1:0] i_word,
+    input  logic                                 i_valid_b,
+    input  logic     [WORD_IDX_W-1:0]            i_slot_b,
+    input  cplx_w_t  [     N_ANT-1:0][N_ANT-1:0] i_word_b,
+    input  qrd_tag_t                             i_tag,
+    input  logic     [      IQ_W-1:0]            i_ext,
+    input  logic     [     N_ANT-1:0][COL_W-1:0] i_col,
+    input  cplx16_t  [     N_ANT-2:0][N_ANT-1:0] i_rrow,
+    input  logic                                 i_sb_live,
+    output logic                                 o_valid,
+    output cplx16_t  [       N_ANT:0]            o_q16,
+    output qrd_tag_t                             o_tag,
+    output logic     [     N_ANT-1:0][COL_W-1:0] o_col,
+    output cplx16_t  [     N_ANT-2:0][N_ANT-1:0] o_rrow
 );
 
   localparam int unsigned STAGE = N_ANT - 1;
   localparam int unsigned ROWS = N_ANT + 1;
   localparam int unsigned COLS = N_ANT + 1;
-  localparam bit SHIFT_PHASE = 1'((STAGE + 1) % 2);
+  localparam int unsigned SHIFT_PHASE = (STAGE + 1) % 2;
+
+  if (qrd_ii(N_ANT) != 2) begin : g_bad_size
+    $error("the joined last stage takes two words a matrix, not %0d", qrd_ii(N_ANT));
+  end
 
   typedef struct packed {
-    qrd_tag_t                        tag;
-    logic [N_ANT-1:0][COL_W-1:0] col;
-    cplx16_t [N_ANT-2:0][N_ANT-1:0]  rrow;
+    qrd_tag_t                       tag;
+    logic [N_ANT-1:0][COL_W-1:0]    col;
+    cplx16_t [N_ANT-2:0][N_ANT-1:0] rrow;
   } side_t;
 
   logic head;
 
-  assign head = i_valid && !i_half;
+  assign head = i_valid && i_slot == '0;
 
   // Join the pivot column with the Q^H columns
   cplx_w_t [ROWS-1:0][COLS-1:0] word_p0_nxt;
@@ -105,7 +110,7 @@ module ank_qrd_last
   logic live_g;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the rounded row 0 is a result here
-  logic half_g;
+  logic [WORD_IDX_W-1:0] slot_g;
   cplx_w_t [ROWS-1:0][COLS-1:0] word_g;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -123,13 +128,13 @@ module ank_qrd_last
       .i_head (head),
       .i_side (side_p0_r),
       .i_valid(valid_p0_r),
-      .i_half (1'b0),
+      .i_slot ('0),
       .i_word (word_p0_r),
       .i_vin_x(vin_x_r),
       .i_vin_y(vin_y_r),
       .i_neg  (neg_r),
       .o_valid(o_valid),
-      .o_half (half_g),
+      .o_slot (slot_g),
       .o_word (word_g),
       .o_q16  (o_q16),
       .o_live (live_g),
@@ -142,17 +147,17 @@ module ank_qrd_last
 
 `ifndef SYNTHESIS
   a_sideband_in :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head |-> i_phase == SHIFT_PHASE && i_sb_live)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head |-> i_phase == WORD_IDX_W'(SHIFT_PHASE) && i_sb_live)
   else $error("last stage: matrix without its sideband");
 
   a_sideband_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_phase != SHIFT_PHASE |-> o_valid == live_g)
+      i_phase != WORD_IDX_W'(SHIFT_PHASE) |-> o_valid == live_g)
   else $error("last stage: sideband and matrix out of step");
 
   // The second half is taken one register earlier, in the same clock
   a_halves_joined :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head |-> i_valid_b && i_half_b)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head |-> i_valid_b && i_slot_b == 1'b1)
   else $error("last stage: Q^H half missing at the join");
 `endif
 

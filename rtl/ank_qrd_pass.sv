@@ -5,31 +5,33 @@
 // column and then compensate the gain. LEVEL 0 makes the pivot entry of every
 // row real. Fold level l pairs each row whose index is a multiple of 2^l with
 // the row 2^(l-1) below it, so rows (0, 1) and (2, 3), then (0, 2), then
-// (0, 4) at four antennas. A matrix arrives as two words on consecutive
-// clocks, so every unit serves both halves, and only the first half carries
-// the pivot column.
+// (0, 4) at four antennas. A matrix arrives as qrd_ii(N_ANT) words on
+// consecutive clocks, so every unit serves each word in turn, and only the
+// word in slot VSLOT carries the pivot column.
 module ank_qrd_pass
   import ank_pkg::*;
 #(
-    parameter int unsigned N_ANT = 4,
-    parameter int unsigned LEVEL = 0,
-    parameter int unsigned COLS  = 4,
-    parameter int unsigned PIV   = 0,
-    parameter bit          FULL  = 1'b0,
-    parameter int unsigned NV    = N_ANT + 1
+    parameter  int unsigned N_ANT      = 4,
+    parameter  int unsigned LEVEL      = 0,
+    parameter  int unsigned COLS       = 4,
+    parameter  int unsigned PIV        = 0,
+    parameter  int unsigned VSLOT      = 0,
+    parameter  bit          FULL       = 1'b0,
+    parameter  int unsigned NV         = N_ANT + 1,
+    localparam int unsigned WORD_IDX_W = $clog2(qrd_ii(N_ANT))
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_valid,
-    input  logic                          i_half,
-    input  cplx_w_t [ N_ANT:0][ COLS-1:0] i_word,
-    input  logic    [  NV-1:0][QRD_W-1:0] i_vin_x,
-    input  logic    [  NV-1:0][QRD_W-1:0] i_vin_y,
-    input  logic    [  NV-1:0]            i_neg,
-    output logic                          o_valid,
-    output logic                          o_half,
-    output cplx_w_t [ N_ANT:0][ COLS-1:0] o_word,
-    output cplx16_t [COLS-1:0]            o_q16
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_valid,
+    input  logic    [WORD_IDX_W-1:0]            i_slot,
+    input  cplx_w_t [       N_ANT:0][ COLS-1:0] i_word,
+    input  logic    [        NV-1:0][QRD_W-1:0] i_vin_x,
+    input  logic    [        NV-1:0][QRD_W-1:0] i_vin_y,
+    input  logic    [        NV-1:0]            i_neg,
+    output logic                                o_valid,
+    output logic    [WORD_IDX_W-1:0]            o_slot,
+    output cplx_w_t [       N_ANT:0][ COLS-1:0] o_word,
+    output cplx16_t [      COLS-1:0]            o_q16
 );
 
   localparam int unsigned ROWS = N_ANT + 1;
@@ -108,18 +110,18 @@ module ank_qrd_pass
   logic [NV-1:0][QRD_ITER/2-1:0][1:0] dir;
   logic vec_en;
   logic [LAT-1:0] valid_r;
-  logic [LAT-1:0] half_r;
+  logic [LAT-1:0][WORD_IDX_W-1:0] slot_r;
 
-  assign vec_en = i_valid && (FULL || !i_half);
+  assign vec_en = i_valid && (FULL || i_slot == WORD_IDX_W'(VSLOT));
 
-  // Valid and half
+  // Valid and word slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
-      half_r  <= '0;
+      slot_r  <= '0;
     end else begin
       valid_r <= {valid_r[LAT-2:0], i_valid};
-      half_r  <= {half_r[LAT-2:0], i_half};
+      slot_r  <= {slot_r[LAT-2:0], i_slot};
     end
   end
 
@@ -212,7 +214,7 @@ module ank_qrd_pass
       end
     end
 
-    if (FULL || !half_r[LAT-2]) begin
+    if (FULL || slot_r[LAT-2] == WORD_IDX_W'(VSLOT)) begin
       for (int v = 0; v < NV; v++) begin
         if (LEVEL == 0) begin
           word_nxt[row_b(v)][PIV].im = '0;
@@ -234,7 +236,7 @@ module ank_qrd_pass
   end
 
   assign o_valid = valid_r[LAT-1];
-  assign o_half  = half_r[LAT-1];
+  assign o_slot  = slot_r[LAT-1];
   assign o_word  = word_r;
   assign o_q16   = q16_r;
 

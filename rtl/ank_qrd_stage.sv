@@ -2,62 +2,80 @@
 //
 // The pick moves the chosen column to position STAGE of every row, so the
 // passes are wired to a fixed pivot and the positions end in detection order.
-// A matrix travels as two words on consecutive clocks (matrix columns, then
-// the Q^H columns). The per-matrix sideband moves once every two clocks beside
-// it, and each pick swaps the held R rows the same way as the working rows.
+// A matrix travels as qrd_ii(N_ANT) words of COLS columns on consecutive
+// clocks, the matrix columns first and then the Q^H columns. The per-matrix
+// sideband moves once a matrix beside it, and each pick swaps the held R rows
+// the same way as the working rows.
 module ank_qrd_stage
   import ank_pkg::*;
 #(
     parameter int unsigned N_ANT = 4,
     parameter int unsigned STAGE = 0,
-    localparam int unsigned COL_W = meta_perm_bits(N_ANT)
+    localparam int unsigned COL_W = meta_perm_bits(N_ANT),
+    localparam int unsigned WORD_IDX_W = $clog2(qrd_ii(N_ANT)),
+    localparam int unsigned COLS = 2 * N_ANT / qrd_ii(N_ANT)
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_phase,
-    input  logic                                 i_valid,
-    input  logic                                 i_half,
-    input  cplx_w_t  [ N_ANT-1:0][    N_ANT-1:0] i_word,
-    input  qrd_tag_t                             i_tag,
-    input  logic     [ N_ANT-1:0][     IQ_W-1:0] i_ext,
-    input  logic     [ N_ANT-1:0][   NORM_W-1:0] i_norm,
-    input  logic     [ N_ANT-1:0][COL_W-1:0] i_col,
-    input  cplx16_t  [ N_ANT-2:0][    N_ANT-1:0] i_rrow,
-    input  logic                                 i_sb_live,
-    output logic                                 o_valid,
-    output logic                                 o_half,
-    output cplx_w_t  [ N_ANT-1:0][    N_ANT-1:0] o_word,
-    output logic                                 o_valid_early,
-    output logic                                 o_half_early,
-    output cplx_w_t  [ N_ANT-1:0][    N_ANT-1:0] o_word_early,
-    output qrd_tag_t                             o_tag,
-    output logic     [ N_ANT-1:0][     IQ_W-1:0] o_ext,
-    output logic     [ N_ANT-1:0][   NORM_W-1:0] o_norm,
-    output logic     [ N_ANT-1:0][COL_W-1:0] o_col,
-    output cplx16_t  [ N_ANT-2:0][    N_ANT-1:0] o_rrow,
-    output logic                                 o_sb_live,
-    output logic                                 o_g_valid,
-    output logic                                 o_g_half,
-    output cplx16_t  [ N_ANT-1:0]                o_g_q16,
-    output logic                                 o_g_bank,
-    output logic     [TONE_W-1:0]                o_g_tone
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic     [WORD_IDX_W-1:0]             i_phase,
+    input  logic                                  i_valid,
+    input  logic     [WORD_IDX_W-1:0]             i_slot,
+    input  cplx_w_t  [     N_ANT-1:0][  COLS-1:0] i_word,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read only where a pick can swap columns across words
+    input  cplx_w_t  [     N_ANT-1:0][  COLS-1:0] i_word_next,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  qrd_tag_t                              i_tag,
+    input  logic     [     N_ANT-1:0][  IQ_W-1:0] i_ext,
+    input  logic     [     N_ANT-1:0][NORM_W-1:0] i_norm,
+    input  logic     [     N_ANT-1:0][ COL_W-1:0] i_col,
+    input  cplx16_t  [     N_ANT-2:0][ N_ANT-1:0] i_rrow,
+    input  logic                                  i_sb_live,
+    output logic                                  o_valid,
+    output logic     [WORD_IDX_W-1:0]             o_slot,
+    output cplx_w_t  [     N_ANT-1:0][  COLS-1:0] o_word,
+    output logic                                  o_valid_early,
+    output logic     [WORD_IDX_W-1:0]             o_slot_early,
+    output cplx_w_t  [     N_ANT-1:0][  COLS-1:0] o_word_early,
+    output qrd_tag_t                              o_tag,
+    output logic     [     N_ANT-1:0][  IQ_W-1:0] o_ext,
+    output logic     [     N_ANT-1:0][NORM_W-1:0] o_norm,
+    output logic     [     N_ANT-1:0][ COL_W-1:0] o_col,
+    output cplx16_t  [     N_ANT-2:0][ N_ANT-1:0] o_rrow,
+    output logic                                  o_sb_live,
+    output logic                                  o_g_valid,
+    output cplx16_t  [     N_ANT-1:0]             o_g_q16,
+    output cplx16_t                               o_g_diag,
+    output qrd_tag_t                              o_g_tag,
+    output logic     [     N_ANT-1:0][ COL_W-1:0] o_g_col,
+    output cplx16_t  [     N_ANT-2:0][ N_ANT-1:0] o_g_rrow
 );
 
+  localparam int unsigned WORDS = qrd_ii(N_ANT);
+  localparam int unsigned MWORDS = WORDS / 2;
   localparam int unsigned ROWS = N_ANT + 1;
-  localparam int unsigned COLS = N_ANT;
-  // Matrices enter on even clocks and a stage lasts 3 clocks plus 8 a pass,
-  // an odd number, so the pick of stage i sees the first half of a matrix on
-  // clocks of parity i + 1
-  localparam bit SHIFT_PHASE = 1'((STAGE + 1) % 2);
+  localparam int unsigned VSLOT = STAGE / COLS;
+  localparam int unsigned PIV = STAGE % COLS;
+  localparam int unsigned PASSES = 1 + $clog2(N_ANT + 1);
+  localparam int unsigned PASS_LAT = 2 + QRD_ITER / 2;
+  // A stage lasts the pass 1 input register, the passes, the squares of each
+  // matrix word and the downdate. Matrices enter on phase 0 and meet the
+  // first pick 3 clocks later, so the pick of stage i sees the first word of
+  // a matrix on the phase below.
+  localparam int unsigned STAGE_LAT = 2 + MWORDS + PASSES * PASS_LAT;
+  localparam int unsigned SHIFT_PHASE = (3 + STAGE * STAGE_LAT) % WORDS;
+  localparam int unsigned HEAD_OUT_PHASE = (SHIFT_PHASE + 1) % WORDS;
+  localparam int unsigned DOWNDATE_PHASE = (SHIFT_PHASE + 1 + MWORDS) % WORDS;
+  localparam int unsigned DELAY = 1 + MWORDS;
   localparam int unsigned KEY_W = 1 + NORM_W + COL_W;
   localparam int unsigned POS_W = $clog2(N_ANT);
 
   typedef struct packed {
-    qrd_tag_t                        tag;
-    logic [N_ANT-1:0][IQ_W-1:0]      ext;
-    logic [N_ANT-1:0][NORM_W-1:0]    norm;
-    logic [N_ANT-1:0][COL_W-1:0] col;
-    cplx16_t [N_ANT-2:0][N_ANT-1:0]  rrow;
+    qrd_tag_t                       tag;
+    logic [N_ANT-1:0][IQ_W-1:0]     ext;
+    logic [N_ANT-1:0][NORM_W-1:0]   norm;
+    logic [N_ANT-1:0][COL_W-1:0]    col;
+    cplx16_t [N_ANT-2:0][N_ANT-1:0] rrow;
   } side_t;
 
   side_t side_in;
@@ -111,6 +129,38 @@ module ank_qrd_stage
     return position;
   endfunction
 
+  // Every matrix column as seen in the clock of one matrix word
+  cplx_w_t [N_ANT-1:0][N_ANT-1:0] view;
+
+  if (MWORDS == 1) begin : g_view_one
+    assign view = i_word;
+  end else begin : g_view_two
+    // The pick can take the pivot from the high word into the low one. The
+    // low word's column at position STAGE is held for the high word's clock,
+    // where it takes the pick's place.
+    cplx_w_t [N_ANT-1:0] held_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_valid && i_slot == '0) begin
+        for (int r = 0; r < N_ANT; r++) begin
+          held_r[r] <= i_word[r][PIV];
+        end
+      end
+    end
+
+    always_comb begin
+      for (int r = 0; r < N_ANT; r++) begin
+        for (int j = 0; j < N_ANT; j++) begin
+          if (j < COLS) begin
+            view[r][j] = (i_slot == '0) ? i_word[r][j%COLS] : held_r[r];
+          end else begin
+            view[r][j] = (i_slot == '0) ? i_word_next[r][j%COLS] : i_word[r][j%COLS];
+          end
+        end
+      end
+    end
+  end
+
   cplx_w_t [ROWS-1:0][COLS-1:0] word_p0_nxt;
   logic [ROWS-1:0][QRD_W-1:0] vin_x_nxt;
   logic [ROWS-1:0][QRD_W-1:0] vin_y_nxt;
@@ -119,14 +169,17 @@ module ank_qrd_stage
   logic [N_ANT-1:0][N_ANT-1:0][QRD_W-1:0] cand_x;
   logic [N_ANT-1:0][N_ANT-1:0][QRD_W-1:0] cand_y;
   logic [N_ANT-1:0][N_ANT-1:0] cand_neg;
+  logic vslot;
+
+  assign vslot = i_slot == WORD_IDX_W'(VSLOT);
 
   always_comb begin
     // Pivot pairs of every candidate, flipped into the right half-plane
     for (int r = 0; r < N_ANT; r++) begin
       for (int j = 0; j < N_ANT; j++) begin
-        cand_neg[r][j] = i_word[r][j].re[QRD_W-1];
-        cand_x[r][j]   = cand_neg[r][j] ? -i_word[r][j].re : i_word[r][j].re;
-        cand_y[r][j]   = cand_neg[r][j] ? -i_word[r][j].im : i_word[r][j].im;
+        cand_neg[r][j] = view[r][j].re[QRD_W-1];
+        cand_x[r][j]   = cand_neg[r][j] ? -view[r][j].re : view[r][j].re;
+        cand_y[r][j]   = cand_neg[r][j] ? -view[r][j].im : view[r][j].im;
       end
     end
 
@@ -140,10 +193,14 @@ module ank_qrd_stage
       end
     end
 
+    // Matrix words take the swap, Q^H words pass
     word_p0_nxt = '0;
     for (int r = 0; r < N_ANT; r++) begin
-      for (int j = 0; j < COLS; j++) begin
-        word_p0_nxt[r][j] = i_half ? i_word[r][j] : i_word[r][source(j, pick)];
+      for (int c = 0; c < COLS; c++) begin
+        word_p0_nxt[r][c] = i_word[r][c];
+        for (int s = 0; s < MWORDS; s++) begin
+          if (i_slot == WORD_IDX_W'(s)) word_p0_nxt[r][c] = view[r][source(s*COLS+c, pick)];
+        end
       end
       vin_x_nxt[r] = cand_x[r][pick];
       vin_y_nxt[r] = cand_y[r][pick];
@@ -151,8 +208,8 @@ module ank_qrd_stage
     end
 
     // The pivot's extension row enters with its one entry
-    if (!i_half) begin
-      word_p0_nxt[ROWS-1][STAGE].re = QRD_W'(i_ext[pick]) << QRD_GUARD;
+    if (vslot) begin
+      word_p0_nxt[ROWS-1][PIV].re = QRD_W'(i_ext[pick]) << QRD_GUARD;
     end
     vin_x_nxt[ROWS-1] = QRD_W'(i_ext[pick]) << QRD_GUARD;
     vin_y_nxt[ROWS-1] = '0;
@@ -166,24 +223,24 @@ module ank_qrd_stage
   logic [ROWS-1:0] neg_r;
   side_t side_p0_r;
   logic valid_p0_r;
-  logic half_p0_r;
+  logic [WORD_IDX_W-1:0] slot_p0_r;
   logic head;
 
-  assign head = i_valid && !i_half;
+  assign head = i_valid && i_slot == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_p0_r <= 1'b0;
-      half_p0_r  <= 1'b0;
+      slot_p0_r  <= '0;
     end else begin
       valid_p0_r <= i_valid;
-      half_p0_r  <= i_half;
+      slot_p0_r  <= i_slot;
     end
   end
 
   always_ff @(posedge i_clk) begin
     word_p0_r <= word_p0_nxt;
-    if (head) begin
+    if (i_valid && vslot) begin
       vin_x_r <= vin_x_nxt;
       vin_y_r <= vin_y_nxt;
       neg_r   <= neg_nxt;
@@ -199,7 +256,7 @@ module ank_qrd_stage
   // Passes, and the sideband beside them
   cplx16_t [COLS-1:0] q16_g;
   logic valid_g;
-  logic half_g;
+  logic [WORD_IDX_W-1:0] slot_g;
   side_t side_g;
   logic live_g;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -210,7 +267,8 @@ module ank_qrd_stage
   ank_qrd_chain #(
       .N_ANT(N_ANT),
       .COLS(COLS),
-      .PIV(STAGE),
+      .PIV(PIV),
+      .VSLOT(VSLOT),
       .FULL(1'b0),
       .SIDE_W($bits(side_t)),
       .SHIFT_PHASE(SHIFT_PHASE)
@@ -221,13 +279,13 @@ module ank_qrd_stage
       .i_head (head),
       .i_side (side_p0_r),
       .i_valid(valid_p0_r),
-      .i_half (half_p0_r),
+      .i_slot (slot_p0_r),
       .i_word (word_p0_r),
       .i_vin_x(vin_x_r),
       .i_vin_y(vin_y_r),
       .i_neg  (neg_r),
       .o_valid(valid_g),
-      .o_half (half_g),
+      .o_slot (slot_g),
       .o_word (word_g),
       .o_q16  (q16_g),
       .o_live (live_g),
@@ -235,8 +293,8 @@ module ank_qrd_stage
   );
 
   // Downdate of the norms still to be picked
-  logic signed [N_ANT-1:0][2*IQ_W-1:0] square_re;
-  logic signed [N_ANT-1:0][2*IQ_W-1:0] square_im;
+  logic signed [COLS-1:0][2*IQ_W-1:0] square_re;
+  logic signed [COLS-1:0][2*IQ_W-1:0] square_im;
   logic [N_ANT-1:0][NORM_W:0] square_r;
   cplx16_t [N_ANT-1:0] rrow_r;
   side_t side_out_nxt;
@@ -244,18 +302,18 @@ module ank_qrd_stage
   logic live_out_r;
 
   always_comb begin
-    for (int j = 0; j < N_ANT; j++) begin
-      square_re[j] = q16_g[j].re * q16_g[j].re;
-      square_im[j] = q16_g[j].im * q16_g[j].im;
+    for (int c = 0; c < COLS; c++) begin
+      square_re[c] = q16_g[c].re * q16_g[c].re;
+      square_im[c] = q16_g[c].im * q16_g[c].im;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid_g && !half_g) begin
-      for (int j = 0; j < N_ANT; j++) begin
-        square_r[j] <= {1'b0, square_re[j]} + {1'b0, square_im[j]};
+    for (int j = 0; j < N_ANT; j++) begin
+      if (valid_g && slot_g == WORD_IDX_W'(j / COLS)) begin
+        square_r[j] <= {1'b0, square_re[j%COLS]} + {1'b0, square_im[j%COLS]};
+        rrow_r[j]   <= q16_g[j%COLS];
       end
-      rrow_r <= q16_g;
     end
   end
 
@@ -268,11 +326,13 @@ module ank_qrd_stage
         side_out_nxt.norm[j] = '0;
       end
     end
-    side_out_nxt.rrow[STAGE] = rrow_r;
+    for (int m = 0; m < N_ANT - 1; m++) begin
+      if (m == STAGE) side_out_nxt.rrow[m] = rrow_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_phase == SHIFT_PHASE) begin
+    if (i_phase == WORD_IDX_W'(DOWNDATE_PHASE)) begin
       side_out_r <= side_out_nxt;
     end
   end
@@ -280,68 +340,102 @@ module ank_qrd_stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_out_r <= 1'b0;
-    end else if (i_phase == SHIFT_PHASE) begin
+    end else if (i_phase == WORD_IDX_W'(DOWNDATE_PHASE)) begin
       live_out_r <= live_g;
     end
   end
 
-  // Rows 1 to N_ANT go on as the next stage's rows 0 to N_ANT - 1
-  cplx_w_t [N_ANT-1:0][COLS-1:0] word_d1_r;
-  cplx_w_t [N_ANT-1:0][COLS-1:0] word_d2_r;
-  logic [1:0] valid_d_r;
-  logic [1:0] half_d_r;
+  // Rows 1 to N_ANT go on as the next stage's rows 0 to N_ANT - 1, one clock
+  // behind the downdate
+  cplx_w_t [DELAY-1:0][N_ANT-1:0][COLS-1:0] word_d_r;
+  logic [DELAY-1:0] valid_d_r;
+  logic [DELAY-1:0][WORD_IDX_W-1:0] slot_d_r;
 
   always_ff @(posedge i_clk) begin
-    word_d1_r <= word_g[ROWS-1:1];
-    word_d2_r <= word_d1_r;
+    word_d_r[0] <= word_g[ROWS-1:1];
+    for (int d = 1; d < DELAY; d++) begin
+      word_d_r[d] <= word_d_r[d-1];
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_d_r <= '0;
-      half_d_r  <= '0;
+      slot_d_r  <= '0;
     end else begin
-      valid_d_r <= {valid_d_r[0], valid_g};
-      half_d_r  <= {half_d_r[0], half_g};
+      valid_d_r <= {valid_d_r[DELAY-2:0], valid_g};
+      slot_d_r  <= {slot_d_r[DELAY-2:0], slot_g};
     end
   end
 
-  assign o_valid       = valid_d_r[1];
-  assign o_half        = half_d_r[1];
-  assign o_word        = word_d2_r;
-  assign o_valid_early = valid_d_r[0];
-  assign o_half_early  = half_d_r[0];
-  assign o_word_early  = word_d1_r;
+  // Q^H row once its last word is out
+  cplx16_t [N_ANT-1:0] qh_row;
+
+  if (MWORDS == 1) begin : g_qh_one
+    assign qh_row = q16_g;
+  end else begin : g_qh_two
+    cplx16_t [COLS-1:0] qh_low_r;
+
+    always_ff @(posedge i_clk) begin
+      if (valid_g && slot_g == WORD_IDX_W'(WORDS - 2)) begin
+        qh_low_r <= q16_g;
+      end
+    end
+
+    assign qh_row = {q16_g, qh_low_r};
+  end
+
+  assign o_valid       = valid_d_r[DELAY-1];
+  assign o_slot        = slot_d_r[DELAY-1];
+  assign o_word        = word_d_r[DELAY-1];
+  assign o_valid_early = valid_d_r[DELAY-2];
+  assign o_slot_early  = slot_d_r[DELAY-2];
+  assign o_word_early  = word_d_r[DELAY-2];
   assign o_tag         = side_out_r.tag;
   assign o_ext         = side_out_r.ext;
   assign o_norm        = side_out_r.norm;
   assign o_col         = side_out_r.col;
   assign o_rrow        = side_out_r.rrow;
   assign o_sb_live     = live_out_r;
-  assign o_g_valid     = valid_g;
-  assign o_g_half      = half_g;
-  assign o_g_q16       = q16_g;
-  assign o_g_bank      = side_g.tag.bank;
-  assign o_g_tone      = side_g.tag.tone;
+  assign o_g_valid     = valid_g && slot_g == WORD_IDX_W'(WORDS - 1);
+  assign o_g_q16       = qh_row;
+  assign o_g_diag      = rrow_r[STAGE];
+  assign o_g_tag       = side_g.tag;
+  assign o_g_col       = side_g.col;
+  assign o_g_rrow      = side_g.rrow;
 
 `ifndef SYNTHESIS
-  // A matrix is two words on consecutive clocks
-  a_halves_paired :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head |=> i_valid && i_half)
-  else $error("stage %0d: first half without its second", STAGE);
+  // A matrix is its words on consecutive clocks
+  a_words_paired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_slot != WORD_IDX_W'(WORDS - 1) |=> i_valid && i_slot == $past(
+      i_slot
+  ) + 1'b1)
+  else $error("stage %0d: matrix word without the one after it", STAGE);
 
   a_sideband_in :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head |-> i_phase == SHIFT_PHASE && i_sb_live)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head |-> i_phase == WORD_IDX_W'(SHIFT_PHASE) && i_sb_live)
   else $error("stage %0d: matrix without its sideband", STAGE);
 
   a_sideband_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_phase != SHIFT_PHASE |-> (valid_g && !half_g) == live_g)
+      i_phase == WORD_IDX_W'(HEAD_OUT_PHASE) |-> (valid_g && slot_g == '0) == live_g)
   else $error("stage %0d: sideband and matrix out of step", STAGE);
 
   a_one_winner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head |-> $onehot(win))
   else $error("stage %0d: pivot pick has no single winner", STAGE);
+
+  // Columns picked earlier are exactly zero in every working row, so a
+  // stage whose pivot lies in a later word rotates the earlier words with
+  // the previous matrix's direction bits and leaves them zero
+  if (VSLOT > 0) begin : g_assert_done
+    a_done_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && i_slot < WORD_IDX_W'(VSLOT) |-> i_word == '0)
+    else $error("stage %0d: a picked column is not zero", STAGE);
+  end
 `endif
 
 endmodule

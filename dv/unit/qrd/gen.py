@@ -54,10 +54,15 @@ class Packet:
 
 
 def pad(values, shape):
-    """Values widened with zeros to the store's four-antenna shape."""
+    """Values widened with zeros, or cut, to the bench's four-antenna shape."""
     values = np.asarray(values, dtype=np.int64)
+    cut = tuple(slice(0, min(n, m)) for n, m in zip(values.shape, shape))
+    beyond = values.copy()
+    beyond[cut] = 0
+    if np.any(beyond):
+        raise ValueError("nonzero values beyond the bench's shape")
     out = np.zeros(shape, dtype=np.int64)
-    out[tuple(slice(0, n) for n in values.shape)] = values
+    out[cut] = values[cut]
     return out
 
 
@@ -244,6 +249,9 @@ def main(argv=None):
                      f"{pkt.reset_after} {pkt.reset_wait}\n")
             for t, tone in enumerate(pkt.tones):
                 a_re, a_im, x, e_t = tone
+                a_re = pad(a_re, (ANT_MAX, ANT_MAX))
+                a_im = pad(a_im, (ANT_MAX, ANT_MAX))
+                x = pad(x, (ANT_MAX,))
                 res = decompose(tone, pkt.nstreams, pkt.rank_thresh, n_ant)
                 if res.overflow:
                     raise SystemExit(f"{pkt.name} tone {t}: working values leave 22 bits")
@@ -265,6 +273,10 @@ def main(argv=None):
                     for r in range(ANT_MAX):
                         values += [int(qh_re[i][r]), int(qh_im[i][r])]
                 slices = list(res.slices) + [(0, [], [])] * (ANT_MAX - len(res.slices))
+                if any(rmm or np.any(off_re) or np.any(off_im)
+                       for rmm, off_re, off_im in slices[ANT_MAX:]):
+                    raise SystemExit(f"{pkt.name} tone {t}: R slice beyond the bench's shape")
+                slices = slices[:ANT_MAX]
                 for rmm, off_re, off_im in slices:
                     off_re = pad(off_re, (ANT_MAX - 1,))
                     off_im = pad(off_im, (ANT_MAX - 1,))
