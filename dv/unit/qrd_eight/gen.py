@@ -249,8 +249,9 @@ def main(argv=None):
                 if key not in cache:
                     cache[key] = decompose(tone, pkt.nstreams, pkt.rank_thresh)
                 res = cache[key]
-                if res.overflow:
-                    raise SystemExit(f"{pkt.name} tone {t}: working values leave 22 bits")
+                if res.overflow or res.saturated:
+                    raise SystemExit(f"{pkt.name} tone {t}: working values leave 22 bits "
+                                     "or an R or Q^H entry saturates")
                 perm = [int(p) for p in res.perm[:N_ANT]]
                 if perm[:pkt.nstreams] != list(range(pkt.nstreams)):
                     not_identity += 1
