@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the eight-antenna QRD bench's input matrices and the model's expected store writes."""
+"""Writes the eight-antenna QRD bench's matrices and the model's expected store writes."""
 
 import argparse
 import sys

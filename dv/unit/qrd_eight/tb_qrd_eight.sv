@@ -554,9 +554,8 @@ module tb_qrd_eight;
           latency_seen + INGEST_LATENCY,
           SPEC_LATENCY_MAX
           ));
-    $display(
-        "QRD latency: %0d clocks from a matrix taken to its last store write, %0d from the last H beat",
-        latency_seen, latency_seen + INGEST_LATENCY);
+    $display("QRD latency: %0d clocks from a matrix taken to its last store write", latency_seen);
+    $display("QRD latency: %0d clocks from the last H beat", latency_seen + INGEST_LATENCY);
 
     foreach (packets[p]) begin
       if (packets[p].speed != 0) begin
@@ -565,10 +564,10 @@ module tb_qrd_eight;
               packets[p].count,
               speed_last - speed_first
               ));
-        $display(
-            "QRD speed: %0d tones, last store write %0d clocks after the first matrix, %0d after the first H beat",
-            packets[p].count, speed_last - speed_first, speed_last - speed_first + h_beats(N_ANT
-            ) - 1 + INGEST_LATENCY);
+        $display("QRD speed: %0d tones, last store write %0d clocks after the first matrix",
+                 packets[p].count, speed_last - speed_first);
+        $display("QRD speed: last store write %0d clocks after the first H beat",
+                 speed_last - speed_first + h_beats(N_ANT) - 1 + INGEST_LATENCY);
       end
     end
 
