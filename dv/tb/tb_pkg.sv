@@ -1,26 +1,7 @@
-// Beat records, register map and random source of the top-level testbench
+// Packet records, register map and random source of the top-level testbench
 package tb_pkg;
 
   import ank_pkg::*;
-
-  typedef struct {
-    logic [H_TDATA_W-1:0] data;
-    logic [H_TUSER_W-1:0] user;
-    logic                 last;
-  } h_beat_t;
-
-  typedef struct {
-    logic [Y_TDATA_W-1:0] data;
-    logic [Y_TUSER_W-1:0] user;
-    logic                 last;
-  } y_beat_t;
-
-  typedef struct {
-    logic [O_TDATA_W-1:0] data;
-    logic [O_TKEEP_W-1:0] keep;
-    logic [O_TUSER_W-1:0] user;
-    logic                 last;
-  } llr_beat_t;
 
   typedef struct {
     logic [31:0] mode;
@@ -61,6 +42,7 @@ package tb_pkg;
   localparam int NOTE_PED_SAT_STAGE = 1;
   localparam int NOTE_SINGULAR = 2;
   localparam int NOTE_NEAR_SINGULAR = 3;
+  localparam int NOTE_U_BOUNDARY = 4;
 
   // Register map
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;

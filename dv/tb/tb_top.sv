@@ -11,6 +11,41 @@ module tb_top #(
   // BUILD register of the build under test
   localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8);
 
+  // Stream formats of the build
+  localparam int unsigned H_W = h_tdata_w(N_ANT);
+  localparam int unsigned Y_W = y_tdata_w(N_ANT);
+  localparam int unsigned O_W = o_tdata_w(N_ANT);
+  localparam int unsigned KEEP_W = o_tkeep_w(N_ANT);
+  localparam int unsigned H_BEATS = ank_pkg::h_beats(N_ANT);
+  localparam int unsigned FIFO_DEPTH = out_fifo_depth(N_ANT);
+
+  // Stream count and QAM fields beyond four streams exist only at eight antennas
+  localparam int unsigned MODE_STREAMS_W = (N_ANT > 4) ? 4 : 3;
+  localparam logic [31:0] QAM_RESET = (N_ANT > 4) ? 32'h2222_2222 : CFG_QAM_RESET;
+
+  typedef struct {
+    logic [H_W-1:0]       data;
+    logic [H_TUSER_W-1:0] user;
+    logic                 last;
+  } h_beat_t;
+
+  typedef struct {
+    logic [Y_W-1:0]       data;
+    logic [Y_TUSER_W-1:0] user;
+    logic                 last;
+  } y_beat_t;
+
+  typedef struct {
+    logic [O_W-1:0]       data;
+    logic [KEEP_W-1:0]    keep;
+    logic [O_TUSER_W-1:0] user;
+    logic                 last;
+  } llr_beat_t;
+
+  function automatic int mode_streams(logic [31:0] mode);
+    return int'(mode[MODE_STREAMS_W-1:0]);
+  endfunction
+
   // Knobs
   string           vecdir = ".";
   string           test_name = "top_basic";
@@ -27,8 +62,8 @@ module tb_top #(
   bit              poll_counters = 0;
   int unsigned     max_cycles = 400000;
   int unsigned     hang_limit = 20000;
-  int unsigned     rate_min = 0;
-  int unsigned     rate_total_min = 0;
+  real             rate_min = 0.0;
+  real             rate_total_min = 0.0;
   string           cover_require = "";
   bit              irq_exact = 0;
   string           llr_dump = "";
@@ -57,20 +92,20 @@ module tb_top #(
 
   logic                  h_valid = 1'b0;
   logic                  h_ready;
-  logic [ H_TDATA_W-1:0] h_data = '0;
+  logic [       H_W-1:0] h_data = '0;
   logic [ H_TUSER_W-1:0] h_user = '0;
   logic                  h_last = 1'b0;
 
   logic                  y_valid = 1'b0;
   logic                  y_ready;
-  logic [ Y_TDATA_W-1:0] y_data = '0;
+  logic [       Y_W-1:0] y_data = '0;
   logic [ Y_TUSER_W-1:0] y_user = '0;
   logic                  y_last = 1'b0;
 
   logic                  llr_valid;
   logic                  llr_ready = 1'b0;
-  logic [ O_TDATA_W-1:0] llr_data;
-  logic [ O_TKEEP_W-1:0] llr_keep;
+  logic [       O_W-1:0] llr_data;
+  logic [    KEEP_W-1:0] llr_keep;
   logic [ O_TUSER_W-1:0] llr_user;
   logic                  llr_last;
 
@@ -121,7 +156,7 @@ module tb_top #(
   logic expect_quiet = 1'b0;
 
   tb_axis_rules #(
-      .WIDTH(H_TDATA_W + H_TUSER_W + 1),
+      .WIDTH(H_W + H_TUSER_W + 1),
       .NAME ("H")
   ) u_h_rules (
       .i_clk    (clk),
@@ -133,7 +168,7 @@ module tb_top #(
   );
 
   tb_axis_rules #(
-      .WIDTH(Y_TDATA_W + Y_TUSER_W + 1),
+      .WIDTH(Y_W + Y_TUSER_W + 1),
       .NAME ("y")
   ) u_y_rules (
       .i_clk    (clk),
@@ -145,7 +180,7 @@ module tb_top #(
   );
 
   tb_axis_rules #(
-      .WIDTH(O_TDATA_W + O_TKEEP_W + O_TUSER_W + 1),
+      .WIDTH(O_W + KEEP_W + O_TUSER_W + 1),
       .NAME ("LLR")
   ) u_llr_rules (
       .i_clk    (clk),
@@ -402,7 +437,7 @@ module tb_top #(
         h_next++;
         count++;
         if (h_beats[h_next-1].last) break;
-        if (count == 2 * packets[n].tones) begin
+        if (count == H_BEATS * packets[n].tones) begin
           while (h_next < h_beats.size() && h_beats[h_next].user != 0) begin
             h_next++;
             if (h_beats[h_next-1].last) break;
@@ -578,6 +613,7 @@ module tb_top #(
   // LLR sink and scoreboard
   int     expect_index = 0;
   int     expect_end = 0;
+  longint out_cycle[$];
   int     out_beats = 0;
   int     mismatches = 0;
   int     unexpected = 0;
@@ -641,7 +677,8 @@ module tb_top #(
       "commit_illegal",
       "commit_soft_reset",
       "soft_reset_cut",
-      "hard_reset_cut"
+      "hard_reset_cut",
+      "u_boundary"
   };
   int unsigned cover_count[string];
 
@@ -656,8 +693,8 @@ module tb_top #(
   endfunction
 
   function automatic bit packet_mixed(int n);
-    int streams = int'(packets[n].mode[2:0]);
-    for (int j = 1; j < streams && j < ANT_MAX; j++)
+    int streams = mode_streams(packets[n].mode);
+    for (int j = 1; j < streams && j < int'(N_ANT); j++)
       if (packets[n].qam[4*j+:2] != packets[n].qam[1:0]) return 1'b1;
     return 1'b0;
   endfunction
@@ -677,7 +714,7 @@ module tb_top #(
   endfunction
 
   function automatic string beat_text(llr_beat_t beat);
-    return $sformatf("tdata=%064h tkeep=%08h tuser=%08h tlast=%0d", beat.data, beat.keep, beat.user,
+    return $sformatf("tdata=%h tkeep=%h tuser=%08h tlast=%0d", beat.data, beat.keep, beat.user,
                      beat.last);
   endfunction
 
@@ -694,6 +731,7 @@ module tb_top #(
 
     expected = llr_expected[expect_index];
     packet   = out_beat_packet[expect_index];
+    out_cycle.push_back(cycle);
     if (!out_start_cycle.exists(packet)) out_start_cycle[packet] = cycle;
     out_done_cycle[packet] = cycle;
     if (seen.data === expected.data && seen.keep === expected.keep &&
@@ -724,6 +762,7 @@ module tb_top #(
       if (beat_notes[expect_index][NOTE_PED_SAT_STAGE]) cover_hit("ped_sat_stage");
       if (beat_notes[expect_index][NOTE_SINGULAR]) cover_hit("singular");
       if (beat_notes[expect_index][NOTE_NEAR_SINGULAR]) cover_hit("near_singular");
+      if (beat_notes[expect_index][NOTE_U_BOUNDARY]) cover_hit("u_boundary");
     end
     if (packet_mixed(packet)) cover_hit("mixed_qam");
     if (packets[packet].n0 == 0) cover_hit("zero_forcing");
@@ -746,7 +785,7 @@ module tb_top #(
       seen.last = llr_last;
       score_beat(seen);
       if (llr_dump_fd != 0)
-        $fdisplay(llr_dump_fd, "%064h %08h %08h %0h", seen.data, seen.keep, seen.user, seen.last);
+        $fdisplay(llr_dump_fd, "%h %h %08h %0h", seen.data, seen.keep, seen.user, seen.last);
       out_beats++;
       total_vectors++;
       if (llr_last) begin
@@ -802,7 +841,7 @@ module tb_top #(
         if (release_check && stall_len >= 600) begin
           release_clock  = 0;
           release_expect = stall_available;
-          if (release_expect > OUT_FIFO_DEPTH) release_expect = OUT_FIFO_DEPTH;
+          if (release_expect > int'(FIFO_DEPTH)) release_expect = FIFO_DEPTH;
           if (release_expect > int'(release_len)) release_expect = release_len;
         end
       end
@@ -820,6 +859,16 @@ module tb_top #(
       llr_ready <= ready_random.chance(ready_pct);
     end
   end
+
+  // Admissions as the vector order checker in the core sees them. A netlist
+  // has no core to bind into.
+  longint admit_cycle[$];
+
+`ifndef GATE_LEVEL
+  always @(posedge clk) begin : admission_monitor
+    if (rst_n && u_dut.u_core.u_pipeline_order_sva.i_admit === 1'b1) admit_cycle.push_back(cycle);
+  end
+`endif
 
   // Interrupt on packet done
   bit irq_watch = 1'b0;
@@ -929,7 +978,7 @@ module tb_top #(
 
   task automatic reset_shadow();
     cfg_shadow[0] = CFG_MODE_RESET;
-    cfg_shadow[1] = CFG_QAM_RESET;
+    cfg_shadow[1] = QAM_RESET;
     cfg_shadow[2] = 32'h0;
     cfg_shadow[3] = CFG_SIZE_RESET;
     cfg_shadow[4] = 32'h0;
@@ -993,7 +1042,7 @@ module tb_top #(
   longint      full_take_cycle = -10;
 
   function automatic bit settings_legal(logic [31:0] mode, logic [31:0] qam);
-    int streams = int'(mode[2:0]);
+    int streams = mode_streams(mode);
     int k_code = int'(mode[5:4]);
     if (streams == 0 || streams > int'(N_ANT)) return 1'b0;
     if (k_code == 3 || (4 << k_code) > int'(KMAX)) return 1'b0;
@@ -1016,7 +1065,7 @@ module tb_top #(
       soft_reset_last = -1;
       commit_predicted = RESULT_TAKEN;
       cfg_model[0] = CFG_MODE_RESET;
-      cfg_model[1] = CFG_QAM_RESET;
+      cfg_model[1] = QAM_RESET;
       cfg_model[2] = 32'h0;
       cfg_model[3] = CFG_SIZE_RESET;
       cfg_model[4] = 32'h0;
@@ -1280,6 +1329,10 @@ module tb_top #(
       check(value[INT_PROTO_ERR] == proto_expected, $sformatf(
             "INT_STATUS.PROTO_ERR expected %0d", proto_expected));
     if (check_counters) check_all_counters();
+`ifndef GATE_LEVEL
+    check(out_beats == 0 || admit_cycle.size() > 0, $sformatf(
+          "the vector order checker in the core saw %0d admissions", admit_cycle.size()));
+`endif
   endtask
 
   task automatic report_stats();
@@ -1288,7 +1341,7 @@ module tb_top #(
     span = (first_out_cycle < 0) ? 0 : last_out_cycle - first_out_cycle + 1;
     total = (first_input_cycle < 0 || last_out_cycle < 0) ? 0 : last_out_cycle - first_input_cycle + 1;
     $display(
-        "STAT %s: clocks %0d, vectors out %0d, output beat on %0.1f%% of clocks (%0.1f%% from the first beat out)",
+        "STAT %s: clocks %0d, vectors out %0d, output beat on %0.2f%% of clocks (%0.2f%% from the first beat out)",
         test_name, total, out_beats, total ? 100.0 * out_beats / total : 0.0,
         span ? 100.0 * out_beats / span : 0.0);
 
@@ -1296,7 +1349,7 @@ module tb_top #(
     // measure what each packet change costs
     if (rate_min > 0)
       check(span > 0 && 100.0 * out_beats / span >= rate_min, $sformatf(
-            "output beat on %0.1f%% of clocks from the first beat out, at least %0d%%",
+            "output beat on %0.2f%% of clocks from the first beat out, at least %0.2f%%",
             span ? 100.0 * out_beats / span : 0.0,
             rate_min
             ));
@@ -1305,7 +1358,7 @@ module tb_top #(
     // QRD and the pipeline fill are included
     if (rate_total_min > 0)
       check(total > 0 && 100.0 * out_beats / total >= rate_total_min, $sformatf(
-            "output beat on %0.1f%% of clocks from the first beat in, at least %0d%%",
+            "output beat on %0.2f%% of clocks from the first beat in, at least %0.2f%%",
             total ? 100.0 * out_beats / total : 0.0,
             rate_total_min
             ));
@@ -1350,8 +1403,8 @@ module tb_top #(
     void'($value$plusargs("poll_counters=%d", poll_counters));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("hang_limit=%d", hang_limit));
-    void'($value$plusargs("rate_min=%d", rate_min));
-    void'($value$plusargs("rate_total_min=%d", rate_total_min));
+    void'($value$plusargs("rate_min=%f", rate_min));
+    void'($value$plusargs("rate_total_min=%f", rate_total_min));
     void'($value$plusargs("cover_require=%s", cover_require));
     void'($value$plusargs("irq_exact=%d", irq_exact));
     void'($value$plusargs("x_check=%d", x_check));
@@ -1373,8 +1426,11 @@ module tb_top #(
       llr_dump_fd = $fopen({vecdir, "/", llr_dump}, "w");
       if (llr_dump_fd == 0) $fatal(1, "cannot write %s/%s", vecdir, llr_dump);
     end
-    // A small-build case runs the flow of the full-build test it is named after
+    // A small-build or eight-antenna case runs the flow of the full-build test it
+    // is named after
     if (test_name.len() > 10 && test_name.substr(0, 9) == "top_small_")
+      test_name = {"top_", test_name.substr(10, test_name.len() - 1)};
+    if (test_name.len() > 10 && test_name.substr(0, 9) == "top_eight_")
       test_name = {"top_", test_name.substr(10, test_name.len() - 1)};
     if (test_name.len() > 10 && test_name.substr(0, 9) == "top_random") test_name = "top_random";
     h_hold = test_name == "top_regs";
@@ -1391,9 +1447,11 @@ module tb_top #(
       "top_singular": test_singular();
       "top_proto": test_proto();
       "top_proto_both": test_proto_both();
+      "top_latency": test_latency();
       "top_random": test_random();
       "top_stall", "top_dr2", "top_dr6", "top_dr7", "top_dr8", "top_dr9", "top_kmix", "top_rate",
-      "top_rate_full", "top_spare", "top_accuracy":
+      "top_rate_full", "top_spare", "top_accuracy", "top_streams", "top_mixed", "top_dr16",
+      "top_boundary":
       test_stream();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
