@@ -3,8 +3,8 @@
 
 A top-level test named CASE@random runs CASE from a random register state.
 Each test list belongs to the bench in its folder (dv/tb for build S, dv/tbj
-for build J). A case whose build is small runs on its bench built with the
-small build's parameters. A case marked accuracy is scored after its
+for build J). A case whose build is small or eight runs on its bench built
+with that build's parameters. A case marked accuracy is scored after its
 simulation by dv/model/accuracy.py on the LLR beats the bench saw.
 """
 
@@ -62,8 +62,9 @@ BENCHES = {
 
 
 # Variable holding the simulator options of each build other than the full one
-BUILD_OPTIONS = {"small": "SIM_SMALL"}
+BUILD_OPTIONS = {"small": "SIM_SMALL", "eight": "SIM_EIGHT"}
 SMALL_BUILD = {"n_ant": 2, "qam_max": 1, "kmax": 4}
+EIGHT_BUILD = {"n_ant": 8, "qam_max": 3, "kmax": 16}
 
 
 def case_keys(case):
@@ -80,6 +81,8 @@ def case_build(case):
     build = case_keys(case).get("build", "full")
     if build == SMALL_BUILD:
         return "small"
+    if build == EIGHT_BUILD:
+        return "eight"
     return build if isinstance(build, str) else "unnamed"
 
 
