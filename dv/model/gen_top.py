@@ -12,23 +12,26 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import random_case  # noqa: E402
-from ankmodel import framing, ingest, out, qrd, top  # noqa: E402
+from ankmodel import framing, ingest, kbest, qrd, top  # noqa: E402
 from ankmodel.consts import COL_SCALE, pam_levels  # noqa: E402
 
 QAM_CODES = {"qpsk": 0, "16qam": 1, "64qam": 2, "256qam": 3}
 STANDARDS = {"802.11": 0, "38.211": 1}
-BUILDS = {"full": (4, 3, 16), "small": (2, 1, 4)}
+BUILDS = {"full": (4, 3, 16), "small": (2, 1, 4), "eight": (8, 3, 16)}
 BUILD_KEYS = ("n_ant", "qam_max", "kmax")
 FULL_SCALE = 32767
 H_TUSER_MASK = (1 << 10) - 1
 Y_TUSER_MASK = (1 << 22) - 1
 
-CASE_KEYS = {"name", "seed", "build", "comment", "packets", "schedule", "random", "budget", "accuracy"}
+CASE_KEYS = {
+    "name", "seed", "build", "comment", "packets", "schedule", "random", "budget", "accuracy", "notes",
+}
 PACKET_KEYS = {
     "streams", "qam", "k", "std", "clip", "rank_thresh", "tones", "symbols", "snr_db", "n0reg",
     "noise", "h_scale", "y_gain", "channel", "zero_tone", "singular_cols", "singular_eps", "perm",
-    "faults", "comment", "spare_rows",
+    "faults", "comment", "spare_rows", "rows", "rank_tones",
 }
+CASE_NOTES = {"u_boundary"}
 FAULT_KEYS = {"stream", "kind", "beat", "count", "tuser", "tdata"}
 SEGMENT_KEYS = {
     "packets", "end", "at", "packet", "beat", "h_gap", "y_gap", "ready", "poll", "stall_at",
@@ -43,11 +46,44 @@ NOTE_PED_TIE = 0
 NOTE_PED_SAT_STAGE = 1
 NOTE_SINGULAR = 2
 NOTE_NEAR_SINGULAR = 3
+NOTE_U_BOUNDARY = 4
+
+
+def ant_w(n_ant):
+    """Antennas that the stream ports carry: four up to four antennas, else the build's."""
+    return max(n_ant, 4)
+
+
+def h_beats_per_tone(n_ant):
+    return ant_w(n_ant) // 2
+
+
+def h_index_of(n_ant):
+    beats = h_beats_per_tone(n_ant)
+    return lambda tones, n: n // beats
+
+
+def h_words(h_re, h_im, width):
+    """H beats of one tone: beat b holds columns 2b and 2b+1, entry (r, c) at bit 32 ((c mod 2) width + r)."""
+    words = [0] * (width // 2)
+    for c in range(width):
+        for r in range(width):
+            entry = (int(h_re[r][c]) & 0xFFFF) | ((int(h_im[r][c]) & 0xFFFF) << 16)
+            words[c // 2] |= entry << (32 * ((c % 2) * width + r))
+    return words
+
+
+def y_word(y_re, y_im):
+    word = 0
+    for r, (re, im) in enumerate(zip(y_re, y_im)):
+        word |= ((int(re) & 0xFFFF) | ((int(im) & 0xFFFF) << 16)) << (32 * r)
+    return word
 
 
 def check_keys(case):
     # Unknown keys are refused so that a misspelt setting cannot pass silently
     unknown = set(case) - CASE_KEYS
+    unknown |= set(case.get("notes", [])) - CASE_NOTES
     for spec in case.get("packets", []):
         unknown |= set(spec) - PACKET_KEYS
         for fault in spec.get("faults", []):
@@ -80,15 +116,15 @@ def qam_code(value):
     return QAM_CODES[value.lower().replace("-", "")]
 
 
-def settings_of(spec):
+def settings_of(spec, width=4):
     streams = spec.get("streams", 4)
     qam = spec.get("qam", "64qam")
     if not isinstance(qam, list):
         qam = [qam] * streams
-    codes = [qam_code(q) for q in qam] + [0] * (4 - len(qam))
+    codes = [qam_code(q) for q in qam] + [0] * (width - len(qam))
     return top.Settings(
         nstreams=streams,
-        qam=codes[:4],
+        qam=codes[:width],
         k=spec.get("k", 8),
         std=STANDARDS[spec.get("std", "802.11")],
         clip=spec.get("clip", 127),
@@ -103,37 +139,54 @@ def rayleigh(rng, scale, shape):
     return (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) * scale / np.sqrt(2)
 
 
-def hadamard_fullscale():
-    had = np.array([[1, 1, 1, 1], [1, -1, 1, -1], [1, 1, -1, -1], [1, -1, -1, 1]])
+def hadamard_fullscale(width=4):
+    had = np.array([[1]])
+    while len(had) < width:
+        had = np.kron(np.array([[1, 1], [1, -1]]), had)
     return had * (1 + 1j) * FULL_SCALE
 
 
-def directed(rng, scale, order, n_ant=4):
+def directed(rng, scale, order, n_ant=4, width=4):
     # Orthogonal columns with norms rising along the wanted pivot order
     q, _ = np.linalg.qr(rayleigh(rng, 1.0, (n_ant, n_ant)))
-    h = np.zeros((4, 4), dtype=complex)
+    h = np.zeros((width, width), dtype=complex)
     for rank, column in enumerate(order):
         h[:n_ant, column] = q[:, rank] * scale * (0.6 + 0.4 * rank)
+    return h
+
+
+def drawn_channel(spec, rng, scale, settings, width):
+    """Rayleigh entries on the port's rows and columns, or on rows 0 .. rows-1 and the active
+    columns alone, which draws the same channel on every build."""
+    if "rows" not in spec:
+        return rayleigh(rng, scale, (width, width))
+    h = np.zeros((width, width), dtype=complex)
+    h[:spec["rows"], :settings.nstreams] = rayleigh(rng, scale, (spec["rows"], settings.nstreams))
     return h
 
 
 def channels(spec, rng, settings, n_ant=4):
     scale = spec.get("h_scale", 2048.0)
     kind = spec.get("channel", "rayleigh")
+    width = ant_w(n_ant)
+    rows = spec.get("rows", width)
+    if "rows" in spec and not 1 <= rows <= n_ant:
+        raise ValueError(f"{rows} rows on {n_ant} antennas")
     hs = []
     for t in range(settings.tones):
         if kind == "orthogonal_fullscale":
-            h = hadamard_fullscale()
+            h = hadamard_fullscale(width)
         elif kind == "directed_perm":
-            h = directed(rng, scale * 2, spec["perm"], n_ant)
+            h = directed(rng, scale * 2, spec["perm"], n_ant, width)
         else:
-            h = rayleigh(rng, scale, (4, 4))
+            h = drawn_channel(spec, rng, scale, settings, width)
             if kind == "singular":
                 first, second = spec.get("singular_cols", [0, 1])
                 h[:, second] = h[:, first]
             elif kind == "near_singular":
                 first, second = spec.get("singular_cols", [0, 1])
-                h[:, second] = h[:, first] + rayleigh(rng, scale * spec.get("singular_eps", 1e-3), 4)
+                h[:rows, second] = h[:rows, first] + rayleigh(rng, scale * spec.get("singular_eps", 1e-3),
+                                                              rows)
             elif kind == "zero_tone" and t == spec.get("zero_tone", 0):
                 h[:] = 0
             elif kind != "rayleigh" and kind != "zero_tone":
@@ -141,7 +194,7 @@ def channels(spec, rng, settings, n_ant=4):
         h[:, settings.nstreams:] = 0
 
         # Rows past the build's antennas are zero, or noise that the build must not read
-        h[n_ant:, :] = rayleigh(rng, scale, (4 - n_ant, 4)) if spec.get("spare_rows") else 0
+        h[n_ant:, :] = rayleigh(rng, scale, (width - n_ant, width)) if spec.get("spare_rows") else 0
         hs.append(np.clip(np.round(h.real), -32768, 32767).astype(np.int64)
                   + 1j * np.clip(np.round(h.imag), -32768, 32767).astype(np.int64))
     return hs
@@ -184,10 +237,12 @@ def apply_faults(beats, faults, count, index, tones, mask):
 
 
 def build_packet(spec, rng, antennas_qam_k):
-    settings = settings_of(spec)
+    n_ant = antennas_qam_k[0]
+    width = ant_w(n_ant)
+    beats = h_beats_per_tone(n_ant)
+    settings = settings_of(spec, width)
     n0, settings.n0reg = noise_power(spec, settings)
     settings.check(*antennas_qam_k)
-    n_ant = antennas_qam_k[0]
     hs = channels(spec, rng, settings, n_ant)
     faults = spec.get("faults", [])
 
@@ -204,12 +259,11 @@ def build_packet(spec, rng, antennas_qam_k):
     # H beats
     h_beats = []
     for t, h in enumerate(hs):
-        words = framing.h_beats_of(h.real.astype(np.int64), h.imag.astype(np.int64))
-        h_beats.append(framing.Beat(words[0], t, 0))
-        h_beats.append(framing.Beat(words[1], t, 0))
+        for word in h_words(h.real.astype(np.int64), h.imag.astype(np.int64), width):
+            h_beats.append(framing.Beat(word, t, 0))
     h_beats[-1].tlast = 1
     h_faults = [f for f in faults if f["stream"] == "h"]
-    h_beats = apply_faults(h_beats, h_faults, 2 * settings.tones, framing.h_index, settings.tones,
+    h_beats = apply_faults(h_beats, h_faults, beats * settings.tones, h_index_of(n_ant), settings.tones,
                            H_TUSER_MASK)
 
     # y beats, all tones of a symbol together
@@ -219,22 +273,24 @@ def build_packet(spec, rng, antennas_qam_k):
     noisy = spec.get("noise", True)
     for symbol in range(settings.symbols):
         for t, h in enumerate(hs):
-            x = np.zeros(4, dtype=complex)
-            indices = [0] * 8
+            x = np.zeros(width, dtype=complex)
+            indices = [0] * (2 * width)
             for j in range(settings.nstreams):
                 levels = pam_levels(settings.qam[j])
                 s = 2 * rng.integers(0, levels, 2) - (levels - 1)
                 indices[2 * j:2 * j + 2] = [int(v + levels - 1) // 2 for v in s]
                 x[j] = (s[0] + 1j * s[1]) * COL_SCALE[settings.qam[j]] / 65536.0
             y = h @ x * gain
-            if noisy:
-                y = y + rayleigh(rng, np.sqrt(n0), 4)
+            if noisy and "rows" in spec:
+                y[:spec["rows"]] += rayleigh(rng, np.sqrt(n0), spec["rows"])
+            elif noisy:
+                y = y + rayleigh(rng, np.sqrt(n0), width)
             if not spec.get("spare_rows"):
                 y[n_ant:] = 0
             y_re = np.clip(np.round(y.real), -32768, 32767).astype(np.int64)
             y_im = np.clip(np.round(y.imag), -32768, 32767).astype(np.int64)
             tuser = (symbol << 10) | t
-            y_beats.append(framing.Beat(framing.y_beat_of(y_re, y_im), tuser, 0))
+            y_beats.append(framing.Beat(y_word(y_re, y_im), tuser, 0))
             sent.append(indices)
     y_beats[-1].tlast = 1
     y_faults = [f for f in faults if f["stream"] == "y"]
@@ -250,6 +306,31 @@ def build_packet(spec, rng, antennas_qam_k):
         elif kind == "near_singular":
             marks[t] |= 1 << NOTE_NEAR_SINGULAR
     return settings, h_beats, y_beats, marks, sent
+
+
+def u_boundary(vector, result, n_ant):
+    """Whether some path of a real stage of the vector's search had |u| = k|R| with R not zero,
+    the threshold between two regions of the order table."""
+    settings = result.settings
+    tone = result.tones[vector.tone].qrd
+    z_re, z_im = vector.z
+    row_qam = [settings.qam[p] for p in tone.perm]
+    _, stages = kbest.detect(z_re, z_im, tone.slices, tone.perm, row_qam, settings.nstreams, settings.k,
+                             n_ant)
+    parents = [kbest.Path(ped=0)]
+    for stage in range(1, 2 * settings.nstreams + 1):
+        pair = (stage + 1) // 2
+        levels = pam_levels(row_qam[settings.nstreams - pair])
+        r = abs(int(tone.slices[pair - 1][0]))
+        for parent in parents:
+            if stage % 2:
+                u = kbest.row_u(parent, z_re, z_im, tone.slices, row_qam, settings.nstreams, pair)[0]
+            else:
+                u = parent.u_pend
+            if r and abs(u) % r == 0 and 1 <= abs(u) // r <= levels - 2:
+                return True
+        parents = stages[stage - 1]
+    return False
 
 
 def error_beats(beats, counts, tones, index):
@@ -361,15 +442,20 @@ def generate(case, out_dir):
     first = 0
     h_pos = 0
     y_pos = 0
+    n_ant = limits[0]
+    boundary = "u_boundary" in case.get("notes", [])
     for count in segments:
         part = packets[first:first + count]
         h_count = sum(sent[n][0] for n in range(first, first + count))
         y_count = sum(sent[n][1] for n in range(first, first + count))
         h_part = h_beats[h_pos:h_pos + h_count]
         y_part = y_beats[y_pos:y_pos + y_count]
-        part_results = top.run(part, h_part, y_part, n_ant=limits[0])
-        h_places = error_beats(h_part, [2 * p.tones for p in part], [p.tones for p in part],
-                               framing.h_index)
+        if boundary:
+            part_results = top.run(part, h_part, y_part, keep_debug=True, n_ant=n_ant)
+        else:
+            part_results = top.run(part, h_part, y_part, n_ant=n_ant)
+        h_places = error_beats(h_part, [h_beats_per_tone(n_ant) * p.tones for p in part],
+                               [p.tones for p in part], h_index_of(n_ant))
         y_places = error_beats(y_part, [p.tones * p.symbols for p in part], [p.tones for p in part],
                                framing.y_index)
         if len(h_places) != sum(r.h_errors for r in part_results) or \
@@ -382,6 +468,15 @@ def generate(case, out_dir):
         h_pos += h_count
         y_pos += y_count
 
+    # Rank flags that a case expects, such as the same channel on two builds
+    for n, (spec, res) in enumerate(zip(case["packets"], results)):
+        if "rank_tones" in spec:
+            flagged = [t for t, tone in enumerate(res.tones) if tone.rank_def]
+            if flagged != spec["rank_tones"]:
+                raise ValueError(f"packet {n}: rank-deficient tones {flagged}, the case expects "
+                                 f"{spec['rank_tones']}")
+
+    width = ant_w(n_ant)
     with open(os.path.join(out_dir, "build.txt"), "w") as f:
         f.write(" ".join(str(v) for v in limits) + "\n")
     with open(os.path.join(out_dir, "packets.txt"), "w") as f:
@@ -389,14 +484,14 @@ def generate(case, out_dir):
             f.write(" ".join(f"{v:08x}" for v in p.registers()) + "\n")
     with open(os.path.join(out_dir, "h.hex"), "w") as f:
         for b in h_beats:
-            f.write(f"{b.tdata:064x} {b.tuser:03x} {b.tlast:x}\n")
+            f.write(f"{b.tdata:0{16 * width}x} {b.tuser:03x} {b.tlast:x}\n")
     with open(os.path.join(out_dir, "y.hex"), "w") as f:
         for b in y_beats:
-            f.write(f"{b.tdata:032x} {b.tuser:06x} {b.tlast:x}\n")
+            f.write(f"{b.tdata:0{8 * width}x} {b.tuser:06x} {b.tlast:x}\n")
     with open(os.path.join(out_dir, "llr.hex"), "w") as f:
         for res in results:
             for v in res.vectors:
-                f.write(out.format_beat(v.tdata, v.tkeep, v.tuser, v.tlast) + "\n")
+                f.write(f"{v.tdata:0{16 * width}x} {v.tkeep:0{2 * width}x} {v.tuser:08x} {v.tlast:x}\n")
     with open(os.path.join(out_dir, "summary.txt"), "w") as f:
         names = list(results[0].counts()) if results else []
         f.write("packet h_beats y_beats " + " ".join(names) + "\n")
@@ -409,6 +504,8 @@ def generate(case, out_dir):
                 mask = tone_marks[n][v.tone]
                 mask |= int(v.notes["ped_tie"]) << NOTE_PED_TIE
                 mask |= int(v.notes["ped_sat_stage"]) << NOTE_PED_SAT_STAGE
+                if boundary:
+                    mask |= int(u_boundary(v, res, n_ant)) << NOTE_U_BOUNDARY
                 f.write(f"{mask:x}\n")
     with open(os.path.join(out_dir, "errors.txt"), "w") as f:
         for place in h_errors:

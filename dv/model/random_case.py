@@ -125,9 +125,14 @@ def _packet(rng, kind, limits, room):
     return spec
 
 
-def _fault(rng, spec):
+def _h_beats(antennas):
+    """H beats per tone: two columns a beat on a port of at least four antennas."""
+    return max(antennas, 4) // 2
+
+
+def _fault(rng, spec, antennas):
     stream = _pick(rng, ("h", "y"))
-    count = 2 * spec["tones"] if stream == "h" else spec["tones"] * spec["symbols"]
+    count = _h_beats(antennas) * spec["tones"] if stream == "h" else spec["tones"] * spec["symbols"]
     kinds = ["missing_tlast", "surplus"]
     if count > 1:
         kinds += ["wrong_index", "early_tlast"]
@@ -148,11 +153,16 @@ def _fault(rng, spec):
 
 def _illegal_mode(rng, spec, limits):
     antennas, _, k_max = limits
+
+    # The stream count has a fourth bit at eight antennas only
+    streams = 0xF if antennas > 4 else 0x7
     k_code = K_CODE[spec["k"]]
     mode = spec["streams"] | (k_code << 4) | (STANDARDS.index(spec["std"]) << 8) | (spec["clip"] << 16)
-    choices = [mode & ~0x7, (mode & ~0x30) | 0x30, mode & ~(0x7F << 16)]
+    choices = [mode & ~streams, (mode & ~0x30) | 0x30, mode & ~(0x7F << 16)]
     if antennas < 7:
         choices.append((mode & ~0x7) | int(rng.integers(antennas + 1, 8)))
+    elif antennas < streams:
+        choices.append((mode & ~streams) | int(rng.integers(antennas + 1, streams + 1)))
     if k_max < 16:
         choices.append((mode & ~0x30) | (2 << 4))
     return int(_pick(rng, choices))
@@ -241,7 +251,7 @@ def draw(seed, budget=BUDGET, build="full", limits=(4, 3, 16)):
             offset = int(rng.integers(max(0, count - 2), count))
             spec = packets[first + offset]
             at = _pick(rng, ("out", "out", "h", "y", "commit"))
-            beats = {"out": spec["tones"] * spec["symbols"], "h": 2 * spec["tones"],
+            beats = {"out": spec["tones"] * spec["symbols"], "h": _h_beats(limits[0]) * spec["tones"],
                      "y": spec["tones"] * spec["symbols"], "commit": 1}[at]
             segment.update({"at": at, "packet": offset, "beat": int(rng.integers(0, beats))})
         schedule.append(segment)
@@ -250,7 +260,7 @@ def draw(seed, budget=BUDGET, build="full", limits=(4, 3, 16)):
         clean_from = last + 1 - CLEAN_TAIL if end != "drain" else last + 1
         for n in range(first, min(clean_from, last + 1)):
             if rng.random() < 0.1:
-                packets[n]["faults"] = [_fault(rng, packets[n])]
+                packets[n]["faults"] = [_fault(rng, packets[n], limits[0])]
 
     return {"name": f"top_random_{seed}", "seed": int(seed), "build": build, "packets": packets,
             "schedule": schedule}
