@@ -198,7 +198,12 @@ task automatic test_regs();
       12'h800,
       12'hFFC
   };
-  logic [31:0] illegal_mode[4] = '{32'h007F_0010, 32'h007F_0015, 32'h007F_0034, 32'h0000_0014};
+  logic [31:0] illegal_mode[4] = '{
+      32'h007F_0010,
+      (N_ANT > 4) ? 32'h007F_0019 : 32'h007F_0015,
+      32'h007F_0034,
+      32'h0000_0014
+  };
 
   if (packets.size() < 2) $fatal(1, "top_regs needs two packets");
 
@@ -210,7 +215,7 @@ task automatic test_regs();
   read_check(REG_INT_STATUS, 32'h0, "INT_STATUS reset");
   read_check(REG_INT_ENABLE, 32'h0, "INT_ENABLE reset");
   read_check(REG_CFG_MODE, CFG_MODE_RESET, "CFG_MODE reset");
-  read_check(REG_CFG_QAM, CFG_QAM_RESET, "CFG_QAM reset");
+  read_check(REG_CFG_QAM, QAM_RESET, "CFG_QAM reset");
   read_check(REG_CFG_N0, 32'h0, "CFG_N0 reset");
   read_check(REG_CFG_SIZE, CFG_SIZE_RESET, "CFG_SIZE reset");
   read_check(REG_CFG_RANK_THRESH, 32'h0, "CFG_RANK_THRESH reset");
@@ -260,6 +265,17 @@ task automatic test_regs();
   cfg_shadow[3] = 32'h0AAA_0155;
   cfg_shadow[4] = 32'h0000_A5A5;
 
+  // Stream count bit 3 and the QAM codes of streams 4 to 7 hold only at eight
+  // antennas, and smaller builds read them as zero
+  apb_write(REG_CFG_MODE, 32'h0005_012B);
+  read_check(REG_CFG_MODE, (N_ANT > 4) ? 32'h0005_012B : 32'h0005_0123, "CFG_MODE bit 3");
+  apb_write(REG_CFG_QAM, 32'h3120_1302);
+  read_check(REG_CFG_QAM, (N_ANT > 4) ? 32'h3120_1302 : 32'h0000_1302, "CFG_QAM streams 4 to 7");
+  apb_write(REG_CFG_QAM, 32'hFFFF_FFFF);
+  read_check(REG_CFG_QAM, (N_ANT > 4) ? 32'h3333_3333 : 32'h0000_3333, "CFG_QAM fields");
+  apb_write(REG_CFG_MODE, 32'h0005_0123);
+  apb_write(REG_CFG_QAM, 32'h0000_1302);
+
   // Counters ignore writes
   apb_write(REG_CNT_VECTORS, 32'h5);
   read_check(REG_CNT_VECTORS, 32'h0, "CNT_VECTORS after a write");
@@ -277,7 +293,7 @@ task automatic test_regs();
   check(counter_sum[int'(REG_CNT_REFUSED)] == 4, "CNT_REFUSED counts four illegal commits");
   read_check(REG_CNT_REFUSED, 32'h0, "CNT_REFUSED cleared by its read");
 
-  // Fields legal in the full build but beyond this one
+  // Fields beyond this build
   if (N_ANT < ANT_MAX) begin
     apb_write(REG_CFG_MODE, 32'h007F_0000 | (N_ANT + 1));
     cfg_shadow[0] = 32'h007F_0000 | (N_ANT + 1);
@@ -294,6 +310,11 @@ task automatic test_regs();
     cfg_shadow[0] = 32'h007F_0001;
     cfg_shadow[1] = QAM_MAX + 1;
     commit_expect(RESULT_ILLEGAL, $sformatf("commit of QAM code %0d", QAM_MAX + 1));
+  end
+  if (N_ANT > 4) begin
+    apb_write(REG_CFG_MODE, 32'h007F_0000 | (N_ANT + 1));
+    cfg_shadow[0] = 32'h007F_0000 | (N_ANT + 1);
+    commit_expect(RESULT_ILLEGAL, $sformatf("commit of %0d streams", N_ANT + 1));
   end
   apb_read(REG_STATUS, value);
   check(value[STATUS_QUEUE_LSB+:2] == 2'd0, "no context queued by commits beyond the build");
@@ -681,5 +702,69 @@ task automatic test_proto_both();
   $display("%0d clocks with a faulty beat on both streams, %0d clears of PROTO_ERR, %0d set again",
            cover_count["proto_both"], clears, clears_set);
   check(clears > clears_set && clears_set > 0, "clears of PROTO_ERR met faulty beats and quiet clocks");
+  finish_checks();
+endtask
+
+// Whole-pipeline latency with ready high. Each packet runs alone, so its first
+// vector meets an empty pipeline and an empty FIFO.
+function automatic longint pipeline_latency(bit k16);
+  longint to_fifo;
+
+  // Admission to the FIFO write, from the pipeline table of the specification
+  if (N_ANT == 4 && KMAX == 16) to_fifo = 175;
+  else if (N_ANT == 2 && KMAX == 4) to_fifo = 63;
+  else if (N_ANT == 8 && KMAX == 16) to_fifo = 335;
+  else $fatal(1, "no pipeline latency given for %0d antennas and KMAX %0d", N_ANT, KMAX);
+
+  // The write is the last of those clocks, and a beat written into an empty
+  // FIFO is presented on tvalid 3 clocks after its write clock
+  return to_fifo - 1 + longint'(k16) + 3;
+endfunction
+
+task automatic test_latency();
+  int first_admit;
+  int first_out;
+  bit k16;
+  longint expected;
+  longint latency;
+  longint least;
+  longint most;
+
+  if (ready_pct != 100) $fatal(1, "top_latency needs +ready_pct=100");
+  for (int n = 0; n < packets.size(); n++) begin
+    first_admit = admit_cycle.size();
+    first_out = out_cycle.size();
+    aim_sources(n, n);
+    commit(n);
+    wait_outputs(expect_end);
+    wait_clocks(8);
+
+    k16 = packets[n].mode[5:4] == 2'd2;
+    expected = pipeline_latency(k16);
+    check(admit_cycle.size() - first_admit == packets[n].out_count, $sformatf(
+          "packet %0d: %0d admissions for %0d vectors", n, admit_cycle.size() - first_admit,
+          packets[n].out_count));
+    if (admit_cycle.size() - first_admit < packets[n].out_count) continue;
+
+    latency = out_cycle[first_out] - admit_cycle[first_admit];
+    least = latency;
+    most = latency;
+    for (int i = 1; i < packets[n].out_count; i++) begin
+      latency = out_cycle[first_out+i] - admit_cycle[first_admit+i];
+      if (latency < least) least = latency;
+      if (latency > most) most = latency;
+    end
+    latency = out_cycle[first_out] - admit_cycle[first_admit];
+    $display(
+        "STAT %s: packet %0d, K=%0d, first vector admitted at clock %0d, its beat out at %0d, latency %0d (expected %0d), %0d to %0d over the packet",
+        test_name, n, 4 << packets[n].mode[5:4], admit_cycle[first_admit], out_cycle[first_out],
+        latency, expected, least, most);
+    check(latency == expected, $sformatf(
+          "packet %0d: first LLR beat %0d clocks after its admission, expected %0d", n, latency,
+          expected));
+    check(least >= expected, $sformatf(
+          "packet %0d: a beat left %0d clocks after its admission, the pipeline takes %0d", n, least,
+          expected));
+  end
   finish_checks();
 endtask
