@@ -42,8 +42,9 @@ lint-slang:
 	slang --top $(TOP_J) -f $(RTL_F_J)
 	slang --top $(TOP_J) $(addprefix -G ,$(SMALL_BUILD)) -f $(RTL_F_J)
 
-# Parameters of the eight-antenna build of build S, the others at their defaults
-EIGHT_PARAMS = -G N_ANT=8
+# Parameters of the eight-antenna build of build S, the others at their defaults,
+# unless tools/ gives them
+EIGHT_PARAMS ?= -G N_ANT=8
 
 # Model tests, unit benches and top-level tests
 test:
@@ -54,7 +55,7 @@ test:
 long:
 	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" SIM_EIGHT="$(EIGHT_PARAMS)" python3 dv/run_tests.py \
 		--build $(BUILD)/long --seed $(SEED) --no-units \
-		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200
+		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200 --gen-jobs $(JOBS)
 
 # Error-rate and LLR agreement targets on the RTL, outside CI. SNR=dB skips the search.
 accuracy:

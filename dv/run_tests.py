@@ -135,7 +135,7 @@ def run(cmd, log, timeout):
             return -1
 
 
-def run_sim_test(test, sim, build, seed, timeout):
+def run_sim_test(test, sim, build, seed, timeout, gen_jobs=1):
     out = build / test["name"]
     out.mkdir(parents=True, exist_ok=True)
     log = out / "run.log"
@@ -150,7 +150,8 @@ def run_sim_test(test, sim, build, seed, timeout):
         if not case.exists():
             return test["name"], "FAIL", f"missing case file {case.name}", 0.0
         generator = test["generator"]
-        if run([sys.executable, str(generator), "--case", str(case), "--out", str(out)],
+        jobs = ["--jobs", str(gen_jobs)] if gen_jobs > 1 and generator.name == "gen_top.py" else []
+        if run([sys.executable, str(generator), "--case", str(case), "--out", str(out)] + jobs,
                log, timeout) != 0:
             return test["name"], "FAIL", "model generation failed", time.time() - start
     cmd = shlex.split(sim) + ["-f", str(test["files"]), "--top", test["top"],
@@ -213,6 +214,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--gen-jobs", type=int, default=1,
+                        help="processes of the model for each build S case")
     parser.add_argument("--list", default="dv/tb/tests.txt,dv/tbj/tests.txt",
                         help="comma-separated top-level test lists")
     parser.add_argument("--no-units", action="store_true", help="only the listed top-level tests")
@@ -241,7 +244,8 @@ def main():
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_sim_test, t, sim, build, args.seed, args.timeout) for t in tests]
+        futures = [pool.submit(run_sim_test, t, sim, build, args.seed, args.timeout, args.gen_jobs)
+                   for t in tests]
         if run_model:
             futures.append(pool.submit(run_model_tests, build, args.timeout))
         for future in concurrent.futures.as_completed(futures):

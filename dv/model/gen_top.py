@@ -2,6 +2,7 @@
 """Writes the input beats and expected LLR beats of one top-level case."""
 
 import argparse
+import concurrent.futures
 import json
 import os
 import sys
@@ -398,7 +399,24 @@ def write_schedule(path, case):
             first = last + 1
 
 
-def generate(case, out_dir):
+def run_packets(part, h_part, y_part, sent, keep_debug, n_ant, jobs):
+    """The model's results of a run of packets. Packets without stream faults frame alone, so
+    with several jobs each is run in a process of its own, with the same results."""
+    if jobs <= 1 or len(part) == 1:
+        return top.run(part, h_part, y_part, keep_debug=keep_debug, n_ant=n_ant)
+    pieces = []
+    h_pos = 0
+    y_pos = 0
+    for settings, (h_count, y_count) in zip(part, sent):
+        pieces.append(([settings], h_part[h_pos:h_pos + h_count], y_part[y_pos:y_pos + y_count]))
+        h_pos += h_count
+        y_pos += y_count
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(top.run, *piece, keep_debug=keep_debug, n_ant=n_ant) for piece in pieces]
+        return [future.result()[0] for future in futures]
+
+
+def generate(case, out_dir, jobs=1):
     check_keys(case)
     limits = build_of(case)
     os.makedirs(out_dir, exist_ok=True)
@@ -450,10 +468,9 @@ def generate(case, out_dir):
         y_count = sum(sent[n][1] for n in range(first, first + count))
         h_part = h_beats[h_pos:h_pos + h_count]
         y_part = y_beats[y_pos:y_pos + y_count]
-        if boundary:
-            part_results = top.run(part, h_part, y_part, keep_debug=True, n_ant=n_ant)
-        else:
-            part_results = top.run(part, h_part, y_part, n_ant=n_ant)
+        clean = not any(spec.get("faults") for spec in case["packets"][first:first + count])
+        part_results = run_packets(part, h_part, y_part, sent[first:first + count], boundary, n_ant,
+                                   jobs if clean else 1)
         h_places = error_beats(h_part, [h_beats_per_tone(n_ant) * p.tones for p in part],
                                [p.tones for p in part], h_index_of(n_ant))
         y_places = error_beats(y_part, [p.tones * p.symbols for p in part], [p.tones for p in part],
@@ -529,13 +546,15 @@ def main():
     parser.add_argument("--budget", type=int, default=random_case.BUDGET,
                         help="vectors of a random case")
     parser.add_argument("--out", required=True, help="output folder")
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="processes for the model, each taking whole packets of a case without faults")
     args = parser.parse_args()
     if args.case:
         with open(args.case) as f:
             case = json.load(f)
     else:
         case = {"random": args.random, "budget": args.budget}
-    results = generate(case, args.out)
+    results = generate(case, args.out, args.jobs)
     vectors = sum(len(r.vectors) for r in results)
     print(f"{args.case or f'random seed {args.random}'}: {len(results)} packets, {vectors} vectors "
           f"written to {args.out}")
