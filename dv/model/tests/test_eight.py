@@ -6,10 +6,12 @@ import numpy as np
 
 from ankmodel import framing, ingest, kbest, llr, out, qrd, rotate, top
 from ankmodel.consts import COL_SCALE, PED_MAX, pam_levels
+from ankmodel.fixed import rnd, sat
 from ankmodel.framing import Beat
 
 from . import common
 from .test_kbest import exact_stage
+from .test_small import spec_pass
 
 N_ANT = 8
 ONE = 1 << 14
@@ -19,6 +21,65 @@ CORDIC_ERROR = 16
 
 # 64-QAM Table 1 row 3 of the paper, sign(u) = sign(R)
 ROW3_64QAM = [3, 5, 1, 7, -1, -3, -5, -7]
+
+
+# The specification's pass table at eight antennas: pairs of the active row list per fold
+FOLDS_8 = [[(0, 1), (2, 3), (4, 5), (6, 7)], [(0, 2), (4, 6)], [(0, 4)], [(0, 8)]]
+
+
+def spec_qrd_8x8(a_re, a_im, x, nstreams):
+    """The specification's QRD written out for N_ANT = 8: pass 1 and the four folds of the
+    pass table per stage. Returns R and Q^H as 8x8 complex integer lists and the pivot order.
+    """
+    slot = [[0j] * 16 for _ in range(16)]
+    for r in range(8):
+        for c in range(8):
+            slot[r][c] = complex(int(a_re[r][c]) << 4, int(a_im[r][c]) << 4)
+        slot[r][8 + r] = complex(ONE << 4, 0)
+    for j in range(8):
+        slot[8 + j][j] = complex(int(x[j]) << 4, 0)
+    norm = [int(x[j]) ** 2 + sum(int(a_re[r][j]) ** 2 + int(a_im[r][j]) ** 2 for r in range(8))
+            for j in range(8)]
+    r_out = [[0j] * 8 for _ in range(8)]
+    qh_out = [[0j] * 8 for _ in range(8)]
+    picked = []
+    for i in range(8):
+        free = [c for c in range(8) if c not in picked]
+        active = [c for c in free if c < nstreams]
+        p = min(active, key=lambda c: (norm[c], c)) if active else free[0]
+        rows = list(range(i, 8)) + [8 + q for q in picked] + [8 + p]
+        picked.append(p)
+        others = [c for c in range(16) if c != p]
+
+        # Pass 1: each of the nine rows alone
+        for row in rows:
+            v = slot[row]
+            top_x, pairs = spec_pass(int(v[p].real), int(v[p].imag),
+                                     [(int(v[c].real), int(v[c].imag)) for c in others])
+            v[p] = complex(top_x, 0)
+            for c, (a, b) in zip(others, pairs):
+                v[c] = complex(a, b)
+
+        # Passes 2 to 5 fold the list into its first row
+        for level in FOLDS_8:
+            for first, second in level:
+                u, w = slot[rows[first]], slot[rows[second]]
+                pairs = [(int(u[c].real), int(w[c].real)) for c in others]
+                pairs += [(int(u[c].imag), int(w[c].imag)) for c in others]
+                top_x, pairs = spec_pass(int(u[p].real), int(w[p].real), pairs)
+                u[p] = complex(top_x, 0)
+                w[p] = 0j
+                for n, c in enumerate(others):
+                    u[c] = complex(pairs[n][0], pairs[n + len(others)][0])
+                    w[c] = complex(pairs[n][1], pairs[n + len(others)][1])
+
+        for c in range(8):
+            for out, v in ((r_out, slot[i][c]), (qh_out, slot[i][8 + c])):
+                out[i][c] = complex(sat(rnd(int(v.real), 4), 16), sat(rnd(int(v.imag), 4), 16))
+        for c in range(8):
+            if c not in picked:
+                norm[c] = max(0, norm[c] - int(r_out[i][c].real) ** 2 - int(r_out[i][c].imag) ** 2)
+    return r_out, qh_out, picked
 
 
 def hadamard(n):
@@ -172,6 +233,15 @@ class EightQrd(unittest.TestCase):
             h = common.rayleigh(rng, float(rng.choice([30, 3000, 20000])), (8, 8))
             yield nstreams, qam, n0reg, eight_tone(h, qam, nstreams, n0reg)
 
+    def test_bit_exact_with_the_written_out_passes(self):
+        for nstreams, _, _, (_, scaled, res, _) in self.random_tones(12, 806):
+            r_out, qh_out, picked = spec_qrd_8x8(*scaled[:3], nstreams)
+            self.assertEqual(res.perm, picked)
+            for i in range(8):
+                for c in range(8):
+                    self.assertEqual(complex(res.R_re[i][c], res.R_im[i][c]), r_out[i][c])
+                    self.assertEqual(complex(res.QH_re[i][c], res.QH_im[i][c]), qh_out[i][c])
+
     def test_fold_levels(self):
         self.assertEqual(qrd.fold_levels(8), [[(0, 1), (2, 3), (4, 5), (6, 7)], [(0, 2), (4, 6)],
                                               [(0, 4)], [(0, 8)]])
@@ -240,20 +310,23 @@ class EightQrd(unittest.TestCase):
         self.assertEqual(res.perm, order)
 
     def test_orthogonal_fullscale(self):
-        # DR9 at eight antennas: every component at full scale, with and without the largest
-        # N0, and with the extension entry as large as the largest component, where R_mm
-        # reaches sqrt(17) times it
+        # DR9 at eight antennas: every component at full scale, with and without the largest N0
         had = hadamard(8) * (1 + 1j)
-        cases = [(had * 32767, n0reg) for n0reg in (0, 2 ** 32 - 1)]
-        cases.append((had * 8000, 32000 ** 2))
-        for h, n0reg in cases:
+        for n0reg in (0, 2 ** 32 - 1):
             for code in range(4):
-                _, scaled, res, _ = eight_tone(h, [code] * 8, 8, n0reg)
+                _, scaled, res, _ = eight_tone(had * 32767, [code] * 8, 8, n0reg)
                 diag = [res.R_re[m][res.perm[m]] for m in range(8)]
                 self.assertLess(max(diag), 2 ** 15 - 1)
                 self.assertFalse(res.saturated or res.overflow)
                 self.assertLess(res.peak, 2 ** 21)
-        self.assertGreater(max(diag), 4 * 2 ** 11)
+
+        # The largest R_mm: 16 components and the extension entry all just below 2^12, so
+        # R_00 is sqrt(17) times that (16-QAM, SQRT_N0 = 51810 = 4 x 12952.5)
+        _, scaled, res, _ = eight_tone(had * 12952, [1] * 8, 8, 51810 ** 2)
+        top_value = max(np.max(np.abs(scaled[0])), np.max(np.abs(scaled[1])), np.max(scaled[2]))
+        self.assertGreater(top_value, 4090)
+        self.assertTrue(16800 < res.R_re[0][res.perm[0]] < 2 ** 15 - 1)
+        self.assertFalse(res.saturated or res.overflow)
 
         # A DFT channel
         dft = np.exp(-2j * np.pi * np.outer(range(8), range(8)) / 8) * 32767
@@ -466,6 +539,28 @@ class EightDetection(unittest.TestCase):
                 y = rng.choice([-32768, 32767], 8) + 1j * rng.choice([-32768, 32767], 8)
                 z_re, z_im, _ = rotate.rotate(res.QH_re, res.QH_im, y.real, y.imag, 12, N_ANT)
                 kbest.detect(z_re, z_im, res.slices, res.perm, [3] * 8, 8, 16, N_ANT)
+
+    def test_lowest_exponent(self):
+        # Only the eight-antenna build reaches e_t = -3: a QPSK column at full scale. The
+        # rotator then shifts by 17, X2 rounds by 32 and, with CFG_N0 = 1, the LLR scaling
+        # shifts left by 10, one more shift each than the 4x4 build ever takes
+        rng = np.random.default_rng(827)
+        h = np.zeros((8, 8), dtype=complex)
+        h[:, 0] = 32767
+        for n0reg, want_sh in ((1, -10), (2 ** 32 - 1, 21)):
+            settings = top.Settings(nstreams=1, qam=[0] * 8, k=4, tones=1, symbols=4, n0reg=n0reg, clip=100)
+            sent = rng.integers(0, 2, (4, 2))
+            ys = [np.full(8, 32767 * COL_SCALE[0] / 65536.0 * complex(2 * i - 1, 2 * q - 1)) for i, q in sent]
+            result = top.run([settings], *packet_beats([h], ys, 1, 8), keep_debug=True, n_ant=N_ANT)[0]
+            e_t = result.tones[0].e_t
+            self.assertEqual(e_t, -3)
+            self.assertEqual(11 + ingest.derive(n0reg)[2] + 2 * e_t, want_sh)
+            self.assertEqual(llr.mmse_weights(n0reg, [0], 1, e_t)[0], (n0reg * 32768 + 2 ** 31) >> 32)
+            for v, (i, q) in zip(result.vectors, sent):
+                self.assertFalse(v.flags["zsat"])
+                self.assertEqual((v.llr.llr_i[0][0] < 0, v.llr.llr_q[0][0] < 0), (bool(i), bool(q)))
+                if n0reg == 1:
+                    self.assertEqual(abs(v.llr.llr_i[0][0]), 100)
 
     def test_pass_through_stages(self):
         # Pairs past the stream count repeat the list, and their history slots stay zero
