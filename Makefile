@@ -46,10 +46,6 @@ lint-slang:
 	slang --top $(TOP_J) -f $(RTL_F_J)
 	slang --top $(TOP_J) $(addprefix -G ,$(SMALL_BUILD)) -f $(RTL_F_J)
 
-# Parameters of the eight-antenna build of build S, the others at their defaults,
-# unless tools/ gives them
-EIGHT_PARAMS ?= -G N_ANT=8
-
 # Model tests, unit benches and top-level tests
 test:
 	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" SIM_EIGHT="$(EIGHT_PARAMS)" python3 dv/run_tests.py --build $(BUILD)/test --seed $(SEED) \
