@@ -48,14 +48,14 @@ lint-slang:
 
 # Model tests, unit benches and top-level tests
 test:
-	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" python3 dv/run_tests.py --build $(BUILD)/test --seed $(SEED) \
+	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" SIM_EIGHT="$(EIGHT_PARAMS)" python3 dv/run_tests.py --build $(BUILD)/test --seed $(SEED) \
 		--jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
 
 # Long runs outside CI: the throughput measurement over 16 full packets
 long:
-	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" python3 dv/run_tests.py \
+	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" SIM_EIGHT="$(EIGHT_PARAMS)" python3 dv/run_tests.py \
 		--build $(BUILD)/long --seed $(SEED) --no-units \
-		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200
+		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200 --gen-jobs $(JOBS)
 
 # Error-rate and LLR agreement targets on the RTL, outside CI. SNR=dB skips the search.
 accuracy:

@@ -3,8 +3,8 @@
 
 A top-level test named CASE@random runs CASE from a random register state.
 Each test list belongs to the bench in its folder (dv/tb for build S, dv/tbj
-for build J). A case whose build is small runs on its bench built with the
-small build's parameters. A case marked accuracy is scored after its
+for build J). A case whose build is small or eight runs on its bench built
+with that build's parameters. A case marked accuracy is scored after its
 simulation by dv/model/accuracy.py on the LLR beats the bench saw.
 """
 
@@ -62,8 +62,9 @@ BENCHES = {
 
 
 # Variable holding the simulator options of each build other than the full one
-BUILD_OPTIONS = {"small": "SIM_SMALL"}
+BUILD_OPTIONS = {"small": "SIM_SMALL", "eight": "SIM_EIGHT"}
 SMALL_BUILD = {"n_ant": 2, "qam_max": 1, "kmax": 4}
+EIGHT_BUILD = {"n_ant": 8, "qam_max": 3, "kmax": 16}
 
 
 def case_keys(case):
@@ -80,6 +81,8 @@ def case_build(case):
     build = case_keys(case).get("build", "full")
     if build == SMALL_BUILD:
         return "small"
+    if build == EIGHT_BUILD:
+        return "eight"
     return build if isinstance(build, str) else "unnamed"
 
 
@@ -132,7 +135,7 @@ def run(cmd, log, timeout):
             return -1
 
 
-def run_sim_test(test, sim, build, seed, timeout):
+def run_sim_test(test, sim, build, seed, timeout, gen_jobs=1):
     out = build / test["name"]
     out.mkdir(parents=True, exist_ok=True)
     log = out / "run.log"
@@ -147,7 +150,8 @@ def run_sim_test(test, sim, build, seed, timeout):
         if not case.exists():
             return test["name"], "FAIL", f"missing case file {case.name}", 0.0
         generator = test["generator"]
-        if run([sys.executable, str(generator), "--case", str(case), "--out", str(out)],
+        jobs = ["--jobs", str(gen_jobs)] if gen_jobs > 1 and generator.name == "gen_top.py" else []
+        if run([sys.executable, str(generator), "--case", str(case), "--out", str(out)] + jobs,
                log, timeout) != 0:
             return test["name"], "FAIL", "model generation failed", time.time() - start
     cmd = shlex.split(sim) + ["-f", str(test["files"]), "--top", test["top"],
@@ -210,6 +214,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--gen-jobs", type=int, default=1,
+                        help="processes of the model for each build S case")
     parser.add_argument("--list", default="dv/tb/tests.txt,dv/tbj/tests.txt",
                         help="comma-separated top-level test lists")
     parser.add_argument("--no-units", action="store_true", help="only the listed top-level tests")
@@ -238,7 +244,8 @@ def main():
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_sim_test, t, sim, build, args.seed, args.timeout) for t in tests]
+        futures = [pool.submit(run_sim_test, t, sim, build, args.seed, args.timeout, args.gen_jobs)
+                   for t in tests]
         if run_model:
             futures.append(pool.submit(run_model_tests, build, args.timeout))
         for future in concurrent.futures.as_completed(futures):
