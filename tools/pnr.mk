@@ -28,6 +28,9 @@ PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                OPENROAD_EXE=$(shell command -v laypnr) \
                MAX_CORES=$(PNR_CORES)
 
+# The DMA's macros are placed by a script of their own
+$(call pnr_results,jobdma)/6_final.v: syn/pnr/jobdma_macros.tcl
+
 # Corner libraries for eqcheck, as the flow reads them
 PNR_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PNR_WC_LIBS  = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
