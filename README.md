@@ -139,8 +139,8 @@ come from the routed database of make pnr.
 | descriptor-ring protocol models | no error, no deadlock | 13 of 13 runs pass: 8 configurations of the ring and retire models and 5 planted faults that each model must report | make model |
 | layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | 205,876 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +202.9 ps and hold WNS +37.4 ps at WC, +652.9 ps and +14.4 ps at BC | make pnr |
 | layout, ank_qrd at four antennas | as above | 672,788 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +94.2 ps and hold WNS +36.8 ps at WC, +618.3 ps and +14.9 ps at BC | make pnr |
-| layout, ank_jobdma | as above | missed: 2,123 router DRC violations left after the second layout, so no final timing; see the known issues | make pnr |
-| routed netlists equal to the RTL | each proved | missed: the small build's routed netlist is reported not equivalent, ank_qrd's was not checked and ank_jobdma has no routed netlist (its synthesized netlist is proved equal to the RTL); see the known issues | make pnr |
+| layout, ank_jobdma | as above | 51,166 cells, 58% utilization, 0 DRC, 0 unrouted; setup WNS +234.9 ps and hold WNS +23.1 ps at WC, +657.6 ps and +13.6 ps at BC, no negative TNS | make pnr |
+| routed netlists equal to the RTL | each proved | missed: ank_jobdma's routed netlist is proved equal to its RTL, but the small build's is reported not equivalent and ank_qrd's was not checked; see the known issues | make pnr |
 | gate-level run, small build's synthesized netlist | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passes: 3,617 checks bit-exact with the model, H and y ready, LLR valid, o_irq, PREADY and PSLVERR known in all 10,646 clocks after reset | make gatesim (part of make pnr) |
 | gate-level run, small build's routed netlist | as above | the same test passes on the routed netlist: 3,617 checks bit-exact, control outputs known in all 10,646 clocks after reset | make gatesim-routed (part of make pnr) |
 | clock, slow corner, full build S | 384 MHz (2,604 ps) | met by the synthesis estimate with 16 ps to spare, 1,309,620 cells | make synth |
@@ -156,8 +156,7 @@ were not re-run.
 
 | issue | reason |
 |---|---|
-| ank_jobdma does not route clean: 2,123 router DRC violations after two layouts (make pnr) | 98% of them are on M4 within 1 um of the fakeregfile macros' pins, whose M4 supply stripes lie 0.024 um from the pins; a 2 um halo at 55% utilization left 2,136 and a 5 um halo at 40% left 2,123, and the router reported that the count no longer falls. The same macros in the small build routed clean. Without a routed database there is no final timing; at global route setup slack was +204 ps (WC) and +261 ps (BC) |
-| the routed small build is not proved equal to its RTL (make pnr) | the equivalence checker reported a difference in the first clock after reset at a data pin of a metadata RAM in ank_rstore, with an incomplete witness and 49,934 registers left unpaired, after 49 minutes; whether it comes from the unpaired registers or from synthesis or layout is not yet known. The routed and the synthesized netlist of the same build both pass the gate-level test bit-exact, and ank_jobdma's synthesized netlist is proved equal to its RTL |
+| the routed small build is not proved equal to its RTL (make pnr) | the equivalence checker reported a difference in the first clock after reset at a data pin of a metadata RAM in ank_rstore, with an incomplete witness and 49,934 registers left unpaired, after 49 minutes; whether it comes from the unpaired registers or from synthesis or layout is not yet known. The routed and the synthesized netlist of the same build both pass the gate-level test bit-exact, and ank_jobdma's routed netlist is proved equal to its RTL |
 | the routed ank_qrd has no equivalence result | the run was stopped after a minute to free memory for other work and not repeated |
 | slack on an ideal clock before buffering is negative on the full-size tops (-345 ps in build S, -527 ps in build J, make synth) | the path runs from a q16 register of a QRD pass to the squarer register of its stage, where one inverter drives a fan-out of 24 to 30 with no buffer (643 to 691 ps). The synthesis estimate with buffering meets it, and the routed small build and ank_qrd meet their copies of the path; the full-size tops are not laid out |
 | the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | runs of 45 minutes (K=8) and 29 minutes (K=16) gave no verdict. make formal proves K=4 at eight lanes and the small build on distinct keys of 2 PED bits, every K mode on two-valued keys by the 0-1 principle, and every merge node on distinct keys |
