@@ -3,7 +3,7 @@ Test plan
 
 Build S is checked by unit testbenches for the units that need their own, by
 one top-level testbench whose every LLR beat is compared with the bit-true
-model, by proofs at reduced sizes and by planted faults. This page lists what
+model, built at each of the three antenna counts, by proofs at reduced sizes and by planted faults. This page lists what
 each check covers and the cases that wait for a part not built yet.
 
 Top-level tests
@@ -38,7 +38,42 @@ top_random_N     constrained-random run of seed N, with commit races, soft
 top_accuracy     error-rate and LLR agreement targets on the LLRs seen at the
                  output port, one packet of 1,024 tones by 8 symbols
 top_rate_full    throughput target load, outside CI (make long)
+top_latency      each packet alone with ready high at K=4, 8 and 16: the first
+                 LLR beat leaves 177 clocks after the first admission, 178 at
+                 K=16 (top_small_latency: 65 in the small build)
+top_dr16         the DR16 channel on the full build: tone 13 flagged and
+                 CNT_RANK_DEF of 1, as top_eight_dr16 gives
 ================ ===============================================================
+
+The eight-stream build runs its own cases on the same bench, with every LLR
+beat, tkeep and tuser compared with the model.
+
+=================== ============================================================
+test                corner
+=================== ============================================================
+top_eight_basic     three packets back to back, next QRD during current y
+top_eight_streams   stream counts 1 to 8 with the tkeep of each (DR17), every
+                    constellation, both LLR standards
+top_eight_mixed     mixed constellations over eight streams, K of 4, 8 and 16,
+                    both standards, a clip level, zero forcing
+top_eight_singular  singular 8x8 channel, all-zero tone, a full-rank channel
+                    flagged by the threshold, and a tone with 2 R_mm exactly
+                    at the threshold, which is not flagged
+top_eight_dr9       PED ties, PED and z saturation, |u| on a table threshold
+top_eight_dr16      the DR16 channel, with the flags and count of top_dr16
+top_eight_stall     output stalls in mid-packet while the next QRD runs
+top_eight_proto     protocol errors
+top_eight_reset     block and soft reset in mid-traffic, access right after,
+                    also from a random register state
+top_eight_regs      register map, BUILD, nine streams refused
+top_eight_latency   the pipeline latency, 338 clocks, 339 at K=16
+top_eight_random_1  constrained-random run
+top_eight_rate_full DR14 load outside CI (make long): at least 96% of clocks
+                    from the first input beat and 99.5% from the first LLR beat
+=================== ============================================================
+
+``top_eight_random_2`` and ``top_eight_random_3`` (from a random register
+state) run under make long.
 
 The error-rate and LLR agreement targets are measured on the RTL by make
 accuracy, outside CI, over 25 packets of 1,024 tones by 8 symbols (204,800
@@ -67,16 +102,24 @@ points that a test must reach (with an optional least count, as in
 ================= =========================================================== ==============================
 point             counted for                                                 required by
 ================= =========================================================== ==============================
-ped_tie           a checked vector whose search kept two paths of equal PED   top_dr9, top_random_N
-                  at a stage of an active stream (model note)
-ped_sat           a checked vector with the pedsat flag                       top_dr9, top_random_N
-z_sat             a checked vector with the zsat flag                         top_dr9, top_random_N
-singular          a checked vector of a tone whose H was drawn singular       top_singular, top_random_N
-rank_flag         a checked vector with the rank flag                         top_singular, top_random_N
-mixed_qam         a checked vector of a packet with two or more               top_dr7, top_random_N
-                  constellations among its streams
-stall_qrd         an output hold of 16 clocks or more in mid-packet while a   top_stall, top_random_N
-                  later packet's H is taken or its QRD runs
+ped_tie           a checked vector whose search kept two paths of equal PED   top_dr9, top_random_N,
+                  at a stage of an active stream (model note)                 top_eight_dr9, top_eight_random_1
+ped_sat           a checked vector with the pedsat flag                       the same
+z_sat             a checked vector with the zsat flag                         the same
+u_boundary        a checked vector whose search met ``|u| = k|R|`` with R     top_eight_dr9
+                  not zero and k from 1 to L-2, at a stage of an active
+                  stream (model note)
+singular          a checked vector of a tone whose H was drawn singular       top_singular, top_random_N,
+                                                                              top_eight_singular,
+                                                                              top_eight_random_1
+rank_flag         a checked vector with the rank flag                         as singular, and top_dr16,
+                                                                              top_eight_dr16
+mixed_qam         a checked vector of a packet with two or more               top_dr7, top_random_N,
+                  constellations among its streams                            top_eight_mixed,
+                                                                              top_eight_random_1
+stall_qrd         an output hold of 16 clocks or more in mid-packet while a   top_stall, top_random_N,
+                  later packet's H is taken or its QRD runs                   top_eight_stall,
+                                                                              top_eight_random_1
 proto_both        a clock with a faulty beat accepted on both streams         top_proto_both (128 clocks)
 ================= =========================================================== ==============================
 
@@ -92,7 +135,8 @@ bench and covered for every value by the mcu_order proof. An exact
 ``|u| = k|R_ii|`` needs z and R chosen together, and both come out of the
 rounded QRD and rotation, so a tone that lands on one threshold is a matter of
 chance and every threshold of every constellation on both signs is out of
-reach. The MCU unit bench drives u and R directly at each boundary, and the
+reach. At eight antennas top_eight_dr9 reaches one threshold at the top level
+(the u_boundary point). The MCU unit bench drives u and R directly at each boundary, and the
 proof covers them at reduced widths. Ties at the K-th place, where a kept
 candidate ties with a dropped one, are not seen at the ports either, and the
 sorter unit bench and proofs cover them.
