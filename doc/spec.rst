@@ -529,7 +529,10 @@ output FIFO write              1          1          1
 admission to FIFO              175        63         336
 ============================== ========== ========== ==========
 
-A K=16 vector reaches the FIFO one clock later than the table says.
+A K=16 vector reaches the FIFO one clock later than the table says. Counted at
+the port, with ready high and the FIFO empty, the first LLR beat of a packet
+leaves 177 clocks after its first admission in the full build, 65 in the small
+build and 338 in the eight-stream build, one more at K=16.
 
 The pipeline never stalls. The rotator admits a vector only against a credit
 from the output FIFO, which has 256 entries (512 at eight antennas), more than
