@@ -57,10 +57,15 @@ long:
 		--build $(BUILD)/long --seed $(SEED) --no-units \
 		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200 --gen-jobs $(JOBS)
 
-# Error-rate and LLR agreement targets on the RTL, outside CI. SNR=dB skips the search.
+# Error-rate and LLR agreement targets on the RTL, outside CI, on the full build
+# and then on the eight-stream build. SNR=dB skips the search of the full build,
+# SNR_EIGHT=dB that of the eight-stream build.
 accuracy:
 	SIM="$(SIM)" python3 dv/model/accuracy.py --vectors 200000 --jobs $(JOBS) \
 		--build $(BUILD)/accuracy $(if $(SNR),--snr $(SNR))
+	SIM="$(SIM)" SIM_EIGHT="$(EIGHT_PARAMS)" python3 dv/model/accuracy.py --n-ant 8 \
+		--vectors 200000 --jobs $(JOBS) --build $(BUILD)/accuracy_eight \
+		$(if $(SNR_EIGHT),--snr $(SNR_EIGHT))
 
 # Synthesis reads the whole design: no latch, loop, undriven or multiply driven net
 elab:

@@ -382,12 +382,13 @@ def verdict(stats, sim_failures=0):
 
 
 def test_plusargs(test):
-    """Plusargs of the accuracy test in the top-level test list, so both runs share them."""
-    for line in (ROOT / "dv" / "tb" / "tests.txt").read_text().splitlines():
-        words = shlex.split(line)
-        if words and words[0] == test:
-            return words[1:]
-    raise ValueError(f"{test} is not in dv/tb/tests.txt")
+    """Plusargs of the accuracy test in a top-level test list, so both runs share them."""
+    for listing in ("tests.txt", "tests_long.txt"):
+        for line in (ROOT / "dv" / "tb" / listing).read_text().splitlines():
+            words = shlex.split(line)
+            if words and words[0] == test:
+                return words[1:]
+    raise ValueError(f"{test} is in neither dv/tb/tests.txt nor dv/tb/tests_long.txt")
 
 
 def build_options(target):
