@@ -277,32 +277,54 @@ clear of the threshold then sets the same flags in both builds.
 Latency
 ~~~~~~~
 
-The QRD takes one matrix every two clocks. Each CORDIC retires two
-micro-rotations per clock and does the two operations of one matrix on
-alternate clocks. The latency from the last H beat of a packet into ingest to
-the last store write of that packet is itemized below and asserted in the QRD
-testbench.
+The QRD takes one matrix every ``QRD_II`` clocks, the H beats of a tone: two
+up to four antennas and four at eight. Each CORDIC retires two micro-rotations
+per clock and does the ``QRD_II`` operations of one matrix on consecutive
+clocks. Up to four antennas a matrix travels as two words, its matrix columns
+and then its Q^H columns. At eight antennas it travels as four words of four
+columns (matrix columns 0 to 3 and 4 to 7, then Q^H columns 0 to 3 and 4 to
+7), and a pick can move a column from one word to the other, so each stage
+sees the next word and holds one column of the low word for a clock. From
+stage 4 on the pivot lies in the high word, and the low word, which is all
+zero in the active rows by then, passes with the direction bits it is given.
+A downdate waits for both matrix words, and the last stage's Q^H row ends with
+its last word. The latency from the last H beat of a packet into ingest to the
+last store write of that packet is itemized below and asserted in the QRD
+testbenches.
 
-=============================== =============== ===============
-step                            ``N_ANT = 4``   ``N_ANT = 2``
-=============================== =============== ===============
-ingest scaling and exponent     4               4
-initial norms and first pick    3               3
-passes of 8 clocks              16, 128         6, 48
-downdates and picks of 3 clocks 3, 9            1, 3
-store write                     1               1
-total                           145             59
-=============================== =============== ===============
+=============================== =============== =============== ===============
+step                            ``N_ANT = 4``   ``N_ANT = 2``   ``N_ANT = 8``
+=============================== =============== =============== ===============
+ingest scaling and exponent     4               4               4
+initial norms and first pick    3               3               3
+passes of 8 clocks              16, 128         6, 48           40, 320
+downdates and picks             3 of 3, 9       1 of 3, 3       7 of 4, 28
+last stage's later Q^H words    0               0               3
+store write                     1               1               1
+total                           145             59              359
+=============================== =============== =============== ===============
 
 A pass is 6 clocks of micro-rotations, 1 clock for the registered direction
 bits and 1 clock of gain compensation. There are ``N_ANT`` stages of
 ``1 + ceil(log2(N_ANT + 1))`` passes each, and a downdate and pick between two
 stages, so the total is
-``8 + 8 N_ANT (1 + ceil(log2(N_ANT + 1))) + 3 (N_ANT - 1)`` clocks. The last
-store write of a matrix thus comes 141 clocks (55 at ``N_ANT = 2``) after the
-QRD takes it. With the last tone's second beat at clock 2,047 of a 1,024-tone
-packet, the packet completes by clock 2,192 (2,106 at ``N_ANT = 2``), within
-the 2,200 of the QRD speed target.
+``8 + 8 N_ANT (1 + ceil(log2(N_ANT + 1))) + d (N_ANT - 1) + t`` clocks, with
+``d = 3`` and ``t = 0`` up to four antennas and ``d = 4`` and ``t = 3`` at
+eight. The last store write of a matrix thus comes 141 clocks (55 at
+``N_ANT = 2``, 355 at ``N_ANT = 8``) after the QRD takes it. With the last
+tone's second beat at clock 2,047 of a 1,024-tone packet, the packet completes
+by clock 2,192 (2,106 at ``N_ANT = 2``), within the 2,200 of the QRD speed
+target. At eight antennas the last tone's fourth beat enters at clock 4,095
+and the packet completes by clock 4,454, within the 4,500 of that build.
+
+The R rows ride beside the array until the last stage, because slice ``p`` is
+written only when the pick that completes its order is made. At eight
+antennas that costs 60,160 register bits, 9.8% of the QRD's registers, against
+10,032 at four antennas (counted in the synthesized netlists, where rows not
+yet written and columns already picked are removed). Writing each row in
+column order and selecting its entries through the permutation in every stage
+pair would save these registers but change the store and the layers of the
+released builds, so we keep the delay.
 
 Store contents
 ~~~~~~~~~~~~~~
