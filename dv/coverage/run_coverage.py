@@ -17,6 +17,7 @@ EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 PARAMETERS = {
     "full": "",
     "small": " ".join(f"-G{name.upper()}={value}" for name, value in run_tests.SMALL_BUILD.items()),
+    "eight": " ".join(f"-G{name.upper()}={value}" for name, value in run_tests.EIGHT_BUILD.items()),
 }
 
 
