@@ -296,8 +296,9 @@ Line and branch coverage
 ------------------------
 
 ``make coverage`` builds each unit bench and both top-level benches in
-Verilator with line coverage, the top-level benches at the full and the small
-size, and runs on them the tests of ``make test``. Each bench and parameter
+Verilator with line coverage, the build S bench at the full, the small and the
+eight-antenna size and the build J bench at the full size, and runs on them
+the tests of ``make test``. Each bench and parameter
 set is built once and shared by its tests. Verilator merges the data of all
 runs, writes it as an lcov file and annotates the sources, and lcov sums it up
 over ``rtl/``. The memory models in ``rtl/macros`` stand in for the platform's
