@@ -340,9 +340,14 @@ Line and branch coverage
 ------------------------
 
 ``make coverage`` builds each unit bench and both top-level benches in
-Verilator with line coverage, the build S bench at the full, the small and the
-eight-antenna size and the build J bench at the full size, and runs on them
-the tests of ``make test``. Each bench and parameter
+Verilator with line coverage, the build S bench at the full and the small size
+and the build J bench at the full size, and runs on them the tests of
+``make test`` except the eight-antenna top-level tests. The build S bench at
+eight antennas takes about 21 CPU-minutes to build in Verilator, which would
+take CI past its budget, so the eight-antenna units are measured by their own
+unit benches at eight antennas (QRD, ingest, rotator, store, MCU, LLR unit and
+output), and the eight-antenna top-level tests run under make test only. Each
+bench and parameter
 set is built once and shared by its tests. Verilator merges the data of all
 runs, writes it as an lcov file and annotates the sources, and lcov sums it up
 over ``rtl/``. The memory models in ``rtl/macros`` stand in for the platform's

@@ -21,10 +21,18 @@ PARAMETERS = {
 }
 
 
+# The eight-antenna build's top-level tests run under make test but not here.
+# Their bench alone takes about 21 CPU-minutes to build in Verilator, which
+# would take CI past its budget, so the eight-antenna units are measured by
+# their own benches only.
+LEFT_OUT_BUILDS = ("eight",)
+
+
 def all_tests():
     tests = run_tests.unit_tests()
     for listing in ("dv/tb/tests.txt", "dv/tbj/tests.txt"):
-        tests += run_tests.top_tests(ROOT / listing)
+        tests += [test for test in run_tests.top_tests(ROOT / listing)
+                  if test.get("build", "full") not in LEFT_OUT_BUILDS]
     return tests
 
 
