@@ -12,6 +12,17 @@ SYNTH_UNITS ?= ank_regs ank_ingest ank_qrd ank_qrd@N_ANT=2 ank_rstore ank_rotate
                ank_sorter ank_paths@STAGE=7 ank_layer@STAGE=7 \
                ank_llr ank_out ank_jobdma ank_mimo_s$(SMALL_SYNTH) ank_mimo_s ank_mimo_j
 
+# The eight-stream build unit by unit, under make synth-eight. The whole
+# eight-antenna top and ank_qrd@N_ANT=8 need far more memory than the rest
+# (tools/README.rst), so run this list one unit at a time.
+EIGHT_SYNTH  = @N_ANT=8
+SYNTH_EIGHT ?= ank_regs$(EIGHT_SYNTH) ank_ingest$(EIGHT_SYNTH) ank_qrd$(EIGHT_SYNTH) \
+               ank_rstore$(EIGHT_SYNTH) ank_rotate$(EIGHT_SYNTH) \
+               ank_layer@STAGE=1$(EIGHT_SYNTH) ank_layer@STAGE=2$(EIGHT_SYNTH) \
+               ank_layer@STAGE=15$(EIGHT_SYNTH) ank_layer@STAGE=16$(EIGHT_SYNTH) \
+               ank_llr$(EIGHT_SYNTH) ank_out$(EIGHT_SYNTH)
+SYNTH_SUMMARY ?= $(SYNTH_DIR)/summary.txt
+
 synth_name    = $(subst =,,$(subst @,_,$(1)))
 synth_module  = $(firstword $(subst @, ,$(1)))
 synth_params  = $(wordlist 2,99,$(subst @, ,$(1)))
@@ -19,12 +30,15 @@ SYNTH_RESULTS = $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(call synth_name,$(u
 SYNTH_INPUTS  = $(shell cat rtl/ank_core.f rtl/ank_mimo_s.f rtl/ank_mimo_j.f rtl/macros.f | grep -v '^-f' | sort -u) \
                 syn/ank.sdc tools/synth.tcl
 
-.PHONY: synth
+.PHONY: synth synth-eight
 
 # Slow corner synthesis and timing, outside CI
 synth: $(SYNTH_RESULTS)
-	python3 tools/synth_summary.py --out $(SYNTH_DIR)/summary.txt $(dir $(SYNTH_RESULTS))
-	cat $(SYNTH_DIR)/summary.txt
+	python3 tools/synth_summary.py --out $(SYNTH_SUMMARY) $(dir $(SYNTH_RESULTS))
+	cat $(SYNTH_SUMMARY)
+
+synth-eight:
+	$(MAKE) -j1 synth SYNTH_UNITS="$(SYNTH_EIGHT)" SYNTH_SUMMARY=$(SYNTH_DIR)/summary_eight.txt
 
 define synth_unit
 $(SYNTH_DIR)/$(call synth_name,$(1))/synth.log: $(SYNTH_INPUTS)
