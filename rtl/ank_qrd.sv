@@ -466,7 +466,27 @@ module ank_qrd
   assign o_meta_wdata.perm     = perm;
   assign o_meta_wdata.e_t      = last_tag.e_t;
   assign o_meta_wdata.rank_def = rank_def;
-  assign o_ev_rank_def         = last_valid && rank_def;
+
+  // Rank event
+  //
+  // At eight antennas the flag's compare tree and the event counter behind
+  // this port would share one clock, so the event leaves from a register there.
+  // The meta word still takes the flag in the clock of its write.
+  if (N_ANT > 4) begin : g_rank_event_late
+    logic ev_rank_def_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ev_rank_def_r <= 1'b0;
+      end else begin
+        ev_rank_def_r <= last_valid && rank_def;
+      end
+    end
+
+    assign o_ev_rank_def = ev_rank_def_r;
+  end else begin : g_rank_event
+    assign o_ev_rank_def = last_valid && rank_def;
+  end
 
   // Packet done and busy
   logic done_r;
