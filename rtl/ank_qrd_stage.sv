@@ -317,8 +317,13 @@ module ank_qrd_stage
     end
   end
 
+  // The extension entries of picked columns are never read again, so they
+  // leave as zero and synthesis drops their registers in the later stages
   always_comb begin
     side_out_nxt = side_g;
+    for (int j = 0; j <= STAGE; j++) begin
+      side_out_nxt.ext[j] = '0;
+    end
     for (int j = STAGE + 1; j < N_ANT; j++) begin
       if ((NORM_W + 1)'(side_g.norm[j]) > square_r[j]) begin
         side_out_nxt.norm[j] = NORM_W'((NORM_W + 1)'(side_g.norm[j]) - square_r[j]);
