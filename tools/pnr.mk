@@ -2,7 +2,8 @@
 #
 # Each block is synthesized by gatesyn with the layout settings of synth.tcl,
 # laid out by the stock flow with laypnr in place of openroad, and its routed
-# netlist proved against the RTL by eqcheck.
+# netlist proved against the RTL in two steps: eqcheck from the RTL to the
+# synthesized netlist, and dsec (or eqcheck) from there to the routed netlist.
 
 PNR_DIR     ?= $(BUILD)/pnr
 PNR_BLOCKS  ?= mimo_s_small jobdma qrd
@@ -10,7 +11,8 @@ PNR_CONFIG   = syn/pnr/config.mk
 PNR_CORES   ?= $(JOBS)
 EQ_WALL_S   ?= 3600
 EQ_RESET_CYCLES ?= 8
-EQ_RSS_GB   ?= 12
+EQ_RSS_GB   ?= 9
+EQ_GATE_ENGINE ?= dsec
 
 pnr_module_mimo_s_small = ank_mimo_s
 pnr_module_qrd          = ank_qrd
@@ -34,18 +36,33 @@ PNR_WC_LIBS  = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_2
                OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz,\
                $(PNR_LIB_DIR)/asap7sc7p5t_$(group))
 PNR_EQ_LIBS  = $(PNR_WC_LIBS) $(sort $(wildcard $(PNR_LIB_DIR)/fakeram7_*.lib $(PNR_LIB_DIR)/fakeregfile_*.lib))
-comma := ,
-space := $(subst ,, )
+PNR_CELL_LIBS = $(filter-out $(PNR_LIB_DIR)/fake%,$(PNR_EQ_LIBS))
+PNR_MACRO_LIBS = $(filter $(PNR_LIB_DIR)/fake%,$(PNR_EQ_LIBS))
+
+# One equivalence step: tools/eq_step.py writes the job, runs it and fails on
+# anything but a proof
+EQ_STEP = python3 tools/eq_step.py --threads $(PNR_CORES) --wall $(EQ_WALL_S) --rss $(EQ_RSS_GB)
+
+# The RTL against the synthesized netlist. Mode replace holds each power-up of
+# the netlist to one of the RTL, after EQ_RESET_CYCLES clocks of reset.
+EQ_RTL_SETTINGS = --set 'mode: replace' --set 'reset: {i_rst_n: 0}' \
+                  --set 'reset_cycles: $(EQ_RESET_CYCLES)' --set 'golden_x: free' \
+                  --set 'coarse_cells: true'
+
+# The synthesized netlist against the routed one, gate to gate
+EQ_GATE_SETTINGS_dsec    = --engine dsec --cell-libs $(PNR_CELL_LIBS) --macro-libs $(PNR_MACRO_LIBS)
+EQ_GATE_SETTINGS_eqcheck = --libs $(PNR_EQ_LIBS) --set 'mode: strict'
+EQ_GATE_SETTINGS = $(EQ_GATE_SETTINGS_$(EQ_GATE_ENGINE))
 
 .PHONY: pnr
 
-# Layout of every block, each to its end even where another fails, then the
-# gate-level runs and the table of results; make pnr fails if any block or any
-# criterion does
+# Layout and equivalence of every block, each to its end even where another
+# fails or one of its own steps does, then the gate-level runs and the table of
+# results; make pnr fails if any block or any criterion does
 pnr:
 	@status=0; \
 	for block in $(PNR_BLOCKS); do \
-	  $(MAKE) --no-print-directory $(PNR_DIR)/$$block/eq/pass || { echo "pnr: $$block failed"; status=1; }; \
+	  $(MAKE) --no-print-directory -k $(PNR_DIR)/$$block/eq/pass || { echo "pnr: $$block failed"; status=1; }; \
 	done; \
 	$(MAKE) --no-print-directory gatesim || { echo "pnr: gate-level run failed"; status=1; }; \
 	$(MAKE) --no-print-directory gatesim-routed || { echo "pnr: routed gate-level run failed"; status=1; }; \
@@ -55,7 +72,7 @@ pnr:
 define pnr_block
 $(PNR_DIR)/$(1)/synth/netlist.v: $(SYNTH_INPUTS)
 	@test -n "$$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
-	rm -rf $(PNR_DIR)/$(1)/synth
+	rm -rf $(PNR_DIR)/$(1)/synth $(PNR_DIR)/$(1)/eq
 	mkdir -p $(PNR_DIR)/$(1)/synth
 	SYNTH_LAYOUT=1 SYNTH_THREADS=$(PNR_CORES) gatesyn tools/synth.tcl $(pnr_module_$(1)) \
 		$(PNR_DIR)/$(1)/synth $(pnr_params_$(1)) > $(PNR_DIR)/$(1)/synth/synth.log 2>&1 \
@@ -63,39 +80,75 @@ $(PNR_DIR)/$(1)/synth/netlist.v: $(SYNTH_INPUTS)
 
 $(call pnr_results,$(1))/6_final.v: $(PNR_DIR)/$(1)/synth/netlist.v $(PNR_CONFIG) syn/pnr/reset_timing.tcl \
 		syn/pnr/final_report.tcl
-	rm -rf $(call pnr_flow_dir,$(1)) $(PNR_DIR)/$(1)/eq
+	rm -rf $(call pnr_flow_dir,$(1)) $(PNR_DIR)/$(1)/eq/gate $(PNR_DIR)/$(1)/eq/pass
 	mkdir -p $(call pnr_flow_dir,$(1))
 	$(PNR_FLOW) BLOCK=$(1) WORK_HOME=$(call pnr_flow_dir,$(1)) \
 		SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/netlist.v) \
 		> $(call pnr_flow_dir,$(1))/flow.log 2>&1 || { tail -30 $(call pnr_flow_dir,$(1))/flow.log; exit 1; }
 
-# eqcheck takes no input in its working folder, so the files go one folder below
-$(PNR_DIR)/$(1)/eq/pass: $(call pnr_results,$(1))/6_final.v
-	rm -rf $(PNR_DIR)/$(1)/eq
-	mkdir -p $(PNR_DIR)/$(1)/eq/in
-	cp $(PNR_DIR)/$(1)/synth/reference.v $(PNR_DIR)/$(1)/synth/reference.v.boxes $$< $(PNR_DIR)/$(1)/eq/in/
-	cp -r $(PNR_DIR)/$(1)/synth/stages $(PNR_DIR)/$(1)/eq/in/stages
-	{ echo "input_paths:"; \
-	  echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
-	  echo "  - ['in/6_final.v', 'in/reference.v.boxes']"; \
-	  echo "verilog_design1_top: '$(pnr_module_$(1))'"; \
-	  echo "verilog_design2_top: '$(pnr_module_$(1))'"; \
-	  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(PNR_EQ_LIBS)))]"; \
-	  echo "mode: reset"; \
-	  echo "reset: {i_rst_n: 0}"; \
-	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['i_clk']"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "threads: $(PNR_CORES)"; \
-	  echo "budget_wall_s: $(EQ_WALL_S)"; \
-	  echo "budget_rss_gb: $(EQ_RSS_GB)"; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'eqcheck.log'"; } > $(PNR_DIR)/$(1)/eq/job.yaml
-	cd $(PNR_DIR)/$(1)/eq && eqcheck --config job.yaml > run.log 2>&1 \
-		|| { tail -20 run.log; exit 1; }
+# Equivalence in two steps. The RTL against the synthesized netlist, with the
+# stages of synthesis as hints, needs no layout. The synthesized netlist against
+# the routed one is gate to gate: eqcheck stopped there without an answer, so
+# dsec runs that step unless EQ_GATE_ENGINE says otherwise. Each step leaves
+# result.txt for the report, and pass only on a proof.
+$(PNR_DIR)/$(1)/eq/rtl/pass: $(PNR_DIR)/$(1)/synth/netlist.v tools/eq_step.py
+	rm -rf $(PNR_DIR)/$(1)/eq/rtl $(PNR_DIR)/$(1)/eq/pass
+	$(EQ_STEP) --name rtl_to_netlist --dir $(PNR_DIR)/$(1)/eq/rtl --top $(pnr_module_$(1)) \
+		--golden $(PNR_DIR)/$(1)/synth/reference.v --boxes $(PNR_DIR)/$(1)/synth/reference.v.boxes \
+		--candidate $(PNR_DIR)/$(1)/synth/netlist.v --hints $(PNR_DIR)/$(1)/synth/stages \
+		--libs $(PNR_EQ_LIBS) $(EQ_RTL_SETTINGS)
+	touch $$@
+
+$(PNR_DIR)/$(1)/eq/gate/pass: $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/$(1)/synth/netlist.v \
+		tools/eq_step.py tools/gate_aig.tcl
+	rm -rf $(PNR_DIR)/$(1)/eq/gate $(PNR_DIR)/$(1)/eq/pass
+	$(EQ_STEP) --name netlist_to_routed --dir $(PNR_DIR)/$(1)/eq/gate --top $(pnr_module_$(1)) \
+		--golden $(PNR_DIR)/$(1)/synth/netlist.v --candidate $$< $(EQ_GATE_SETTINGS)
+	touch $$@
+
+$(PNR_DIR)/$(1)/eq/pass: $(PNR_DIR)/$(1)/eq/rtl/pass $(PNR_DIR)/$(1)/eq/gate/pass
 	touch $$@
 endef
 
 $(foreach block,$(PNR_BLOCKS) qrd2,$(eval $(call pnr_block,$(block))))
+
+# Self-test of the equivalence steps on tools/eq_selftest, a register without
+# reset that synthesis drops in front of a RAM macro. The RTL step must prove
+# the netlist in mode replace and find the first-clock difference in mode
+# reset, and both steps must find a planted fault (the first inverter made a
+# buffer).
+EQ_SELFTEST_DIR = $(PNR_DIR)/eq_selftest
+eq_expect = verdict=$$(sed -n 's/.* verdict=\([a-z]*\) .*/\1/p' $(EQ_SELFTEST_DIR)/$(1)/result.txt); \
+            test "$$verdict" = $(2) || { echo "eq-selftest: $(1) gave '$$verdict', not $(2)"; exit 1; }
+
+.PHONY: eq-selftest
+
+eq-selftest:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
+	rm -rf $(EQ_SELFTEST_DIR)
+	mkdir -p $(EQ_SELFTEST_DIR)
+	gatesyn tools/eq_selftest/synth.tcl $(EQ_SELFTEST_DIR)/synth > $(EQ_SELFTEST_DIR)/synth.log 2>&1 \
+		|| { tail -20 $(EQ_SELFTEST_DIR)/synth.log; exit 1; }
+	sed '0,/INVx1_ASAP7_75t_R/s//BUFx2_ASAP7_75t_R/' $(EQ_SELFTEST_DIR)/synth/netlist.v \
+		> $(EQ_SELFTEST_DIR)/fault.v
+	! cmp -s $(EQ_SELFTEST_DIR)/synth/netlist.v $(EQ_SELFTEST_DIR)/fault.v
+	$(EQ_STEP) --name replace --dir $(EQ_SELFTEST_DIR)/replace --top eq_selftest \
+		--golden $(EQ_SELFTEST_DIR)/synth/reference.v --boxes $(EQ_SELFTEST_DIR)/synth/reference.v.boxes \
+		--candidate $(EQ_SELFTEST_DIR)/synth/netlist.v --hints $(EQ_SELFTEST_DIR)/synth/stages \
+		--libs $(PNR_EQ_LIBS) $(EQ_RTL_SETTINGS) || true
+	$(EQ_STEP) --name reset --dir $(EQ_SELFTEST_DIR)/reset --top eq_selftest \
+		--golden $(EQ_SELFTEST_DIR)/synth/reference.v --boxes $(EQ_SELFTEST_DIR)/synth/reference.v.boxes \
+		--candidate $(EQ_SELFTEST_DIR)/synth/netlist.v --hints $(EQ_SELFTEST_DIR)/synth/stages \
+		--libs $(PNR_EQ_LIBS) $(subst mode: replace,mode: reset,$(EQ_RTL_SETTINGS)) || true
+	$(EQ_STEP) --name replace_fault --dir $(EQ_SELFTEST_DIR)/replace_fault --top eq_selftest \
+		--golden $(EQ_SELFTEST_DIR)/synth/reference.v --boxes $(EQ_SELFTEST_DIR)/synth/reference.v.boxes \
+		--candidate $(EQ_SELFTEST_DIR)/fault.v --hints $(EQ_SELFTEST_DIR)/synth/stages \
+		--libs $(PNR_EQ_LIBS) $(EQ_RTL_SETTINGS) || true
+	$(EQ_STEP) --name gate_fault --dir $(EQ_SELFTEST_DIR)/gate_fault --top eq_selftest \
+		--golden $(EQ_SELFTEST_DIR)/synth/netlist.v --candidate $(EQ_SELFTEST_DIR)/fault.v \
+		$(EQ_GATE_SETTINGS) || true
+	@$(call eq_expect,replace,equal)
+	@$(call eq_expect,reset,different)
+	@$(call eq_expect,replace_fault,different)
+	@$(call eq_expect,gate_fault,different)
+	@echo "eq-selftest: all four steps gave the expected verdict"
