@@ -15,6 +15,10 @@ CELLS_RE = re.compile(r"^cells (\d+)$")
 AREA_RE = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
 VIOLATIONS_RE = re.compile(r"Number of violations = (\d+)\.")
 CORNERS = ("WC", "BC")
+# Equivalence steps in the order they run: the RTL against the synthesized
+# netlist, then that netlist against the routed one
+EQUIVALENCE_STEPS = ("rtl", "gate")
+RESULT_RE = re.compile(r"^step=(\S+) tool=(\S+) verdict=(\S+) seconds=(\d+) detail=(.*)$")
 
 
 class ReportError(Exception):
@@ -79,6 +83,23 @@ def read_drc_count(report, log):
     return listed
 
 
+def read_equivalence(eq_dir):
+    """Verdict and run time of each equivalence step, from its result line."""
+    steps = {}
+    for step in EQUIVALENCE_STEPS:
+        path = eq_dir / step / "result.txt"
+        if not path.is_file():
+            raise ReportError(f"{path} is missing")
+        lines = path.read_text().splitlines()
+        match = RESULT_RE.match(lines[0]) if len(lines) == 1 else None
+        if not match:
+            raise ReportError(f"{path}: cannot parse its result line")
+        steps[step] = {"name": match.group(1), "tool": match.group(2),
+                       "verdict": match.group(3), "seconds": int(match.group(4)),
+                       "detail": match.group(5)}
+    return steps
+
+
 def read_block(flow_dir):
     """Every figure that can be read, and the reasons for those that cannot."""
     block = flow_dir.parent.name
@@ -94,7 +115,13 @@ def read_block(flow_dir):
         figures["drc"] = read_drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.log")
     except ReportError as error:
         errors.append(str(error))
-    figures["equal"] = (flow_dir.parent / "eq" / "pass").is_file()
+    try:
+        figures["steps"] = read_equivalence(flow_dir.parent / "eq")
+    except ReportError as error:
+        errors.append(str(error))
+    steps = figures.get("steps", {})
+    figures["equal"] = (len(steps) == len(EQUIVALENCE_STEPS)
+                        and all(step["verdict"] == "equal" for step in steps.values()))
     return figures, errors
 
 
@@ -109,9 +136,21 @@ def misses(figures):
         found.append(f"{figures['drc']} router DRC violations")
     if figures.get("unrouted"):
         found.append(f"{figures['unrouted']} unrouted nets")
+    for step in figures.get("steps", {}).values():
+        if step["verdict"] != "equal":
+            found.append(f"equivalence step {step['name']} ({step['tool']}): {step['verdict']} "
+                         f"after {step['seconds']} s, {step['detail']}")
     if not figures["equal"]:
         found.append("the routed netlist is not proved equal to the RTL")
     return found
+
+
+def step_cell(figures, step):
+    found = figures.get("steps", {}).get(step)
+    if not found:
+        return "-"
+    word = "yes" if found["verdict"] == "equal" else found["verdict"]
+    return f"{word} {found['seconds']} s"
 
 
 def cell(figures, *keys, form="{}"):
@@ -132,7 +171,7 @@ def main():
     header = ["block", "cells", "area um2", "util %"]
     for corner in CORNERS:
         header += [f"{corner} WNS", f"{corner} TNS", f"{corner} hold"]
-    header += ["DRC", "unrouted", "equal"]
+    header += ["DRC", "unrouted", "RTL=synth", "synth=routed", "equal"]
     rows = []
     failed = []
     for flow_dir in args.flow_dirs:
@@ -143,6 +182,7 @@ def main():
             for key in ("setup", "tns", "hold"):
                 row.append(cell(figures, "corners", corner, key, form="{:.1f}"))
         row += [cell(figures, "drc"), cell(figures, "unrouted"),
+                step_cell(figures, "rtl"), step_cell(figures, "gate"),
                 "yes" if figures["equal"] else "no"]
         rows.append(row)
         failed += [f"{figures['block']}: {error}" for error in errors]
@@ -150,7 +190,7 @@ def main():
 
     widths = [max(len(row[index]) for row in [header] + rows) for index in range(len(header))]
     print("Slacks in ps. WNS and hold are the worst setup and hold slacks, TNS the sum of "
-          "negative setup slacks.")
+          "negative setup slacks. The equivalence columns give each step's verdict and run time.")
     for row in [header, ["-" * width for width in widths]] + rows:
         print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
     if failed:
