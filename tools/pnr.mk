@@ -2,8 +2,8 @@
 #
 # Each block is synthesized by gatesyn with the layout settings of synth.tcl,
 # laid out by the stock flow with laypnr in place of openroad, and its routed
-# netlist proved against the RTL in two steps: eqcheck from the RTL to the
-# synthesized netlist, and dsec (or eqcheck) from there to the routed netlist.
+# netlist proved against the RTL in two steps by eqcheck: from the RTL to the
+# synthesized netlist, and from there to the routed netlist.
 
 PNR_DIR     ?= $(BUILD)/pnr
 PNR_BLOCKS  ?= mimo_s_small jobdma qrd
@@ -12,7 +12,7 @@ PNR_CORES   ?= $(JOBS)
 EQ_WALL_S   ?= 3600
 EQ_RESET_CYCLES ?= 8
 EQ_RSS_GB   ?= 9
-EQ_GATE_ENGINE ?= dsec
+EQ_GATE_ENGINE ?= eqcheck
 
 pnr_module_mimo_s_small = ank_mimo_s
 pnr_module_qrd          = ank_qrd
@@ -49,9 +49,11 @@ EQ_RTL_SETTINGS = --set 'mode: replace' --set 'reset: {i_rst_n: 0}' \
                   --set 'reset_cycles: $(EQ_RESET_CYCLES)' --set 'golden_x: free' \
                   --set 'coarse_cells: true'
 
-# The synthesized netlist against the routed one, gate to gate
-EQ_GATE_SETTINGS_dsec    = --engine dsec --cell-libs $(PNR_CELL_LIBS) --macro-libs $(PNR_MACRO_LIBS)
+# The synthesized netlist against the routed one, gate to gate, with registers
+# paired one to one. EQ_GATE_ENGINE=dsec runs yosys-abc's dsec there instead,
+# for a block on which eqcheck fails to decide this step.
 EQ_GATE_SETTINGS_eqcheck = --libs $(PNR_EQ_LIBS) --set 'mode: strict'
+EQ_GATE_SETTINGS_dsec    = --engine dsec --cell-libs $(PNR_CELL_LIBS) --macro-libs $(PNR_MACRO_LIBS)
 EQ_GATE_SETTINGS = $(EQ_GATE_SETTINGS_$(EQ_GATE_ENGINE))
 
 .PHONY: pnr
@@ -88,8 +90,7 @@ $(call pnr_results,$(1))/6_final.v: $(PNR_DIR)/$(1)/synth/netlist.v $(PNR_CONFIG
 
 # Equivalence in two steps. The RTL against the synthesized netlist, with the
 # stages of synthesis as hints, needs no layout. The synthesized netlist against
-# the routed one is gate to gate: eqcheck stopped there without an answer, so
-# dsec runs that step unless EQ_GATE_ENGINE says otherwise. Each step leaves
+# the routed one is gate to gate, register by register. Each step leaves
 # result.txt for the report, and pass only on a proof.
 $(PNR_DIR)/$(1)/eq/rtl/pass: $(PNR_DIR)/$(1)/synth/netlist.v tools/eq_step.py
 	rm -rf $(PNR_DIR)/$(1)/eq/rtl $(PNR_DIR)/$(1)/eq/pass
@@ -115,8 +116,8 @@ $(foreach block,$(PNR_BLOCKS) qrd2,$(eval $(call pnr_block,$(block))))
 # Self-test of the equivalence steps on tools/eq_selftest, a register without
 # reset that synthesis drops in front of a RAM macro. The RTL step must prove
 # the netlist in mode replace and find the first-clock difference in mode
-# reset, and both steps must find a planted fault (the first inverter made a
-# buffer).
+# reset, and the RTL step, the gate step and dsec must each find a planted
+# fault (the first inverter made a buffer).
 EQ_SELFTEST_DIR = $(PNR_DIR)/eq_selftest
 eq_expect = verdict=$$(sed -n 's/.* verdict=\([a-z]*\) .*/\1/p' $(EQ_SELFTEST_DIR)/$(1)/result.txt); \
             test "$$verdict" = $(2) || { echo "eq-selftest: $(1) gave '$$verdict', not $(2)"; exit 1; }
@@ -146,9 +147,13 @@ eq-selftest:
 		--libs $(PNR_EQ_LIBS) $(EQ_RTL_SETTINGS) || true
 	$(EQ_STEP) --name gate_fault --dir $(EQ_SELFTEST_DIR)/gate_fault --top eq_selftest \
 		--golden $(EQ_SELFTEST_DIR)/synth/netlist.v --candidate $(EQ_SELFTEST_DIR)/fault.v \
-		$(EQ_GATE_SETTINGS) || true
+		$(EQ_GATE_SETTINGS_eqcheck) || true
+	$(EQ_STEP) --name gate_fault_dsec --dir $(EQ_SELFTEST_DIR)/gate_fault_dsec --top eq_selftest \
+		--golden $(EQ_SELFTEST_DIR)/synth/netlist.v --candidate $(EQ_SELFTEST_DIR)/fault.v \
+		$(EQ_GATE_SETTINGS_dsec) || true
 	@$(call eq_expect,replace,equal)
 	@$(call eq_expect,reset,different)
 	@$(call eq_expect,replace_fault,different)
 	@$(call eq_expect,gate_fault,different)
-	@echo "eq-selftest: all four steps gave the expected verdict"
+	@$(call eq_expect,gate_fault_dsec,different)
+	@echo "eq-selftest: all five steps gave the expected verdict"
