@@ -93,6 +93,8 @@ def run_eqcheck(folder, args):
     report = json.loads(report_path.read_text())
     verdict = report.get("verdict")
     claim = report.get("claim") or report.get("why") or ""
+    if args.hints:
+        claim += f"; hints: {report.get('hints') or 'no word on them'}"
     if process.returncode == 0 and verdict == "EQUIVALENT" and report.get("exit_code") == 0:
         return "equal", claim
     if process.returncode == 1:
