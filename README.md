@@ -106,6 +106,7 @@ make synth        # slow-corner synthesis of units and tops (outside CI)
 make pnr          # layout, equivalence and the gate-level run (outside CI)
 make gatesim      # the gate-level run on the synthesized small build alone (outside CI)
 make gatesim-routed # the same on the routed small build, after make pnr (outside CI)
+make eq-selftest  # both equivalence steps on a small design with known verdicts (outside CI)
 ```
 
 `make test` is the test command. CI runs `bash .ci/run`, which installs what
@@ -140,7 +141,7 @@ come from the routed database of make pnr.
 | layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | 205,876 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +202.9 ps and hold WNS +37.4 ps at WC, +652.9 ps and +14.4 ps at BC | make pnr |
 | layout, ank_qrd at four antennas | as above | 672,788 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +94.2 ps and hold WNS +36.8 ps at WC, +618.3 ps and +14.9 ps at BC | make pnr |
 | layout, ank_jobdma | as above | missed: 2,123 router DRC violations left after the second layout, so no final timing; see the known issues | make pnr |
-| routed netlists equal to the RTL | each proved | missed: the small build's routed netlist is reported not equivalent, ank_qrd's was not checked and ank_jobdma has no routed netlist (its synthesized netlist is proved equal to the RTL); see the known issues | make pnr |
+| routed netlists equal to the RTL | each proved, in two steps: RTL against the synthesized netlist, then that netlist against the routed one | missed: the second step is proved for the small build (20 to 75 s) and for ank_qrd at four antennas (101 s), but the first step stayed undecided on both after 90 minutes (exit 2, budget spent); ank_jobdma has no routed netlist; see the known issues | make pnr |
 | gate-level run, small build's synthesized netlist | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passes: 3,617 checks bit-exact with the model, H and y ready, LLR valid, o_irq, PREADY and PSLVERR known in all 10,646 clocks after reset | make gatesim (part of make pnr) |
 | gate-level run, small build's routed netlist | as above | the same test passes on the routed netlist: 3,617 checks bit-exact, control outputs known in all 10,646 clocks after reset | make gatesim-routed (part of make pnr) |
 | clock, slow corner, full build S | 384 MHz (2,604 ps) | met by the synthesis estimate with 16 ps to spare, 1,309,620 cells | make synth |
@@ -157,8 +158,7 @@ were not re-run.
 | issue | reason |
 |---|---|
 | ank_jobdma does not route clean: 2,123 router DRC violations after two layouts (make pnr) | 98% of them are on M4 within 1 um of the fakeregfile macros' pins, whose M4 supply stripes lie 0.024 um from the pins; a 2 um halo at 55% utilization left 2,136 and a 5 um halo at 40% left 2,123, and the router reported that the count no longer falls. The same macros in the small build routed clean. Without a routed database there is no final timing; at global route setup slack was +204 ps (WC) and +261 ps (BC) |
-| the routed small build is not proved equal to its RTL (make pnr) | the equivalence checker reported a difference in the first clock after reset at a data pin of a metadata RAM in ank_rstore, with an incomplete witness and 49,934 registers left unpaired, after 49 minutes; whether it comes from the unpaired registers or from synthesis or layout is not yet known. The routed and the synthesized netlist of the same build both pass the gate-level test bit-exact, and ank_jobdma's synthesized netlist is proved equal to its RTL |
-| the routed ank_qrd has no equivalence result | the run was stopped after a minute to free memory for other work and not repeated |
+| the RTL of the small build and of ank_qrd is not proved equal to the synthesized netlist (make pnr) | the equivalence checker stayed undecided after 90 minutes on two threads (small build) and one thread (ank_qrd) of a loaded machine. On the small build 33 compare points of the first clock were left open and the stages of synthesis that guide it took most of the time; for ank_qrd at four antennas synthesis packs those stages, which this checker cannot read, so it searched without them. Taking the blocks unit by unit, each synthesized with its own stages, is the next step. The earlier report of a difference at a data pin of a metadata RAM came from the check's reset mode: synthesis drops register bits without a reset that can only load 0, and that mode let the RTL show their power-up value in the first clock after reset, while the RAM was not enabled. The routed netlists are proved equal to the synthesized ones |
 | slack on an ideal clock before buffering is negative on the full-size tops (-345 ps in build S, -527 ps in build J, make synth) | the path runs from a q16 register of a QRD pass to the squarer register of its stage, where one inverter drives a fan-out of 24 to 30 with no buffer (643 to 691 ps). The synthesis estimate with buffering meets it, and the routed small build and ank_qrd meet their copies of the path; the full-size tops are not laid out |
 | the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | runs of 45 minutes (K=8) and 29 minutes (K=16) gave no verdict. make formal proves K=4 at eight lanes and the small build on distinct keys of 2 PED bits, every K mode on two-valued keys by the 0-1 principle, and every merge node on distinct keys |
 | the four-antenna ownership proof runs only under make formal-long | it takes about 24 CPU-minutes; make formal proves it at two antennas |
