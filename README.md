@@ -1,15 +1,15 @@
 # Ankogel-MIMO
 
-Release 1.0.
+Release 1.0, with the eight-stream build added since.
 
 Ankogel-MIMO is a soft-output K-best MIMO detector for OFDM receivers, written
 in SystemVerilog for one 384 MHz clock on ASAP7. It takes a channel matrix per
 tone and a received vector per tone and symbol, and returns max-log LLRs for
-up to four spatial streams with QPSK to 256-QAM per stream and a list size K
-of 4, 8 or 16. An MMSE-extended sorted QR decomposition on a CORDIC array
-fills a ping-pong store while the previous packet is detected by an 8-layer
-real-valued K-best pipeline with ordered partial expansion and a distributed
-sorter.
+up to four spatial streams, or eight in the eight-stream build, with QPSK to
+256-QAM per stream and a list size K of 4, 8 or 16. An MMSE-extended sorted QR decomposition on a CORDIC array
+fills a ping-pong store while the previous packet is detected by a real-valued
+K-best pipeline of two layers per antenna with ordered partial expansion and a
+distributed sorter.
 
 ```
  APB ==> ank_regs -- context --+                                           o_irq
@@ -41,16 +41,27 @@ output and an APB register port. Build J (`ank_mimo_j`) is the same core with
 a 512-bit AXI4 master instead of the streams: software places jobs in a ring
 of descriptors in memory, and the block reads each job's H and y, writes the
 LLRs and a status word back and advances the ring. Both builds are
-parameterized by antenna count, largest constellation and largest K. The full
-build is 4x4 up to 256-QAM and K=16, and the small build 2x2 up to 16-QAM and
-K=4, with every unit sized by those parameters.
+parameterized by antenna count, largest constellation and largest K, with
+every unit sized by those parameters.
+
+| build | antennas | constellations | K | tops | stream ports (H, y, LLR) |
+|---|---|---|---|---|---|
+| full | 4 | QPSK to 256-QAM | 4, 8, 16 | build S and build J | 256, 128, 256 bits |
+| small | 2 | QPSK, 16-QAM | 4 | build S and build J | as the full build |
+| eight-stream | 8 | QPSK to 256-QAM | 4, 8, 16 | build S only | 512, 256, 512 bits |
+
+The eight-stream build (`ank_mimo_s` with `N_ANT=8`) detects up to eight
+streams over 16 real layers at one vector per clock at K=8, with four H beats
+per tone. Build J refuses eight antennas at elaboration, because its one
+512-bit memory port cannot carry eight-stream traffic at one vector per
+clock.
 
 ## Documents
 
 | document | content |
 |---|---|
 | [doc/spec.rst](doc/spec.rst) | the design and every number format, bit-true, for every antenna count, and the structure of the DMA |
-| [doc/interface.rst](doc/interface.rst) | ports, stream beats, registers, memory formats and ring rules of both builds |
+| [doc/interface.rst](doc/interface.rst) | ports, stream beats, registers, memory formats and ring rules of every build |
 | [doc/design_review.rst](doc/design_review.rst) | review findings, fixes and the tests that cover them |
 | [doc/test_plan.rst](doc/test_plan.rst) | tests, cover points and what each covers |
 | [dv/model/README.rst](dv/model/README.rst) | reference models and the test case format |
@@ -76,6 +87,12 @@ K=4, with every unit sized by those parameters.
 - The small build (2x2, 16-QAM, K=4) is a real 2x2 detector: a 4x2 extended
   QRD, four layer stages, four-lane lists and LLR trees for the bits that
   exist.
+- The eight-stream build: a 16x8 extended QRD that takes a matrix every four
+  clocks with each CORDIC doing four operations of it, the store of eight Q^H
+  rows and eight R slices, 64 products a clock in the rotator, 16 layer
+  stages, 64 LLRs a vector, a 512-entry output FIFO and the register fields of
+  streams 4 to 7. The RAMs of the full and small builds keep exactly their
+  bits, because every RAM word is packed to the build's own antenna count.
 - Framing by count with protocol errors, soft reset, statistics counters that
   never drop an event, and interrupts.
 - The top-level tests compare every LLR beat (build S) and every LLR record and
@@ -87,22 +104,25 @@ K=4, with every unit sized by those parameters.
 
 The 2x2 16-QAM K=4 build (whole), ank_qrd alone at four antennas and
 ank_jobdma alone are taken to routing by make pnr. The full-size builds S and
-J go through make synth.
+J go through make synth. The eight-stream build is not laid out: it is far
+past 40,000 cells, and the small build and ank_qrd at four antennas route the
+same RTL. make synth-eight synthesizes it unit by unit (see the results).
 
 ## Running
 
 ```
-make lint         # Verilator -Wall and slang on both builds, full and small
-make test         # model tests, unit benches and top-level tests of both builds
-make elab         # synthesis reads both builds: no latch, loop, undriven or multiply driven net
+make lint         # Verilator -Wall and slang on both builds, full and small, and the eight-stream build
+make test         # model tests, unit benches and top-level tests of every build
+make elab         # synthesis reads every build: no latch, loop, undriven or multiply driven net
 make coverage     # line and branch coverage of rtl/ in Verilator over the tests of make test
 make formal       # proofs of ordering, ownership, the sorter, the MCU order and the descriptor ring
 make mutants      # planted faults on copies of the RTL
 make formal-long  # the longer proofs of dv/formal/long_proofs.txt (outside CI)
 make model        # Murphi models of the descriptor ring (outside CI)
 make long         # throughput runs and long random seeds (outside CI)
-make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL (outside CI)
+make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4 then 8x8 (outside CI)
 make synth        # slow-corner synthesis of units and tops (outside CI)
+make synth-eight  # slow-corner synthesis of the eight-stream build, unit by unit (outside CI)
 make pnr          # layout, equivalence and the gate-level run (outside CI)
 make gatesim      # the gate-level run on the synthesized small build alone (outside CI)
 make gatesim-routed # the same on the routed small build, after make pnr (outside CI)
