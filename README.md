@@ -138,54 +138,58 @@ with their versions. Job counts follow `nproc` and can be set with `JOBS`.
 
 ## Measured results
 
-Every figure below was measured by the make target named with it.
-Synthesis figures are the synthesis tool's own estimates, and layout figures
-come from the routed database of make pnr.
+Every figure below was measured by the make target named with it, on the
+RTL of this commit unless the row says otherwise. Synthesis figures are the
+synthesis tool's own estimates, and layout figures come from the routed
+database of make pnr.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit benches, top-level tests and model tests | all pass | 65 of 65 pass: model tests, 17 unit benches and 47 top-level tests of both builds at both sizes; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
-| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | passed in 18 minutes on 8 cores (101 CPU-minutes user, 6 system) on a clean clone with an empty HOME: lint, test, elab, mutants, coverage and formal. Not run on a 2-core machine, where that CPU time gives about an hour | bash .ci/run |
-| throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.2% (131,072 vectors in 133,444 clocks from the first input beat); make long's 18 runs, 16 of them long random seeds, all pass | make long (top_rate_full) |
-| throughput, build J, 16 jobs of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.90% (131,072 records in 133,883 clocks from the first read, 97.5% over the whole run of 134,422 clocks) | make long (topj_rate_full) |
-| QRD of 1,024 tones, full build | at most 2,200 clocks | 2,187 clocks from the first matrix into the QRD, plus 4 of ingest | make test (unit_qrd) |
-| QRD of 1,024 tones, small build | at most 2,200 clocks | 2,101 clocks from the first matrix into the QRD | make test (unit_qrd_small) |
-| BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0016 times: RTL BER 0.01067 against 0.01066 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.64 dB, from the LLRs at the RTL's output port | make accuracy |
-| LLR sign agreement where the float LLR exceeds 2 | at least 99.5% | 99.9986% (4,792,935 of 4,793,001 bits), RTL LLRs at the output port against the float max-log reference | make accuracy |
-| the same two targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
-| line and branch coverage of rtl/ | 90% each | 99.9% of lines (2,446 of 2,448) and 93.7% of branches (24,328 of 25,970) as lcov counts Verilator's data, over the 64 simulation tests of make test at both sizes, 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg and ank_qrd_pass are below 90% of branches | make coverage |
-| proofs in CI | all decided and passing | 42 of 42 tasks pass in 334 s wall and 27 CPU-minutes, 8 at a time: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, every merge node, the MCU order, output order and release bound, ownership, credits and the other DMA proofs | make formal |
-| longer proofs | all decided and passing | the four-antenna ownership proof passes, unbounded, in about 24 CPU-minutes; the distinct-key sorter proof at eight lanes for K=8 and K=16 stays undecided, see the known issues | make formal-long |
-| planted faults, 30 drawn across the units and 6 more in the DMA | each caught or proved equivalent, at most two waived | 35 rows (row 3 left with its line): 32 caught by their tests, 2 proved equivalent, 1 waived with its reason | make mutants |
-| descriptor-ring protocol models | no error, no deadlock | 13 of 13 runs pass: 8 configurations of the ring and retire models and 5 planted faults that each model must report | make model |
-| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | 205,876 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +202.9 ps and hold WNS +37.4 ps at WC, +652.9 ps and +14.4 ps at BC | make pnr |
-| layout, ank_qrd at four antennas | as above | 672,788 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +94.2 ps and hold WNS +36.8 ps at WC, +618.3 ps and +14.9 ps at BC | make pnr |
-| layout, ank_jobdma | as above | missed: 2,123 router DRC violations left after the second layout, so no final timing; see the known issues | make pnr |
-| routed netlists equal to the RTL | each proved, in two steps: RTL against the synthesized netlist, then that netlist against the routed one | missed: the second step is proved for the small build (20 to 75 s) and for ank_qrd at four antennas (101 s), but the first step stayed undecided on both after 90 minutes (exit 2, budget spent); ank_jobdma has no routed netlist; see the known issues | make pnr |
-| gate-level run, small build's synthesized netlist | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passes: 3,617 checks bit-exact with the model, H and y ready, LLR valid, o_irq, PREADY and PSLVERR known in all 10,646 clocks after reset | make gatesim (part of make pnr) |
-| gate-level run, small build's routed netlist | as above | the same test passes on the routed netlist: 3,617 checks bit-exact, control outputs known in all 10,646 clocks after reset | make gatesim-routed (part of make pnr) |
-| clock, slow corner, full build S | 384 MHz (2,604 ps) | met by the synthesis estimate with 16 ps to spare, 1,309,620 cells | make synth |
-| clock, slow corner, full build J | 384 MHz | met with 8 ps to spare, 1,349,191 cells | make synth |
-| clock, slow corner, ank_jobdma | 384 MHz | met with 4 ps to spare | make synth |
-| clock, slow corner, ank_qrd at four and at two antennas | 384 MHz | met with 23 ps (591,598 cells) and 5 ps (88,608 cells) to spare | make synth |
-
-The synthesis rows of ank_qrd were measured before the current constraints
-file, which only takes the reset out of timing until layout buffers it, and
-were not re-run.
+| unit benches, top-level tests and model tests | all pass | @TEST@ | make test |
+| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | @CI@ | bash .ci/run |
+| throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.22% (131,072 vectors in 133,444 clocks from the first input beat), as in release 1.0; make long's 21 runs all pass | make long (top_rate_full) |
+| throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.90% (131,072 records in 133,883 clocks from the first read, 97.5% over the whole run of 134,422 clocks), as in release 1.0 | make long (topj_rate_full) |
+| throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.47% (131,072 vectors in 135,869 clocks from the first input beat) and 100.00% from the first LLR beat | make long (top_eight_rate_full) |
+| QRD of 1,024 tones, full and small build | at most 2,200 clocks | 2,187 clocks (full) and 2,101 (small) from the first matrix into the QRD, plus 4 of ingest | make test (unit_qrd, unit_qrd_small) |
+| QRD of 1,024 tones, eight-stream build | at most 4,500 clocks | 4,447 clocks from the first matrix into the QRD, 4,454 from the first H beat | make test (unit_qrd_eight) |
+| BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0025 times: RTL BER 0.01027 against 0.01024 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.71 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER | make accuracy |
+| LLR sign agreement where the float LLR exceeds 2, 4x4 | at least 99.5% | 99.999% of 4,798,050 bits, RTL LLRs at the output port against the float max-log reference | make accuracy |
+| BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | @ACC8@ | make accuracy |
+| LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | @AGR8@ | make accuracy |
+| the 4x4 targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
+| line and branch coverage of rtl/ | 90% each | @COV@ | make coverage |
+| proofs in CI | all decided and passing | @FORMAL@ | make formal |
+| longer proofs | all decided and passing | the four-antenna ownership proof passes, unbounded, in 2,471 CPU-seconds; the four distinct-key sorter tasks at eight lanes (K=8, K=16, K changing, full PED width) stay undecided after an hour each, see the known issues | make formal-long |
+| planted faults, 30 drawn across the units and 6 more in the DMA | each caught or proved equivalent, at most two waived | @MUT@ | make mutants |
+| descriptor-ring protocol models | no error, no deadlock | 13 of 13 runs pass: 8 configurations of the ring and retire models and 5 planted faults that each model must report (release 1.0; the ring and retire RTL and the models are unchanged since and were not run again) | make model |
+| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | @PNRSMALL@ | make pnr |
+| layout, ank_qrd at four antennas | as above | 672,788 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +94.2 ps and hold WNS +36.8 ps at WC, +618.3 ps and +14.9 ps at BC, on the release 1.0 RTL (laid out again with the same figures; the RTL of this commit was not laid out) | make pnr |
+| layout, ank_jobdma | as above | 51,166 cells, 58% utilization, 0 DRC, 0 unrouted; setup WNS +234.9 ps and hold WNS +23.1 ps at WC, +657.6 ps and +13.6 ps at BC, with its register files placed by syn/pnr/jobdma_macros.tcl | make pnr |
+| routed netlists equal to the RTL | each proved | ank_jobdma's routed netlist proved equal to its RTL in one step (62 s). Missed for the small build and ank_qrd: the synthesized netlist is proved equal to the routed one (20 to 75 s and 101 s), but the RTL against the synthesized netlist stayed undecided after 90 minutes on each; see the known issues | make pnr |
+| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of release 1.0 (3,617 checks bit-exact, control outputs known in all 10,646 clocks after reset); not run again on the netlists of this commit | make gatesim, make gatesim-routed |
+| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 2 ps to spare: 1,307,737 cells and 298,014 registers against 1,307,104 and 298,028 at release 1.0 under the same constraints (+0.05% cells), with the same RAM macros (176 fakeram7_128x64, 40 fakeram7_256x32, 10 fakeregfile_128x64) | make synth |
+| clock, slow corner, small build S | 384 MHz | met with 62 ps to spare: 176,728 cells and 38,113 registers against 176,064 and 38,109 at release 1.0 (+0.4% cells, two sign-bit copies in one u unit), with the same RAM macros (48, 16 and 4) | make synth |
+| clock, slow corner, ank_qrd at four and at two antennas | 384 MHz | met with 17 ps (593,759 cells, 128,489 registers as in release 1.0) and 48 ps (92,543 cells, 16,916 registers as in release 1.0; the cells above release 1.0 are buffers on the unit's wider ports, which a whole top does not have) to spare; under the release's constraints and RTL the same runs gave 20 ps (591,016 cells) and 7 ps (88,405 cells) | make synth |
+| clock, slow corner, full build J and ank_jobdma | 384 MHz | met with 8 ps (1,349,191 cells) and 4 ps to spare at release 1.0; not run again, their RTL is unchanged but for the package's wider types | make synth |
+| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit: every unit meets 2,604 ps on its own (@QRD8@ ank_qrd 2,509,040 cells +53 ps, ank_ingest +17, ank_rotate +5, ank_rstore +547, ank_layer stages 1, 2, 15 and 16 +1, +10, 0 and +3, ank_llr +10, ank_out +512, ank_regs +101), and every path between units fits the period by the check in [syn/eight_boundaries.rst](syn/eight_boundaries.rst); the whole top was not synthesized in one piece, see the known issues | make synth-eight |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| ank_jobdma does not route clean: 2,123 router DRC violations after two layouts (make pnr) | 98% of them are on M4 within 1 um of the fakeregfile macros' pins, whose M4 supply stripes lie 0.024 um from the pins; a 2 um halo at 55% utilization left 2,136 and a 5 um halo at 40% left 2,123, and the router reported that the count no longer falls. The same macros in the small build routed clean. Without a routed database there is no final timing; at global route setup slack was +204 ps (WC) and +261 ps (BC) |
-| the RTL of the small build and of ank_qrd is not proved equal to the synthesized netlist (make pnr) | the equivalence checker stayed undecided after 90 minutes on two threads (small build) and one thread (ank_qrd) of a loaded machine. On the small build 33 compare points of the first clock were left open and the stages of synthesis that guide it took most of the time; for ank_qrd at four antennas synthesis packs those stages, which this checker cannot read, so it searched without them. Taking the blocks unit by unit, each synthesized with its own stages, is the next step. The earlier report of a difference at a data pin of a metadata RAM came from the check's reset mode: synthesis drops register bits without a reset that can only load 0, and that mode let the RTL show their power-up value in the first clock after reset, while the RAM was not enabled. The routed netlists are proved equal to the synthesized ones |
-| slack on an ideal clock before buffering is negative on the full-size tops (-345 ps in build S, -527 ps in build J, make synth) | the path runs from a q16 register of a QRD pass to the squarer register of its stage, where one inverter drives a fan-out of 24 to 30 with no buffer (643 to 691 ps). The synthesis estimate with buffering meets it, and the routed small build and ank_qrd meet their copies of the path; the full-size tops are not laid out |
-| the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | runs of 45 minutes (K=8) and 29 minutes (K=16) gave no verdict. make formal proves K=4 at eight lanes and the small build on distinct keys of 2 PED bits, every K mode on two-valued keys by the 0-1 principle, and every merge node on distinct keys |
-| the four-antenna ownership proof runs only under make formal-long | it takes about 24 CPU-minutes; make formal proves it at two antennas |
+| the RTL of the small build and of ank_qrd is not proved equal to the synthesized netlist (make pnr) | the equivalence checker stayed undecided after 90 minutes on two threads (small build) and one thread (ank_qrd) of a loaded machine. On the small build 33 compare points of the first clock were left open; for ank_qrd at four antennas synthesis packs its stages in a form that this checker cannot read, so it searched without them. Taking the blocks unit by unit, each synthesized with its own stages, is the next step. The difference reported at release 1.0, at a data pin of a metadata RAM, came from the check's reset mode and not from the netlist (tools/README.rst gives the cause), and the routed netlists are proved equal to the synthesized ones |
+| the small build's layout was not repeated in full on the RTL of this commit | @PNRNOTE@ |
+| the eight-stream top is synthesized unit by unit, not in one piece | a run of the whole top was killed by the machine's out-of-memory killer at 10 GB beside other jobs, and 20 GB were never free for another; ank_qrd alone at eight antennas needs about 10 GB. The paths between units are checked from the units' estimates, without the wires between units, and layer stages 3 to 14 take the figures of the synthesized stages of their parity |
+| the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
+| the eight-antenna top-level tests do not count towards make coverage | the build S bench at eight antennas takes about 21 CPU-minutes to build in Verilator, which would take CI past its budget; the eight-antenna units are measured through their own unit benches, and the eight-antenna top-level tests run under make test |
+| make coverage takes about @COVCPU@ CPU-minutes, above the 45 aimed at | each top-level testbench's main sequence compiles as one C++ coroutine of about 44,000 lines, which no split option divides |
+| @COVFILES@ | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit and lane_slots, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
+| the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour each. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
+| the four-antenna ownership proof runs only under make formal-long | it takes about 41 CPU-minutes; make formal proves it at two antennas |
 | the DMA's ring-order proof takes RING_SIZE as written only while the ring is idle | RING_SIZE writes during a drain are covered by the DMA testbench |
-| make coverage takes about 55 CPU-minutes, above the 45 aimed at | each top-level testbench's main sequence compiles as one C++ coroutine of about 44,000 lines, which no split option divides |
-| five files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg and ank_qrd_pass | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit and lane_slots, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
+| the equivalence proof of mutant 13 ends near its 600 s limit on a loaded machine | it passed in 596 s wall (101 s CPU) when rerun alone beside other jobs; on a quiet machine it takes under two minutes |
+| slack on an ideal clock before buffering is negative on the full-size tops (make synth) | the path runs from a q16 register of a QRD pass to the squarer register of its stage, where one inverter drives a large fan-out with no buffer. The synthesis estimate with buffering meets it, and the routed small build and ank_qrd meet their copies of the path; the full-size tops are not laid out |
 | build J's job records carry no per-vector tuser flags | a record is exactly the 32 LLR bytes of a vector, so the flags of a job's vectors are ORed into its status word |
 | a PROTO_ERR interrupt and count appear one clock after the faulty beat | the per-clock count is registered in ingest before it reaches the register file; the interface states the timing |
 | mutant 33 (the DMA's read-data valid reset value) is waived | its reset value is never sampled because the DMA's readers leave reset a clock later; the equivalence flow here cannot prove a difference across reset |
-| the pipeline latency from admission to the output FIFO (175 clocks, 63 in the small build) is checked only link by link | the rotator and LLR unit latencies are checked in their unit benches and the layer chain by the vector order proof at the small build; no test measures the whole figure |
+| the accuracy search's operating point depends on the job count | the float model's search splits its vectors over the jobs with a seed for each, so JOBS=3 put the 4x4 point at 25.71 dB where release 1.0's run put it at 25.64 dB; both runs meet the targets, and the RTL's BER equals the bit-true model's in both |
