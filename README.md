@@ -154,8 +154,8 @@ database of make pnr.
 | QRD of 1,024 tones, eight-stream build | at most 4,500 clocks | 4,447 clocks from the first matrix into the QRD, 4,454 from the first H beat | make test (unit_qrd_eight) |
 | BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0025 times: RTL BER 0.01027 against 0.01024 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.71 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 4x4 | at least 99.5% | 99.999% of 4,798,050 bits, RTL LLRs at the output port against the float max-log reference | make accuracy |
-| BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | @ACC8@ | make accuracy |
-| LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | @AGR8@ | make accuracy |
+| BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0062 times: RTL BER 0.009919 against 0.009857 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 24.79 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER | make accuracy |
+| LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.989% of 9,676,892 bits, RTL LLRs at the output port against the float max-log reference | make accuracy |
 | the 4x4 targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
 | line and branch coverage of rtl/ | 90% each | @COV@ | make coverage |
 | proofs in CI | all decided and passing | @FORMAL@ | make formal |
@@ -171,7 +171,7 @@ database of make pnr.
 | clock, slow corner, small build S | 384 MHz | met with 62 ps to spare: 176,728 cells and 38,113 registers against 176,064 and 38,109 at release 1.0 (+0.4% cells, two sign-bit copies in one u unit), with the same RAM macros (48, 16 and 4) | make synth |
 | clock, slow corner, ank_qrd at four and at two antennas | 384 MHz | met with 17 ps (593,759 cells, 128,489 registers as in release 1.0) and 48 ps (92,543 cells, 16,916 registers as in release 1.0; the cells above release 1.0 are buffers on the unit's wider ports, which a whole top does not have) to spare; under the release's constraints and RTL the same runs gave 20 ps (591,016 cells) and 7 ps (88,405 cells) | make synth |
 | clock, slow corner, full build J and ank_jobdma | 384 MHz | met with 8 ps (1,349,191 cells) and 4 ps to spare at release 1.0; not run again, their RTL is unchanged but for the package's wider types | make synth |
-| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit: every unit meets 2,604 ps on its own (@QRD8@ ank_qrd 2,509,040 cells +53 ps, ank_ingest +17, ank_rotate +5, ank_rstore +547, ank_layer stages 1, 2, 15 and 16 +1, +10, 0 and +3, ank_llr +10, ank_out +512, ank_regs +101), and every path between units fits the period by the check in [syn/eight_boundaries.rst](syn/eight_boundaries.rst); the whole top was not synthesized in one piece, see the known issues | make synth-eight |
+| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit: every unit meets 2,604 ps on its own (ank_qrd 2,490,500 cells and 612,812 registers +12 ps, ank_ingest +17, ank_rotate +5, ank_rstore +547, ank_layer stages 1, 2, 15 and 16 +1, +10, 0 and +3, ank_llr +10, ank_out +512, ank_regs +101), and every path between units fits the period by the check in [syn/eight_boundaries.rst](syn/eight_boundaries.rst); the whole top was not synthesized in one piece, see the known issues | make synth-eight |
 
 ## Known issues
 
