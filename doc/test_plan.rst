@@ -163,6 +163,18 @@ jobdma     ring registers and refusals, every stream count, constellation and
            block resets in mid-traffic (tests listed below)
 ========== =====================================================================
 
+The eight-antenna build has its own unit benches (``dv/unit/*_eight``):
+``qrd_eight`` (every Q^H row, R slice and meta word bit-exact on tones of
+every stream count, with picks across the two matrix words, a singular and an
+all-zero tone, ties and a refused first matrix, the itemized latency and the
+4,500-clock figure), ``ingest_eight`` (four H beats a tone, the lower octave),
+``regs_eight`` (the fields of streams 4 to 7 and the commit checks at eight
+and below), ``rotate_eight`` (64 products, the 36-bit accumulator, the
+rounding points of the largest shift at ``e_t = -3``), ``rstore_eight``,
+``mcu_eight`` (u over seven decided symbols), ``llr_eight`` (64 LLRs, the
+permutation of eight and the shift ranges at ``e_t = -3``) and ``out_eight``
+(512-bit beats and the tkeep of every stream count and constellation).
+
 Proofs
 ------
 
@@ -201,8 +213,8 @@ out_fifo, out_order no beat lost, duplicated or reordered,      unbounded       
                                                                                  own assertions
 ownership           the store writes only a FILLING bank, at    unbounded        ``tb_rstore``, ``tb_top``, ``tb_top_j``:
                     two antennas                                                 ``ownership/ownership_bind.sv``
-rotate_credit       no admission without a credit               unbounded        ``tb_rotate``, ``tb_top``, ``tb_top_j``:
-                                                                                 ``rotate_credit/rotate_credit_bind.sv``
+rotate_credit       no admission without a credit, also with    unbounded        ``tb_rotate``, ``tb_top``, ``tb_top_j``:
+                    the 512 credits of the eight-stream build                    ``rotate_credit/rotate_credit_bind.sv``
 pipeline_order      y input to LLR unit: each vector once, at   unbounded, the   ``tb_top``, ``tb_top_j``:
                     its latency, with its place and bank, K=16  tags by          ``pipeline_order/pipeline_order_bind.sv``
                     halves paired (2 antennas, 16-QAM, K up to  k-induction of   into ``ank_core`` and ``ank_ingest_y``,
@@ -324,7 +336,8 @@ ownership/ownership_4ant     store ownership at four antennas, unbounded       p
 ============================ ================================================= ===================================
 
 The four-antenna ownership property also runs in simulation, in ``tb_top`` and
-``tb_top_j``, whose full builds have four antennas.
+``tb_top_j``, whose full builds have four antennas. Every property bound into
+``tb_top`` runs in its eight-antenna build as well.
 
 Protocol models
 ---------------
