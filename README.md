@@ -162,7 +162,7 @@ database of make pnr.
 | longer proofs | all decided and passing | the four-antenna ownership proof passes, unbounded, in 2,471 CPU-seconds; the four distinct-key sorter tasks at eight lanes (K=8, K=16, K changing, full PED width) stay undecided after an hour each, see the known issues | make formal-long |
 | planted faults, 30 drawn across the units and 6 more in the DMA | each caught or proved equivalent, at most two waived | @MUT@ | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 13 of 13 runs pass: 8 configurations of the ring and retire models and 5 planted faults that each model must report (release 1.0; the ring and retire RTL and the models are unchanged since and were not run again) | make model |
-| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | @PNRSMALL@ | make pnr |
+| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | missed on the RTL of this commit: 52% utilization, and the router left 641 violations (621 on M4) and unrouted nets in two layouts, on three and on eight cores, so there is no final timing; release 1.0's RTL routed with 0 violations, 205,876 cells and WNS +202.9 ps (WC); see the known issues | make pnr |
 | layout, ank_qrd at four antennas | as above | 672,788 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +94.2 ps and hold WNS +36.8 ps at WC, +618.3 ps and +14.9 ps at BC, on the release 1.0 RTL (laid out again with the same figures; the RTL of this commit was not laid out) | make pnr |
 | layout, ank_jobdma | as above | 51,166 cells, 58% utilization, 0 DRC, 0 unrouted; setup WNS +234.9 ps and hold WNS +23.1 ps at WC, +657.6 ps and +13.6 ps at BC, with its register files placed by syn/pnr/jobdma_macros.tcl | make pnr |
 | routed netlists equal to the RTL | each proved | ank_jobdma's routed netlist proved equal to its RTL in one step (62 s). Missed for the small build and ank_qrd: the synthesized netlist is proved equal to the routed one (20 to 75 s and 101 s), but the RTL against the synthesized netlist stayed undecided after 90 minutes on each; see the known issues | make pnr |
@@ -178,7 +178,7 @@ database of make pnr.
 | issue | reason |
 |---|---|
 | the RTL of the small build and of ank_qrd is not proved equal to the synthesized netlist (make pnr) | the equivalence checker stayed undecided after 90 minutes on two threads (small build) and one thread (ank_qrd) of a loaded machine. On the small build 33 compare points of the first clock were left open; for ank_qrd at four antennas synthesis packs its stages in a form that this checker cannot read, so it searched without them. Taking the blocks unit by unit, each synthesized with its own stages, is the next step. The difference reported at release 1.0, at a data pin of a metadata RAM, came from the check's reset mode and not from the netlist (tools/README.rst gives the cause), and the routed netlists are proved equal to the synthesized ones |
-| the small build's layout was not repeated in full on the RTL of this commit | @PNRNOTE@ |
+| the small build S no longer routes clean on the RTL of this commit (make pnr) | two layouts, on three and on eight cores, left the same 641 router violations, 621 of them on M4, almost all beside the pins of one fakeregfile_128x64 of the output FIFO, with the router's advice that the count no longer falls. This is the pin-to-strap geometry that stopped ank_jobdma until its register files were placed by script at the track phase that routes clean. The macro placer put this macro differently for the new netlist (the same release 1.0 netlist left 344 violations in a later layout on three cores, where release 1.0 reported 0). Placing the small build's macros by script in the same way is the next step; it was not tried |
 | the eight-stream top is synthesized unit by unit, not in one piece | a run of the whole top was killed by the machine's out-of-memory killer at 10 GB beside other jobs, and 20 GB were never free for another; ank_qrd alone at eight antennas needs about 10 GB. The paths between units are checked from the units' estimates, without the wires between units, and layer stages 3 to 14 take the figures of the synthesized stages of their parity |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
 | the eight-antenna top-level tests do not count towards make coverage | the build S bench at eight antennas takes about 21 CPU-minutes to build in Verilator, which would take CI past its budget; the eight-antenna units are measured through their own unit benches, and the eight-antenna top-level tests run under make test |
