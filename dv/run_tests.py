@@ -28,8 +28,12 @@ UNITTEST_RE = re.compile(r"^Ran (\d+) tests? in .*\n\n(OK.*|FAILED.*)$", re.M)
 
 def known_issues():
     """Tests listed as known failures, with their reasons."""
+    return read_listing(ROOT / "dv" / "known_issues.txt")
+
+
+def read_listing(path):
+    """Test names of a listing file, each with the reason after it."""
     listed = {}
-    path = ROOT / "dv" / "known_issues.txt"
     if path.exists():
         for line in path.read_text().splitlines():
             line = line.strip()

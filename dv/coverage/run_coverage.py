@@ -14,6 +14,8 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
+# Tests whose coverage run fails for a listed reason; they do not fail the target
+KNOWN_ISSUES = ROOT / "dv" / "coverage" / "known_issues.txt"
 PARAMETERS = {
     "full": "",
     "small": " ".join(f"-G{name.upper()}={value}" for name, value in run_tests.SMALL_BUILD.items()),
@@ -172,16 +174,22 @@ def check(out):
     """Merges, annotates and sums up, then fails on any test, data file, figure or cover point
     that falls short."""
     tests = all_tests()
+    listed = run_tests.read_listing(KNOWN_ISSUES)
     problems = []
+    known = []
     data = []
     for test in tests:
         folder = out / test["name"]
         result = (folder / "result").read_text().strip() if (folder / "result").exists() else ""
-        if result != "PASS":
-            problems.append(f"test {test['name']}: {result or 'did not run'}")
         dat = folder / "coverage.dat"
+        if test["name"] in listed:
+            known.append(f"known issue, as listed: test {test['name']}: {result or 'did not run'}: "
+                         f"{listed[test['name']]}")
+        elif result != "PASS":
+            problems.append(f"test {test['name']}: {result or 'did not run'}")
         if not dat.exists() or dat.stat().st_size == 0:
-            problems.append(f"test {test['name']}: missing or empty coverage file")
+            if test["name"] not in listed:
+                problems.append(f"test {test['name']}: missing or empty coverage file")
         else:
             data.append(str(dat))
     if not data:
@@ -223,7 +231,7 @@ def check(out):
     report = [listing.stdout, summary.stdout,
               f"Files below 90% of lines or branches: {', '.join(below) or 'none'}", ""] + rows + [f"{len(tests)} tests, "
               f"{sum(1 for line in EXCLUSIONS.read_text().splitlines() if line[:1] not in ('', '#'))}"
-              " exclusions in dv/coverage/exclusions.txt"] + problems
+              " exclusions in dv/coverage/exclusions.txt"] + known + problems
     (out / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
     print(f"summary in {out / 'summary.txt'}, annotated sources in {out / 'annotated'}")

@@ -145,8 +145,8 @@ database of make pnr.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit benches, top-level tests and model tests | all pass | @TEST@ | make test |
-| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | @CI@ | bash .ci/run |
+| unit benches, top-level tests and model tests | all pass | 89 of 89 pass: the model tests (111 cases), 25 unit benches (8 of them at eight antennas) and 63 top-level tests, 38 of build S at the full and small sizes, 13 of the eight-stream build and 12 of build J; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
+| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | not measured as one run on this commit: .ci/run on a clean clone with an empty HOME took 9.6 minutes wall (40 CPU-minutes user) for lint, test, elab and mutants and then stopped at two stale coverage exclusions, since fixed; make coverage then took 18.7 minutes wall (90 CPU-minutes user, beside make formal) and make formal 7.5 minutes, so about 36 minutes on 8 cores, above the half hour aimed at; not run on a 2-core machine | bash .ci/run |
 | throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.22% (131,072 vectors in 133,444 clocks from the first input beat), as in release 1.0; make long's 21 runs all pass | make long (top_rate_full) |
 | throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.90% (131,072 records in 133,883 clocks from the first read, 97.5% over the whole run of 134,422 clocks), as in release 1.0 | make long (topj_rate_full) |
 | throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.47% (131,072 vectors in 135,869 clocks from the first input beat) and 100.00% from the first LLR beat | make long (top_eight_rate_full) |
@@ -157,10 +157,10 @@ database of make pnr.
 | BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0062 times: RTL BER 0.009919 against 0.009857 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 24.79 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.989% of 9,676,892 bits, RTL LLRs at the output port against the float max-log reference | make accuracy |
 | the 4x4 targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
-| line and branch coverage of rtl/ | 90% each | @COV@ | make coverage |
-| proofs in CI | all decided and passing | @FORMAL@ | make formal |
+| line and branch coverage of rtl/ | 90% each | 99.5% of lines (2,568 of 2,582) and 92.8% of branches (31,582 of 34,020) as lcov counts Verilator's data, over 75 simulation tests of make test (the eight-antenna top-level tests left out, see the known issues), 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs are below 90% of branches; unit_qrd and unit_qrd_small fail in that build, a known issue | make coverage |
+| proofs in CI | all decided and passing | 46 of 46 tasks pass in 452 s wall and 37 CPU-minutes, 8 at a time beside another job: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, the K mode free per vector on two-valued keys (bounded at 18), every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
 | longer proofs | all decided and passing | the four-antenna ownership proof passes, unbounded, in 2,471 CPU-seconds; the four distinct-key sorter tasks at eight lanes (K=8, K=16, K changing, full PED width) stay undecided after an hour each, see the known issues | make formal-long |
-| planted faults, 30 drawn across the units and 6 more in the DMA | each caught or proved equivalent, at most two waived | @MUT@ | make mutants |
+| planted faults, 30 drawn across the units and 6 more in the DMA | each caught or proved equivalent, at most two waived | 35 rows (row 3 left with its line, rows whose lines moved follow them): 32 caught by their tests, 2 proved equivalent, 1 waived with its reason | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 13 of 13 runs pass: 8 configurations of the ring and retire models and 5 planted faults that each model must report (release 1.0; the ring and retire RTL and the models are unchanged since and were not run again) | make model |
 | layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | missed on the RTL of this commit: 52% utilization, and the router left 641 violations (621 on M4) and unrouted nets in two layouts, on three and on eight cores, so there is no final timing; release 1.0's RTL routed with 0 violations, 205,876 cells and WNS +202.9 ps (WC); see the known issues | make pnr |
 | layout, ank_qrd at four antennas | as above | 672,788 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +94.2 ps and hold WNS +36.8 ps at WC, +618.3 ps and +14.9 ps at BC, on the release 1.0 RTL (laid out again with the same figures; the RTL of this commit was not laid out) | make pnr |
@@ -181,9 +181,10 @@ database of make pnr.
 | the small build S no longer routes clean on the RTL of this commit (make pnr) | two layouts, on three and on eight cores, left the same 641 router violations, 621 of them on M4, almost all beside the pins of one fakeregfile_128x64 of the output FIFO, with the router's advice that the count no longer falls. This is the pin-to-strap geometry that stopped ank_jobdma until its register files were placed by script at the track phase that routes clean. The macro placer put this macro differently for the new netlist (the same release 1.0 netlist left 344 violations in a later layout on three cores, where release 1.0 reported 0). Placing the small build's macros by script in the same way is the next step; it was not tried |
 | the eight-stream top is synthesized unit by unit, not in one piece | a run of the whole top was killed by the machine's out-of-memory killer at 10 GB beside other jobs, and 20 GB were never free for another; ank_qrd alone at eight antennas needs about 10 GB. The paths between units are checked from the units' estimates, without the wires between units, and layer stages 3 to 14 take the figures of the synthesized stages of their parity |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
+| unit_qrd and unit_qrd_small fail in make coverage's Verilator build (dv/coverage/known_issues.txt) | the first matrix's Q^H row 0 differs from the model there, while both pass under make test and every top-level test with the same QRD passes in the same Verilator build; the cause, in the bench or in the RTL, is not found yet |
 | the eight-antenna top-level tests do not count towards make coverage | the build S bench at eight antennas takes about 21 CPU-minutes to build in Verilator, which would take CI past its budget; the eight-antenna units are measured through their own unit benches, and the eight-antenna top-level tests run under make test |
-| make coverage takes about @COVCPU@ CPU-minutes, above the 45 aimed at | each top-level testbench's main sequence compiles as one C++ coroutine of about 44,000 lines, which no split option divides |
-| @COVFILES@ | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit and lane_slots, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
+| make coverage takes about 90 CPU-minutes, above the 45 aimed at, and CI about 36 minutes on 8 cores | each top-level testbench's main sequence compiles as one C++ coroutine of about 44,000 lines, which no split option divides, and the eight-antenna unit benches add their builds; the files below 90% are fixed mostly by parameters of their instances (ROOT, FIRST, PAIR, LEVEL, BUILD_J, N_ANT), as before |
+| seven files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit and lane_slots, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour each. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
 | the four-antenna ownership proof runs only under make formal-long | it takes about 41 CPU-minutes; make formal proves it at two antennas |
 | the DMA's ring-order proof takes RING_SIZE as written only while the ring is idle | RING_SIZE writes during a drain are covered by the DMA testbench |
