@@ -372,7 +372,9 @@ carries more than one, so the ``if``, ``else`` and ``case`` items of a line
 count apart, and so does each instance of a module. The run fails when either
 figure is below 90%, when a test fails or leaves no coverage data, when a
 cover point that a test requires falls short of its count summed over the
-runs of its bench, or when an exclusion no longer matches its line.
+runs of its bench, or when an exclusion no longer matches its line. A test listed in
+``dv/coverage/known_issues.txt`` with its reason is reported but does not fail
+the run; it must still pass under make test.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one line or range a
 row, with the quoted text of its first and last line and the reason. They
