@@ -101,7 +101,8 @@ def run(name, binary, out, seed):
             note = f"{results[-1][0]} passed, {results[-1][1]} failed"
     (out / "result").write_text(f"FAIL {note}\n" if note else "PASS\n")
     print(f"{'FAIL' if note else 'PASS':5} {name} {note}", flush=True)
-    return 1 if note else 0
+    # A listed test's failure is judged by the check step, which reports it
+    return 1 if note and name not in run_tests.read_listing(KNOWN_ISSUES) else 0
 
 
 def exclusions(vlt):
