@@ -47,11 +47,16 @@ port               dir   width  function
 ``i_y_tdata``      in    32 W   y beat
 ``i_y_tuser``      in    22     symbol index [21:10], tone index [9:0]
 ``i_y_tlast``      in    1      last beat of the packet
+``i_prior_tvalid`` in    1      prior stream valid
+``o_prior_tready`` out   1      prior stream ready
+``i_prior_tdata``  in    64 W   prior beat, one vector
+``i_prior_tuser``  in    22     symbol index [21:10], tone index [9:0]
+``i_prior_tlast``  in    1      last beat of the packet
 ``o_llr_tvalid``   out   1      LLR stream valid
 ``i_llr_tready``   in    1      LLR stream ready
 ``o_llr_tdata``    out   64 W   LLR beat, one vector
 ``o_llr_tkeep``    out   8 W    bytes that hold LLRs
-``o_llr_tuser``    out   32     flags [26:22], symbol [21:10], tone [9:0]
+``o_llr_tuser``    out   32     flags [27:22], symbol [21:10], tone [9:0]
 ``o_llr_tlast``    out   1      last vector of the packet
 ``o_irq``          out   1      interrupt, level, active high
 ================== ===== ====== ===================================================
@@ -92,8 +97,10 @@ bits    field     meaning
 23      zsat      z saturated for this vector
 24      pedsat    a final path's PED saturated
 25      clip      an LLR of this vector is at the clip level
-26      perr      the y beat was padded or had a wrong index
-31:27   -         zero
+26      perr      the y beat, or the prior beat of an APRIORI packet, was
+                  padded or had a wrong index
+27      extr      the packet is APRIORI and the bytes hold extrinsic LLRs
+31:28   -         zero
 ======= ========= ===============================================
 
 Transfers follow AXI4-Stream, so a beat moves when valid and ready are both
@@ -101,7 +108,30 @@ high. ``o_llr_tvalid`` and the data hold until accepted. After a stall, a high
 ``i_llr_tready`` releases the waiting beat in the same clock and the next
 beat is presented on the next clock.
 
-The two inputs are independent. A source may send the next packet's H while
+The prior stream carries a priori LLRs for packets whose settings have
+APRIORI set, one beat per vector in the order of the y beats, and no beat for
+any other packet. A prior beat has exactly the LLR beat's format (stream
+``j``'s priors in bytes ``8j`` to ``8j + 7`` in the packet's bit order, one
+signed prior per byte with 2 fractional bits, positive for bit 0), so a
+decoder's output can be sent back as it is. ``i_prior_tuser`` carries the tone
+and symbol index as y's does, and ``i_prior_tlast`` marks the packet's last
+beat. Bytes that the LLR beat would not keep are ignored. The specification's
+section on the a priori input gives how the priors enter the metrics and how
+the extrinsic LLRs are formed. An APRIORI packet's LLR beats carry the
+extrinsic LLRs and have tuser bit 27 set.
+
+The prior stream and the y stream are not joined at the port. Each has its
+own framer and FIFO, and neither ready depends on the other stream. A vector
+of an APRIORI packet is detected once both its y beat and its prior beat have
+entered, so a source with one thread can alternate y and prior beats. A
+source must keep one rule: an APRIORI packet's prior beats are offered
+alongside its y beats, and neither stream waits on the LLR output. A decoder's
+output goes back to the prior port through the host, never on a wire from the
+LLR port, because an LLR beat can depend on prior beats that have not entered
+yet. The first prior beat of a packet can be accepted from the clock after the
+packet's first H beat, as its first y beat can.
+
+The two inputs H and y are independent. A source may send the next packet's H while
 the current packet's y is still streaming, which lets the next packet's QRD
 overlap the current packet's detection. H may run one packet ahead of the y
 stream's packet. A packet's first matrix enters the QRD only when a bank is
@@ -116,9 +146,13 @@ Framing
 
 Each packet takes its tone and symbol counts from its context, and framing is
 by count, so a packet of ``T`` tones and ``S`` symbols has ``T W / 2`` H beats
-and ``T S`` y beats. The rules are in the specification's framing section. An index
+and ``T S`` y beats, and an APRIORI packet also ``T S`` prior beats. The
+prior stream is framed on its own by the same rules and counts, and skips the
+packets without APRIORI. The rules are in the specification's framing section. An index
 error, an early tlast and a missing tlast each raise a protocol error. The
-packet still yields exactly tones x symbols LLR beats.
+packet still yields exactly tones x symbols LLR beats. A fault on the prior
+stream pads (a missing prior is 0) or drops prior beats only, and a fault on
+y pads or drops y beats only, so neither shifts the other.
 
 Registers
 ---------
@@ -139,7 +173,8 @@ address   name               access reset        content
 0x010     INT_STATUS         W1C    0            interrupt events
 0x014     INT_ENABLE         RW     0            interrupt mask
 0x020     CFG_MODE           RW     0x007F0014   [3:0] stream count N, [5:4] K code,
-                                                 [8] LLR standard, [22:16] clip level
+                                                 [8] LLR standard, [9] APRIORI,
+                                                 [22:16] clip level
 0x024     CFG_QAM            RW     see below    [4j+1:4j]: QAM code of stream ``j``,
                                                  streams 0 to 7
 0x028     CFG_N0             RW     0            N0, unsigned, 4 fractional bits
@@ -166,15 +201,17 @@ back and commits as 4, exactly as in release 1.0. CFG_QAM resets to
 ============ =========================== ===================== =====================
 build        CFG_MODE writable bits      CFG_QAM writable bits CFG_QAM reset
 ============ =========================== ===================== =====================
-small, full  0x007F0137                  0x00003333            0x00002222
-eight        0x007F013F                  0x33333333            0x22222222
+small, full  0x007F0337                  0x00003333            0x00002222
+eight        0x007F033F                  0x33333333            0x22222222
 ============ =========================== ===================== =====================
 
 An access is decoded and read in its setup clock, and a write takes effect
 in its access clock. An address that is not a multiple of 4 completes with
 ``o_pslverr``. RO registers ignore writes. COMMIT reads as zero. K codes are 0 for K=4, 1
 for K=8 and 2 for K=16. QAM codes are 0 for QPSK to 3 for 256-QAM. The LLR
-standard is 0 for IEEE 802.11 and 1 for 3GPP TS 38.211.
+standard is 0 for IEEE 802.11 and 1 for 3GPP TS 38.211. APRIORI set makes
+the packet take one prior beat per vector and return extrinsic LLRs. It is
+legal in every build.
 
 STATUS
 ~~~~~~
@@ -202,7 +239,7 @@ bit     event             raised when
 0       PACKET_DONE       a packet's last LLR beat is accepted
 1       CTX_TAKEN         an H packet takes a context from the queue
 2       COMMIT_REFUSED    a commit is refused
-3       PROTO_ERR         a protocol error on either input stream
+3       PROTO_ERR         a protocol error on any input stream
 ======= ================= ===========================================================
 
 An event sets its bit at the end of the clock in which it reaches the
@@ -213,7 +250,7 @@ clocks below, where ``c`` is the clock of the transfer.
 event                       transfer in clock ``c``                      reaches
 =========================== ============================================ =========
 CTX_TAKEN                   first H beat of a packet                     ``c``
-PROTO_ERR, CNT_PROTO_ERR    faulty beat on either input                  ``c + 1``
+PROTO_ERR, CNT_PROTO_ERR    faulty beat on any input                     ``c + 1``
 PACKET_DONE, CNT_PACKETS    last LLR beat of a packet                    ``c + 1``
 CNT_VECTORS                 any LLR beat                                 ``c + 1``
 CNT_STALL                   ``o_llr_tvalid`` high and ``i_llr_tready``   ``c + 1``
@@ -245,7 +282,8 @@ The events of either clock of the read are kept, so a counter read while one
 event arrives reads 1 afterwards. Writes to a counter are ignored.
 
 Protocol errors count one per faulty beat of each stream, so a clock with a
-faulty beat on both streams adds 2, and no count is lost at any error rate.
+faulty beat on all three input streams adds 3, and no count is lost at any
+error rate.
 Beats discarded after a missing tlast count none. Every other counter takes
 at most one event per clock. A K=16 vector counts once in CNT_PED_SAT,
 CNT_LLR_CLIP and CNT_ZSAT, although its list arrives over two clocks.
@@ -280,7 +318,7 @@ Resets
 ------
 
 ``i_rst_n`` low for one clock or more resets every register, counter, queue,
-bank and pipeline. All ready outputs and ``o_llr_tvalid`` are low while it is
+bank and pipeline, the prior stream's framer and FIFO included. All ready outputs and ``o_llr_tvalid`` are low while it is
 low. APB transfers are not accepted while it is low. The first access after
 it rises is served normally.
 
@@ -300,8 +338,8 @@ Idle
 ----
 
 STATUS.IDLE is high when both banks are FREE, the context queue is empty, no
-vector is in the pipeline or the output FIFO and neither input is inside a
-packet.
+vector is in the pipeline or the output FIFO and no input stream is inside
+a packet.
 
 Build J
 =======
@@ -386,12 +424,13 @@ offset bytes  field             content
 40     4      RANK_THRESH       as CFG_RANK_THRESH
 44     4      -                 ignored
 48     8      STATUS            written by the block when the job retires
-56     8      -                 ignored and never written
+56     8      PRIOR_ADDR        prior buffer address, used when MODE bit 9
+                                (APRIORI) is set and ignored otherwise
 ====== ====== ================= ================================================
 
 The settings are checked as a build S commit is (the Commit section). A job
 is also illegal when an address is not a multiple of 64 or has a bit set above
-bit 39. An illegal job reads and writes no buffer. It retires in its turn with
+bit 39. PRIOR_ADDR is checked only when APRIORI is set. An illegal job reads and writes no buffer. It retires in its turn with
 STATUS.ILLEGAL set and a vector count of zero.
 
 Buffers
@@ -415,7 +454,13 @@ vector ``v = s * T + t`` is symbol ``s`` of tone ``t``.
   vectors are ORed into the job's status word. The block writes
   ``ceil(V / 2)`` beats, and when ``V`` is odd the last beat has strobes on its
   low 32 bytes only. Nothing outside ``[LLR_ADDR, LLR_ADDR + 32 V)`` is
-  written.
+  written. A job with APRIORI set writes extrinsic LLRs.
+* The prior buffer of an APRIORI job holds one 32-byte record per vector, two
+  per beat, in the LLR record's format: record ``v`` at byte ``32 v`` holds the
+  32 bytes of build S's prior beat for vector ``v``, so an LLR buffer of a
+  decoder's output can be read back as it is. The block reads
+  ``ceil(V / 2)`` beats, and when ``V`` is odd the high half of the last beat
+  is ignored. Nothing is read from it for a job without APRIORI.
 
 Status word
 ~~~~~~~~~~~
@@ -433,13 +478,15 @@ bits   field        meaning
 3      H_ERR        an H read had an error response
 4      Y_ERR        a y read had an error response
 5      LLR_ERR      an LLR write had an error response
-7:6    -            zero
+6      PRIOR_ERR    a prior read had an error response
+7      -            zero
 8      RANK         OR of the vectors' rank flags
 9      ZSAT         OR of the vectors' zsat flags
 10     PEDSAT       OR of the vectors' pedsat flags
 11     CLIP         OR of the vectors' clip flags
 12     PERR         OR of the vectors' perr flags
-31:13  -            zero
+13     EXTR         APRIORI was set, and the records hold extrinsic LLRs
+31:14  -            zero
 63:32  VECTORS      LLR records written, ``V`` for every job that is not
                     illegal and had no descriptor error
 ====== ============ ===========================================================
@@ -447,18 +494,19 @@ bits   field        meaning
 Transfers
 ---------
 
-Reads use three IDs: 0 for descriptors, 1 for H and 2 for y. Each reader's
-bursts use one ID, so their data returns in order, and the slave may return
-the three IDs in any order and interleave their beats. Every write uses ID 0,
+Reads use four IDs: 0 for descriptors, 1 for H, 2 for y and 3 for priors.
+Each reader's bursts use one ID, so their data returns in order, and the
+slave may return the IDs in any order and interleave their beats. Every write uses ID 0,
 so write responses return in the order of the write addresses.
 
 * Descriptor reads are one beat each.
-* H and y buffers are read in bursts of 16 beats, shorter only at the end of
+* H, y and prior buffers are read in bursts of 16 beats, shorter only at the end of
   the buffer or where a burst would cross a 4 KB boundary. A burst is issued
   only when its reader's landing buffer has room for all its beats. At most 8
   bursts of one reader and 16 read bursts in all are outstanding. When several
-  readers could issue in the same clock, y goes first, then H, then
-  descriptors.
+  readers could issue in the same clock, y goes first, then priors, then H,
+  then descriptors. Priors go before H so that a job's priors keep up with its
+  y while the next job's H streams.
 * LLR bursts follow the same length rule. A burst's address is issued only
   when all its beats are in the write buffer, and its W beats follow in
   address order with ``o_axi_wvalid`` high from the clock its address is first
@@ -502,8 +550,8 @@ An error response (SLVERR or DECERR) never stops the ring:
 
 * on a descriptor read, the slot becomes a job with no data access and retires
   in its turn with DESC_ERR set;
-* on an H or y read, the failed beats are replaced by zeros, so the job still
-  yields all its vectors, and H_ERR or Y_ERR is set;
+* on an H, y or prior read, the failed beats are replaced by zeros, so the
+  job still yields all its vectors, and H_ERR, Y_ERR or PRIOR_ERR is set;
 * on an LLR write, LLR_ERR is set;
 * on a status write, nothing more can be recorded in memory and the job
   retires as usual.

@@ -462,13 +462,13 @@ survivor's pending u is its parent's ``Im uc``, and on the second it is unused
 (zero).
 
 Every stage has the same latency in every mode, ``LAYER_LAT`` clocks
-(``MCU_LAT + SORTER_LAT + PATHS_LAT`` in ``ank_pkg``). At K=16 the sorter
+(``MCU_LAT + SORTNET_LAT + SORTER_LAT + PATHS_LAT`` in ``ank_pkg``, 23). At K=16 the sorter
 works on ranks 0 to 7 and then 8 to 15, and a halves node merges the two
 16-entry lists and emits ranks 0 to 7 and then 8 to 15. K=4 and K=8 vectors
 pass the halves node through a matching delay. A build with ``KMAX`` of 8 or
 less has no halves node and cuts the tree's list to K itself, so its sorter
 takes 8 clocks, or 4 with ``KMAX = 4``, where the two lane groups go straight
-into the final merge. A stage of the small build thus takes 12 clocks in every
+into the final merge. A stage of the small build thus takes 15 clocks in every
 mode.
 
 LLR computation
@@ -537,6 +537,139 @@ byte ``8j + n`` is I bit ``n`` for ``n < q`` and Q bit ``n - q`` after. In
 ``n``. tkeep marks those bytes of active streams, and every other byte is
 zero.
 
+A priori input
+--------------
+
+Iterative detection and decoding runs a packet through the detector more than
+once. After the LDPC decoder has worked on a pass, the host sends the same
+packet again (the same H and y) with the decoder's LLRs as a priori LLRs
+``L_A``, one per coded bit. The detector adds them to its metrics and returns
+extrinsic LLRs ``L_E = L_D - L_A``, where ``L_D`` is the max-log posterior.
+A packet with the context bit ``APRIORI`` set takes one prior beat per
+vector. With the bit clear no prior is taken, every prior below is 0, and
+every output is bit-exact with a detector without this feature. The feature
+is in every build, with no build parameter.
+
+Prior format
+~~~~~~~~~~~~
+
+A prior beat has exactly the format of an LLR beat: stream ``j``'s priors in
+bytes ``8j`` to ``8j + 7``, in the packet's bit order (Output bit order
+above), 8-bit two's complement with 2 fractional bits, positive for bit 0.
+``a(j, d, b)`` is the prior of stream ``j``, dimension ``d`` (I or Q) and
+label bit ``b``. Bytes that an LLR beat of the packet would not keep (streams
+``j >= N`` and bits ``b >= q`` of stream ``j``) are ignored and taken as 0.
+A prior that framing pads (see Framing) is 0 in every byte. The value -128 is
+legal and has the magnitude 128.
+
+Penalties
+~~~~~~~~~
+
+In max-log form a bit whose label disagrees with the sign of its prior costs
+``|L_A|`` and one that agrees costs nothing. One LLR unit is
+``N0 2^(2 e_t)`` PED units up to the fixed scale of the LLR scaling, so a
+prior byte converts to PED units with the packet's noise mantissa
+``nm`` (Packet settings, 16 bits, ``2^15 <= nm < 2^16``) and the tone's
+exponent::
+
+   PEN_SHIFT = 20 - INV_EXP - 2 e_t
+   pen(a)    = min(rnd(|a| * nm, PEN_SHIFT), 2^20 - 1)
+
+``PEN_SHIFT`` lies from -56 to 41, and for ``PEN_SHIFT <= 0`` the rounding is
+a left shift. ``pen(0) = 0``, and ``pen(a) = 0`` for every ``a`` when
+``N0_ZERO`` is set. This is the inverse of the LLR scaling below: a
+difference of ``pen(a)`` in PEDC gives an LLR of about ``|a|``.
+
+For stage ``2p - 1`` (dimension I) and stage ``2p`` (dimension Q) of pair
+``p <= N``, row ``m = N - p`` holds stream ``j = perm[m]`` with ``q`` label
+bits. The penalty of PAM level index ``idx`` of the stage is::
+
+   penalty(idx) = sum over b < q of pen(a(j, d, b)) * dis(a(j, d, b), label bit b of idx)
+
+with ``dis(a, 1) = 1`` for ``a > 0``, ``dis(a, 0) = 1`` for ``a < 0`` and 0
+otherwise, and the labels of the packet's standard (Labels below). The sum is
+below ``2^22``. Stages of pairs beyond ``N`` have no penalty.
+
+Branch metrics and the sorting network
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every branch, the root's included, takes its level's penalty::
+
+   PED = min(parent + (e^2 >> 14) + penalty(idx), 2^20 - 1)
+
+The expansion is unchanged. Each path still expands its first ``b`` branches
+in distance order from the order tables, so the candidates are the same set
+as without priors, with prior-augmented metrics. The floating-point model
+makes the same approximation. A path's branches are then no longer in
+ascending metric order, so each path's branches pass a sorting network on
+``(PED, n)``, with ``n`` the branch rank in distance order, before the merge
+tree. Invalid branches sort last. The candidate index stays ``(a, n)``, so
+ties break as before. With every penalty 0 the network returns the branches
+in the order it got them. The root stage's branches sit one to a lane and
+need no network, because the merge tree sorts them.
+
+The network takes ``SORTNET_LAT`` (3) clocks in every stage, the root and
+pass-through stages included, with or without priors, so every stage has one
+latency in every mode. It lengthens each layer stage by 3 clocks (see
+Pipeline and flow control).
+
+Transport
+~~~~~~~~~
+
+The pipeline never stalls, so every consumer sees a vector at a fixed offset
+from its admission, as with the R slices. The rotator takes a vector's prior
+beat with its y beat, takes the bytes of each stream apart into I and Q
+priors by the packet's standard, sets the ignored bytes to 0 and permutes the
+streams into detection order with the tone's permutation. Two kinds of delay
+lines, indexed by the admission slot, carry the result:
+
+* one per stage pair, holding the priors of the pair's row (8 bytes), read in
+  time for the pair's first stage, whose Q priors are delayed by one stage
+  for the second stage;
+* one in stream order for the LLR unit, holding the build's
+  ``2 (QAM_MAX + 1)`` bytes of every stream.
+
+A K=16 vector's two slots carry the same priors. Each delay line is a 1R1W
+RAM behind the RAM wrapper, at least as deep as its offset.
+
+Extrinsic LLRs
+~~~~~~~~~~~~~~
+
+``M0`` and ``M1`` are found over the PEDC of the prior-augmented PEDs as in
+Max-log LLR and scaling. For a bit with prior ``a`` (0 in a packet without
+APRIORI) and both ``M0`` and ``M1`` present, ``D = M1 - M0`` and::
+
+   L_D = rnd(D * INV_MANT, sh)            (unclamped)
+   L_E = clamp(L_D - a, -CLIP, CLIP)
+
+This is exact in max-log form, because the bit's own prior term is the same on
+every path with the same bit value. When ``N0_ZERO`` is set, ``L_D`` is
+``+infinity`` for ``D > 0``, ``-infinity`` for ``D < 0`` and 0 for ``D = 0``.
+A bit with no counter-hypothesis gets ``L_E = +CLIP`` when no path has the bit
+at 1 and ``-CLIP`` when none has it at 0, and a vector with no valid path gets
+``+CLIP`` on every bit, as without priors. Subtracting ``a`` from a clipped
+posterior would be wrong there, because a strong correct prior removes the
+counter-hypotheses, and ``CLIP - a`` would report nothing, or the wrong sign,
+on the bits the detector is surest of. With ``a = 0`` both rules give the LLR
+of Max-log LLR and scaling exactly.
+
+An LLR beat of an APRIORI packet carries ``L_E`` and its tuser flag ``extr``
+is set. ``llr_clip`` and the counters refer to ``L_E``. A vector's ``perr``
+flag is also set when its prior beat was padded or had a wrong index.
+
+Framing of the prior stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The prior stream has its own framer and a small FIFO in ingest beside y's. It
+walks the same packet sequence as y's framer, with the tone and symbol counts
+of the same contexts, and skips packets without APRIORI. It applies the rules
+of Framing to its own beats: a beat with a wrong index is used and flagged, an
+early tlast pads the rest of the packet's priors with 0, and a count that ends
+without tlast discards beats as for y. Each faulty prior beat raises one
+protocol error. Neither stream's ready depends on the other, and a fault on
+one never shifts the other. The rotator admits a vector of an APRIORI packet
+only when the heads of both FIFOs hold it.
+
 Pipeline and flow control
 -------------------------
 
@@ -544,17 +677,20 @@ Pipeline and flow control
 section                        full       small      eight
 ============================== ========== ========== ==========
 rotator, admission to layer 1  6          6          7
-each layer stage               20         12         20
+each layer stage               23         15         23
 layer stages                   8          4          16
 LLR unit                       8          8          8
 output FIFO write              1          1          1
-admission to FIFO              175        63         336
+admission to FIFO              199        75         384
 ============================== ========== ========== ==========
 
 A K=16 vector reaches the FIFO one clock later than the table says. Counted at
 the port, with ready high and the FIFO empty, the first LLR beat of a packet
-leaves 177 clocks after its first admission in the full build, 65 in the small
-build and 338 in the eight-stream build, one more at K=16.
+leaves 201 clocks after its first admission in the full build, 77 in the small
+build and 386 in the eight-stream build, one more at K=16. Each layer stage
+includes the 3 clocks of the per-path sorting network (A priori input), which
+lengthened every stage of every build by the same amount with or without
+priors.
 
 The pipeline never stalls. The rotator admits a vector only against a credit
 from the output FIFO, which has 256 entries (512 at eight antennas), more than
@@ -587,7 +723,7 @@ point of the chain at a fixed latency. The rotator output follows admission by
 clocks after its last half. A K=16 vector travels as half 0 and half 1 on
 consecutive clocks, because the rotator admits nothing in the clock after it,
 and the LLR unit emits it once, with the second half. It is therefore written
-into the FIFO one clock later than a K=4 or K=8 vector, 176 clocks after
+into the FIFO one clock later than a K=4 or K=8 vector, 200 clocks after
 admission in the full build.
 
 Three proofs cover the path, and each property also runs as a concurrent

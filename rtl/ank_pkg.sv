@@ -26,6 +26,7 @@ package ank_pkg;
   localparam int unsigned O_TDATA_W = 256;
   localparam int unsigned O_TKEEP_W = O_TDATA_W / 8;
   localparam int unsigned O_TUSER_W = 32;
+  localparam int unsigned O_TUSER_EXTR = 27;
 
   function automatic int unsigned ant_w(int unsigned n_ant);
     return (n_ant > 4) ? n_ant : 4;
@@ -89,15 +90,22 @@ package ank_pkg;
   localparam int unsigned CAND_IDX_W = 7;
   localparam int unsigned B_MAX = 6;
 
+  // A priori input: prior LLRs in the LLR format, their penalties in PED units
+  localparam int unsigned PRIOR_BYTES = 8;
+  localparam int unsigned PEN_MANT_W = 16;
+  localparam int unsigned PEN_SHIFT_W = 7;
+  localparam int unsigned PEN_BASE = 20;
+
   // Column scale c_j = 1/sqrt(E_j) and 1/E_j, 16 fractional bits
   localparam logic [15:0] COL_SCALE[4] = '{16'd46341, 16'd20724, 16'd10112, 16'd5026};
   localparam logic [15:0] COL_SCALE_SQ[4] = '{16'd32768, 16'd6554, 16'd1560, 16'd386};
 
   // Pipeline
   localparam int unsigned MCU_LAT = 7;
+  localparam int unsigned SORTNET_LAT = 0;
   localparam int unsigned SORTER_LAT = 12;
   localparam int unsigned PATHS_LAT = 1;
-  localparam int unsigned LAYER_LAT = MCU_LAT + SORTER_LAT + PATHS_LAT;
+  localparam int unsigned LAYER_LAT = MCU_LAT + SORTNET_LAT + SORTER_LAT + PATHS_LAT;
   localparam int unsigned ROT_LAT = 6;
   localparam int unsigned LLR_LAT = 8;
   localparam int unsigned OUT_FIFO_DEPTH = 256;
@@ -150,6 +158,7 @@ package ank_pkg;
     logic [TONE_W-1:0]   tones_m1;
     logic [SYMBOL_W-1:0] symbols_m1;
     llr_std_e            llr_std;
+    logic                apriori;
     logic [CLIP_W-1:0]   clip;
     logic [15:0]         rank_thresh;
   } ctx_t;
@@ -205,7 +214,7 @@ package ank_pkg;
     logic [15:0]             rank_thresh;
   } qrd_tag_t;
 
-  // Received vector, ingest to rotator
+  // Received vector, ingest to rotator; apriori marks a vector that waits for its prior
   typedef struct packed {
     cplx16_t [ANT_MAX-1:0] y;
     logic [TONE_W-1:0]     tone;
@@ -213,7 +222,24 @@ package ank_pkg;
     logic                  first;
     logic                  last;
     logic                  perr;
+    logic                  apriori;
   } y_vec_t;
+
+  // Prior beat of one vector, ingest to rotator: the port's bytes, stream j in
+  // bytes 8j to 8j+7 in the packet's bit order, and the framing fault flag
+  typedef struct packed {
+    logic [ANT_MAX-1:0][PRIOR_BYTES-1:0][LLR_W-1:0] bytes;
+    logic                                           perr;
+  } prior_beat_t;
+
+  // Priors of one real dimension of one stream, label bit b at index b
+  typedef logic [BITS_PER_DIM_MAX-1:0][LLR_W-1:0] prior_dim_t;
+
+  // Priors of the stream of one stage pair's row, in detection order
+  typedef struct packed {
+    prior_dim_t q;
+    prior_dim_t i;
+  } prior_row_t;
 
   // Per-tone meta word: perm[m] is the stream detected on row m
   typedef struct packed {
@@ -261,6 +287,11 @@ package ank_pkg;
     logic                   perr;
     cplx_z_t [ANT_MAX-1:0]  z;
     logic signed [IQ_W-1:0] rmm;
+    // Penalty conversion of the packet and tone
+    logic                          apriori;
+    llr_std_e                      llr_std;
+    logic [PEN_MANT_W-1:0]         pen_mant;
+    logic signed [PEN_SHIFT_W-1:0] pen_shift;
   } vec_sb_t;
 
   // One surviving path in a list lane
@@ -313,11 +344,12 @@ package ank_pkg;
     logic [STREAMS_W-1:0]          nstreams;
     qam_e [ANT_MAX-1:0]  qam;
     llr_std_e            llr_std;
+    logic                extr;
     vec_flags_t          flags;
   } llr_sb_t;
 
   // Statistics and interrupt events. Each is at most one a clock, except the
-  // protocol errors, where both streams can fault in the same clock.
+  // protocol errors, where all three input streams can fault in the same clock.
   localparam int unsigned PROTO_ERR_W = 2;
 
   typedef struct packed {
@@ -408,7 +440,7 @@ package ank_pkg;
   endfunction
 
   function automatic int unsigned layer_lat(int unsigned kmax);
-    return MCU_LAT + sorter_lat(kmax) + PATHS_LAT;
+    return MCU_LAT + SORTNET_LAT + sorter_lat(kmax) + PATHS_LAT;
   endfunction
 
   // Rotator latency of a build. Eight antennas take one more clock in the
@@ -488,6 +520,7 @@ package ank_pkg;
   localparam int unsigned WRITES_OUT_MAX = 16;
   localparam int unsigned H_LAND_BEATS = 128;
   localparam int unsigned Y_LAND_BEATS = 128;
+  localparam int unsigned P_LAND_BEATS = 128;
   localparam int unsigned LLR_BUF_BEATS = 64;
   localparam int unsigned RING_IDX_W = 12;
   localparam int unsigned JOB_SLOTS = 8;
@@ -496,6 +529,7 @@ package ank_pkg;
   localparam logic [AXI_ID_W-1:0] AXI_ID_DESC = 4'd0;
   localparam logic [AXI_ID_W-1:0] AXI_ID_H = 4'd1;
   localparam logic [AXI_ID_W-1:0] AXI_ID_Y = 4'd2;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_PRIOR = 4'd3;
   localparam logic [AXI_ID_W-1:0] AXI_ID_WRITE = 4'd0;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [2:0] AXI_SIZE_64B = 3'd6;
@@ -511,13 +545,16 @@ package ank_pkg;
   localparam int unsigned DESC_SIZE = 36;
   localparam int unsigned DESC_RANK_THRESH = 40;
   localparam int unsigned DESC_STATUS = 48;
+  localparam int unsigned DESC_PRIOR_ADDR = 56;
 
   // Job status word, written at DESC_STATUS
   typedef struct packed {
     logic [31:0] vectors;
-    logic [18:0] zero_hi;
+    logic [17:0] zero_hi;
+    logic        extr;
     vec_flags_t  flags;
-    logic [1:0]  zero_lo;
+    logic        zero_lo;
+    logic        prior_err;
     logic        llr_err;
     logic        y_err;
     logic        h_err;
@@ -583,9 +620,11 @@ package ank_pkg;
     logic [BEAT_ADDR_W-1:0] h_addr;
     logic [BEAT_ADDR_W-1:0] y_addr;
     logic [BEAT_ADDR_W-1:0] llr_addr;
+    logic [BEAT_ADDR_W-1:0] prior_addr;
     logic [JOB_BEATS_W-1:0] h_beats;
     logic [JOB_BEATS_W-1:0] y_beats;
     logic [JOB_BEATS_W-1:0] llr_beats;
+    logic [JOB_BEATS_W-1:0] prior_beats;
     logic [VEC_COUNT_W-1:0] vectors;
   } job_t;
 
