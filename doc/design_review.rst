@@ -5,7 +5,8 @@ The architecture was reviewed before design work began, by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second reading of the plan against the
 requirements added four cases (R1 to R4). The eight-stream build was reviewed
-the same way before its design began, which gave DR14 to DR18. Each fault below has its failing
+the same way before its design began, which gave DR14 to DR18, and so was
+the a priori input, which gave DR19 to DR23. Each fault below has its failing
 case, its severity, the fix now in the design and the test or run that covers
 it. Where that test has not landed or does not pass yet, the last column says
 so.
@@ -163,6 +164,66 @@ Findings
        change the released builds' store and layers.
      - unit_qrd_eight (tones whose order is not the identity), make synth of
        ank_qrd at eight antennas
+   * - DR19
+     - 4x4 16-QAM K=8 with a strong correct prior of +24 on a bit whose value
+       is 0. Every path with the bit at 1 pays 24, so no survivor has it, and
+       subtracting the prior from the clipped posterior gives ``CLIP - 24``,
+       the wrong sign at a clip level of 16 or no information at 31.75, on
+       the bits the detector is surest of. The posterior error rate cannot
+       see it.
+     - serious
+     - A bit with no counter-hypothesis gets ``+-CLIP`` with the sign of the
+       hypothesis present. The accuracy run fixes the clip level at its reset
+       value and compares the float K-best with an exact enumerating
+       soft-in soft-out detector.
+     - top_prior_strong, top_small_prior_strong, top_eight_prior_strong
+       (bits every path agrees on), LLR unit bench, model tests, make
+       accuracy
+   * - DR20
+     - With all-zero priors a confident bit clamped to ``+-CLIP`` was thought
+       to differ from the LLR without priors. No fault: that LLR is clamped to
+       ``+-CLIP`` too, so ``clamp(L_D - 0)`` is the same value.
+     - none
+     - None needed.
+     - top_prior_zero, top_small_prior_zero, top_eight_prior_zero and
+       topj_prior (zero priors bit-exact with the same packet without
+       APRIORI, at a clip level below 127), model tests
+   * - DR21
+     - Build J at 4x4 256-QAM and 8 symbols with priors. While the next job's
+       H streams, y and priors need 48 bytes a clock and H 32, against 64.
+       Shared evenly after y, priors fall to 0.75 vectors a clock for about
+       2,700 clocks per job change, and throughput to about 91%.
+     - serious
+     - Fixed read priority y, then priors, then H. H gets the 16 bytes left
+       and its QRD still ends well inside the job. Full rate needs at least
+       5 symbols a packet, which the README states.
+     - topj_prior_rate_full in make long, DMA unit bench (priority)
+   * - DR22
+     - A one-thread source presents y beat 0 and waits for its handshake
+       before the prior beat, while y's ready waits for the prior's valid, so
+       it hangs. A decoder looped from the LLR port to the prior port
+       deadlocks when an ordinary packet sits between a packet and its second
+       pass.
+     - serious
+     - No join at the port. Each stream has its own framer and FIFO, neither
+       ready depends on the other, the rotator admits when both heads hold
+       the vector, and the interface requires that neither stream waits on
+       the LLR output.
+     - top_prior_thread, top_small_prior_thread, top_eight_prior_thread
+       (one thread alternating y and prior beats), top_prior_late and
+       top_small_prior_late (prior stream idle, then late), ingest unit bench
+   * - DR23
+     - The per-path sorting network lengthens every stage, so the 4x4
+       admission-to-FIFO latency grows from 175 to 199 clocks, and the 2x2
+       and 4x4 builds grow by the feature's logic and RAM.
+     - minor
+     - Accepted as a deliberate change of the released latency, with no build
+       parameter. The latency table and tests take the new figures, the
+       output FIFO stays deeper than the latency in every build, and every
+       released target must still be met, with make synth and make pnr
+       reporting the growth.
+     - top_latency, top_small_latency, top_eight_latency, make long, make
+       synth, make pnr
    * - R1
      - The final PED holds ``N0 sum |s_j|^2 / E_j`` from the extension rows. Four
        16-QAM streams with nearly cancelling columns give an LLR of the wrong
