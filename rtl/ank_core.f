@@ -11,6 +11,7 @@ rtl/ank_noise_derive.sv
 rtl/ank_frame.sv
 rtl/ank_ingest_h.sv
 rtl/ank_ingest_y.sv
+rtl/ank_ingest_p.sv
 rtl/ank_ingest.sv
 rtl/ank_cordic_vec.sv
 rtl/ank_cordic_rot.sv

@@ -1,14 +1,16 @@
-// Stream intake: context queue, H normalization and y framing.
+// Stream intake: context queue, H normalization, y framing and prior framing.
 //
 // Committed contexts wait in a two-entry queue until their noise terms are
 // derived, and each H packet takes one at its first beat. The H side sends one
 // normalized matrix per tone, as fast as its beats arrive, to the QRD, and the
 // y side one vector per clock to the rotator, framed against the sizes that H
-// packets have taken.
+// packets have taken. The prior side frames the prior stream against the same
+// packets, skipping those without APRIORI, and the rotator joins the two.
 module ank_ingest
   import ank_pkg::*;
 #(
-    parameter int unsigned N_ANT = 4
+    parameter int unsigned N_ANT   = 4,
+    parameter int unsigned QAM_MAX = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,6 +31,12 @@ module ank_ingest
     input  logic [       Y_TUSER_W-1:0] i_y_tuser,
     input  logic                        i_y_tlast,
 
+    input  logic                        i_prior_tvalid,
+    output logic                        o_prior_tready,
+    input  logic [o_tdata_w(N_ANT)-1:0] i_prior_tdata,
+    input  logic [       Y_TUSER_W-1:0] i_prior_tuser,
+    input  logic                        i_prior_tlast,
+
     output logic    o_qrd_valid,
     input  logic    i_qrd_ready,
     output qrd_in_t o_qrd,
@@ -36,6 +44,10 @@ module ank_ingest
     output logic   o_y_valid,
     input  logic   i_y_ready,
     output y_vec_t o_y,
+
+    output logic        o_p_valid,
+    input  logic        i_p_ready,
+    output prior_beat_t o_p,
 
     output logic [PROTO_ERR_W-1:0] o_ev_proto_err,
     output logic                   o_ev_ctx_taken,
@@ -48,6 +60,8 @@ module ank_ingest
   logic     ctx_take;
   logic     derive_busy;
   logic     size_room;
+  logic     y_size_room;
+  logic     p_size_room;
 
   ank_ctx_queue u_ctx_queue (
       .i_clk       (i_clk),
@@ -104,7 +118,8 @@ module ank_ingest
       .i_size_push (ctx_take),
       .i_tones_m1  (head.cfg.tones_m1),
       .i_symbols_m1(head.cfg.symbols_m1),
-      .o_size_room (size_room),
+      .i_apriori   (head.cfg.apriori),
+      .o_size_room (y_size_room),
       .o_y_valid   (o_y_valid),
       .i_y_ready   (i_y_ready),
       .o_y         (o_y),
@@ -112,29 +127,59 @@ module ank_ingest
       .o_busy      (y_busy)
   );
 
-  // Protocol errors of both streams, counted per clock
+  // Prior side
+  logic p_proto_err;
+  logic p_busy;
+
+  ank_ingest_p #(
+      .N_ANT  (N_ANT),
+      .QAM_MAX(QAM_MAX)
+  ) u_ingest_p (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_prior_tvalid(i_prior_tvalid),
+      .o_prior_tready(o_prior_tready),
+      .i_prior_tdata (i_prior_tdata),
+      .i_prior_tuser (i_prior_tuser),
+      .i_prior_tlast (i_prior_tlast),
+      .i_size_push   (ctx_take),
+      .i_tones_m1    (head.cfg.tones_m1),
+      .i_symbols_m1  (head.cfg.symbols_m1),
+      .i_apriori     (head.cfg.apriori),
+      .o_size_room   (p_size_room),
+      .o_p_valid     (o_p_valid),
+      .i_p_ready     (i_p_ready),
+      .o_p           (o_p),
+      .o_proto_err   (p_proto_err),
+      .o_busy        (p_busy)
+  );
+
+  assign size_room = y_size_room && p_size_room;
+
+  // Protocol errors of the three streams, counted per clock
   logic [PROTO_ERR_W-1:0] proto_err_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       proto_err_r <= '0;
     end else begin
-      proto_err_r <= PROTO_ERR_W'(h_proto_err) + PROTO_ERR_W'(y_proto_err);
+      proto_err_r <= PROTO_ERR_W'(h_proto_err) + PROTO_ERR_W'(y_proto_err) +
+                     PROTO_ERR_W'(p_proto_err);
     end
   end
 
   assign o_ev_proto_err = proto_err_r;
-  assign o_busy = h_busy || y_busy || derive_busy;
+  assign o_busy = h_busy || y_busy || p_busy || derive_busy;
 
 `ifndef SYNTHESIS
   a_take_only_derived :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_take |-> head_valid);
 
   a_ready_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_h_tready && !o_y_tready);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_h_tready && !o_y_tready && !o_prior_tready);
 
   a_qrd_valid_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_qrd_valid && !o_y_valid);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_qrd_valid && !o_y_valid && !o_p_valid);
 `endif
 
 endmodule

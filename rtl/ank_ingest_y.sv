@@ -3,7 +3,8 @@
 // Each H packet start pushes its tone and symbol counts into a small queue,
 // and a y packet pops them at its first beat, so y frames against its packets
 // in order. Vectors pass unscaled into one output register with their counted
-// tone and symbol, the packet's first and last marks and the error flag.
+// tone and symbol, the packet's first and last marks, the error flag and the
+// packet's APRIORI bit, which makes the rotator wait for the vector's prior.
 module ank_ingest_y
   import ank_pkg::*;
 #(
@@ -21,6 +22,7 @@ module ank_ingest_y
     input  logic                i_size_push,
     input  logic [  TONE_W-1:0] i_tones_m1,
     input  logic [SYMBOL_W-1:0] i_symbols_m1,
+    input  logic                i_apriori,
     output logic                o_size_room,
 
     output logic   o_y_valid,
@@ -39,6 +41,7 @@ module ank_ingest_y
   typedef struct packed {
     logic [TONE_W-1:0]   tones_m1;
     logic [SYMBOL_W-1:0] symbols_m1;
+    logic                apriori;
   } size_t;
 
   // Size queue
@@ -62,7 +65,8 @@ module ank_ingest_y
       if (size_push) begin
         size_r[SIZE_PTR_W'(size_head_r+SIZE_PTR_W'(size_level_r))] <= '{
             tones_m1: i_tones_m1,
-            symbols_m1: i_symbols_m1
+            symbols_m1: i_symbols_m1,
+            apriori: i_apriori
         };
       end
       if (size_pop) begin
@@ -84,8 +88,19 @@ module ank_ingest_y
   logic                last;
   logic                index_err;
   logic                frame_busy;
+  logic                apriori_r;
+  logic                apriori;
 
   assign advance = !out_valid_r || i_y_ready;
+  assign apriori = size_pop ? head_size.apriori : apriori_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apriori_r <= 1'b0;
+    end else if (size_pop) begin
+      apriori_r <= head_size.apriori;
+    end
+  end
 
   ank_frame #(
       .SUB_BEATS(1),
@@ -121,6 +136,7 @@ module ank_ingest_y
   logic                   out_first_r;
   logic                   out_last_r;
   logic                   out_perr_r;
+  logic                   out_apriori_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -131,28 +147,31 @@ module ank_ingest_y
       out_first_r <= 1'b0;
       out_last_r <= 1'b0;
       out_perr_r <= 1'b0;
+      out_apriori_r <= 1'b0;
     end else if (advance) begin
       out_valid_r <= beat;
       if (beat) begin
         for (int r = 0; r < N_ANT; r++) begin
           out_y_r[r] <= pad ? '0 : i_y_tdata[32*r+:32];
         end
-        out_tone_r   <= tone;
+        out_tone_r <= tone;
         out_symbol_r <= symbol;
-        out_first_r  <= first;
-        out_last_r   <= last;
-        out_perr_r   <= pad || index_err;
+        out_first_r <= first;
+        out_last_r <= last;
+        out_perr_r <= pad || index_err;
+        out_apriori_r <= apriori;
       end
     end
   end
 
   always_comb begin
-    o_y        = '0;
-    o_y.tone   = out_tone_r;
-    o_y.symbol = out_symbol_r;
-    o_y.first  = out_first_r;
-    o_y.last   = out_last_r;
-    o_y.perr   = out_perr_r;
+    o_y         = '0;
+    o_y.tone    = out_tone_r;
+    o_y.symbol  = out_symbol_r;
+    o_y.first   = out_first_r;
+    o_y.last    = out_last_r;
+    o_y.perr    = out_perr_r;
+    o_y.apriori = out_apriori_r;
     for (int r = 0; r < N_ANT; r++) begin
       o_y.y[r] = out_y_r[r];
     end

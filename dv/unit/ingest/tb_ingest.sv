@@ -3,6 +3,7 @@
 // bit-true model and checks the matrices against the model's.
 module tb_ingest #(
     parameter int unsigned DUT_ANT = 4,
+    parameter int unsigned DUT_QAM_MAX = 3,
     parameter bit MODEL_VECTORS = 1'b0
 );
   import ank_pkg::*;
@@ -13,6 +14,11 @@ module tb_ingest #(
   localparam int unsigned BPT = AW / 2;
   localparam int unsigned H_W = 64 * AW;
   localparam int unsigned Y_W = 32 * AW;
+
+  // A prior beat has the LLR beat's format, eight bytes a stream, and only the
+  // bytes an LLR beat of the build can fill reach the rotator
+  localparam int unsigned P_W = 64 * AW;
+  localparam int unsigned KEEP_BYTES = 2 * (DUT_QAM_MAX + 1);
   localparam int NORM = (DUT_ANT > 4) ? 11 : 12;
   localparam int E_BASE = (DUT_ANT > 4) ? 29 : 30;
 
@@ -63,12 +69,21 @@ module tb_ingest #(
   logic                    yv_valid;
   logic                    yv_ready;
   y_vec_t                  yv;
+  logic                    prior_tvalid;
+  logic                    prior_tready;
+  logic    [      P_W-1:0] prior_tdata;
+  logic    [Y_TUSER_W-1:0] prior_tuser;
+  logic                    prior_tlast;
+  logic                    pv_valid;
+  logic                    pv_ready;
+  prior_beat_t             pv;
   logic    [PROTO_ERR_W-1:0] ev_proto_err;
   logic                    ev_ctx_taken;
   logic                    busy;
 
   ank_ingest #(
-      .N_ANT(DUT_ANT)
+      .N_ANT  (DUT_ANT),
+      .QAM_MAX(DUT_QAM_MAX)
   ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -85,12 +100,20 @@ module tb_ingest #(
       .i_y_tdata     (y_tdata),
       .i_y_tuser     (y_tuser),
       .i_y_tlast     (y_tlast),
+      .i_prior_tvalid(prior_tvalid),
+      .o_prior_tready(prior_tready),
+      .i_prior_tdata (prior_tdata),
+      .i_prior_tuser (prior_tuser),
+      .i_prior_tlast (prior_tlast),
       .o_qrd_valid   (qrd_valid),
       .i_qrd_ready   (qrd_ready),
       .o_qrd         (qrd),
       .o_y_valid     (yv_valid),
       .i_y_ready     (yv_ready),
       .o_y           (yv),
+      .o_p_valid     (pv_valid),
+      .i_p_ready     (pv_ready),
+      .o_p           (pv),
       .o_ev_proto_err(ev_proto_err),
       .o_ev_ctx_taken(ev_ctx_taken),
       .o_busy        (busy)
@@ -235,7 +258,15 @@ module tb_ingest #(
     bit first;
     bit last;
     bit perr;
+    bit apriori;
   } exp_y_t;
+
+  // Expected prior of one counted place: the kept bytes, or zero when padded
+  typedef struct {
+    prior_beat_t p;
+    int          tone;
+    int          symbol;
+  } exp_p_t;
 
   // err marks a beat that the framing rules call faulty
   typedef struct {
@@ -245,12 +276,21 @@ module tb_ingest #(
     bit                   err;
   } h_beat_t;
 
+  // paired marks a y beat whose prior beat a one-thread source sends next
   typedef struct {
     logic [Y_W-1:0]       data;
     logic [Y_TUSER_W-1:0] user;
     logic                 last;
     bit                   err;
+    bit                   paired;
   } y_beat_t;
+
+  typedef struct {
+    logic [P_W-1:0]       data;
+    logic [Y_TUSER_W-1:0] user;
+    logic                 last;
+    bit                   err;
+  } p_beat_t;
 
   typedef enum {
     FR_CLEAN,
@@ -263,8 +303,10 @@ module tb_ingest #(
 
   exp_qrd_t exp_qrd             [$];
   exp_y_t   exp_y               [$];
+  exp_p_t   exp_p               [$];
   h_beat_t  h_beats             [$];
   y_beat_t  y_beats             [$];
+  p_beat_t  p_beats             [$];
   ctx_t     ctx_list            [$];
   int       expected_errors = 0;
   int       seen_errors = 0;
@@ -290,6 +332,7 @@ module tb_ingest #(
     c.tones_m1 = 10'(tones - 1);
     c.symbols_m1 = 12'(symbols - 1);
     c.llr_std = llr_std_e'($urandom_range(0, 1));
+    c.apriori = 1'b0;
     c.clip = 7'($urandom_range(1, 127));
     c.rank_thresh = 16'($urandom);
     return c;
@@ -307,6 +350,14 @@ module tb_ingest #(
     endcase
   endfunction
 
+  function automatic ctx_t prior_ctx(input int tones, input int symbols,
+                                     input longint unsigned n0);
+    ctx_t c;
+    c = rand_ctx(tones, symbols, n0);
+    c.apriori = 1'b1;
+    return c;
+  endfunction
+
   cmat_t    no_channels         [];
   norm_t    no_norms            [];
 
@@ -314,7 +365,8 @@ module tb_ingest #(
   // channels and expected matrices are drawn here unless given.
   function automatic void build_packet(input ctx_t c, input fault_e h_fault, input fault_e y_fault,
                                        input int tone_style, input cmat_t given[] = no_channels,
-                                       input norm_t given_exp[] = no_norms);
+                                       input norm_t given_exp[] = no_norms,
+                                       input fault_e p_fault = FR_CLEAN);
     int       tones;
     int       symbols;
     int       beats;
@@ -443,6 +495,8 @@ module tb_ingest #(
       e.first = (b == 0);
       e.last = (b == beats - 1);
       e.perr = 1'b0;
+      e.apriori = c.apriori;
+      beat.paired = c.apriori && (y_fault == FR_CLEAN) && (p_fault == FR_CLEAN);
       if ((y_fault == FR_EARLY) && (b == cut)) beat.last = 1'b1;
       if ((y_fault == FR_MISSING) || (y_fault == FR_SURPLUS)) beat.last = 1'b0;
       if (y_fault == FR_INDEX_ALL) begin
@@ -472,12 +526,67 @@ module tb_ingest #(
       extra.user = {12'd3, 10'd5};
       extra.last = 1'b0;
       extra.err  = 1'b0;
+      extra.paired = 1'b0;
       y_beats.push_back(extra);
       extra.user = {12'd0, 10'd9};
       extra.last = 1'b1;
       y_beats.push_back(extra);
     end
     if ((y_fault != FR_CLEAN) && (y_fault != FR_INDEX_ALL)) expected_errors++;
+
+    // Prior beats, in y's order, for an APRIORI packet only
+    if (c.apriori) begin
+      cut = (beats > 1) ? $urandom_range(0, beats - 2) : 0;
+      for (int b = 0; b < beats; b++) begin
+        p_beat_t beat;
+        exp_p_t  e;
+        int      t;
+        int      s;
+        t = b % tones;
+        s = b / tones;
+        for (int w = 0; w < P_W / 32; w++) beat.data[32*w+:32] = $urandom;
+        beat.user = {12'(s), 10'(t)};
+        beat.last = (b == beats - 1);
+        e.p = '0;
+        e.tone = t;
+        e.symbol = s;
+        if ((p_fault == FR_EARLY) && (b == cut)) beat.last = 1'b1;
+        if ((p_fault == FR_MISSING) || (p_fault == FR_SURPLUS)) beat.last = 1'b0;
+        if (p_fault == FR_INDEX_ALL) begin
+          beat.user = beat.user ^ 22'h2B4B4B;
+          e.p.perr = 1'b1;
+          expected_errors++;
+        end
+        if ((p_fault == FR_INDEX) && (b == cut)) begin
+          beat.user = beat.user ^ 22'h2B4B4B;
+          e.p.perr = 1'b1;
+        end
+        beat.err = (beat.user != {12'(s), 10'(t)}) || (beat.last != (b == beats - 1));
+        if ((p_fault == FR_EARLY) && (b > cut)) begin
+          e.p.perr = 1'b1;
+        end else begin
+          for (int j = 0; j < DUT_ANT; j++) begin
+            for (int n = 0; n < KEEP_BYTES; n++) begin
+              e.p.bytes[j][n] = beat.data[64*j+8*n+:8];
+            end
+          end
+          p_beats.push_back(beat);
+        end
+        exp_p.push_back(e);
+      end
+      if (p_fault == FR_SURPLUS) begin
+        p_beat_t extra;
+        extra.data = {(2 * AW) {32'h5EED_F00D}};
+        extra.user = {12'd2, 10'd7};
+        extra.last = 1'b0;
+        extra.err  = 1'b0;
+        p_beats.push_back(extra);
+        extra.user = {12'd0, 10'd3};
+        extra.last = 1'b1;
+        p_beats.push_back(extra);
+      end
+      if ((p_fault != FR_CLEAN) && (p_fault != FR_INDEX_ALL)) expected_errors++;
+    end
     packets_built++;
   endfunction
 
@@ -488,15 +597,25 @@ module tb_ingest #(
   int unsigned qrd_period = 0;
   int unsigned qrd_phase = 0;
   int unsigned y_stall_pct = 0;
+  int unsigned p_gap_pct = 0;
   bit          auto_push = 1'b1;
   bit          sources_on = 1'b1;
 
+  // A stream switched off starts no beat; one already offered stays up. A
+  // one-thread source offers a y beat, and once it is taken, its prior beat.
+  bit          y_on = 1'b1;
+  bit          p_on = 1'b1;
+  bit          one_thread = 1'b0;
+  bit          prior_turn = 1'b0;
+
   bit          h_hold = 1'b0;
   bit          y_hold = 1'b0;
+  bit          p_hold = 1'b0;
 
   // Protocol errors of the beats taken in a clock are due in the next clock
   int err_due = 0;
   int clocks_with_two = 0;
+  int clocks_with_three = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -506,40 +625,60 @@ module tb_ingest #(
             err_due
             ));
       if (ev_proto_err == 2'd2) clocks_with_two++;
+      if (ev_proto_err == 2'd3) clocks_with_three++;
     end
     err_due = 0;
     if (!rst_n || !sources_on) begin
       h_hold <= 1'b0;
       y_hold <= 1'b0;
+      p_hold <= 1'b0;
+      prior_turn <= 1'b0;
     end else begin
       h_hold <= h_tvalid && !h_tready;
       y_hold <= y_tvalid && !y_tready;
+      p_hold <= prior_tvalid && !prior_tready;
       if (h_tvalid && h_tready) begin
         err_due += int'(h_beats[0].err);
         void'(h_beats.pop_front());
       end
       if (y_tvalid && y_tready) begin
         err_due += int'(y_beats[0].err);
+        if (one_thread && y_beats[0].paired) prior_turn <= 1'b1;
         void'(y_beats.pop_front());
+      end
+      if (prior_tvalid && prior_tready) begin
+        err_due += int'(p_beats[0].err);
+        prior_turn <= 1'b0;
+        void'(p_beats.pop_front());
       end
     end
   end
+
+  // The rotator's join: a vector of an APRIORI packet leaves with its prior
+  logic sink_ready;
+
+  assign yv_ready = sink_ready && (!yv.apriori || pv_valid);
+  assign pv_ready = yv_valid && yv_ready && yv.apriori;
 
   // A valid beat stays up until it is taken
   always @(negedge clk) begin
     if (!rst_n || !sources_on) begin
       h_tvalid <= 1'b0;
       y_tvalid <= 1'b0;
+      prior_tvalid <= 1'b0;
     end else begin
-      h_tvalid  <= h_hold || ((h_beats.size() != 0) && ($urandom_range(0, 99) >= h_gap_pct));
-      y_tvalid  <= y_hold || ((y_beats.size() != 0) && ($urandom_range(0, 99) >= y_gap_pct));
+      h_tvalid <= h_hold || ((h_beats.size() != 0) && ($urandom_range(0, 99) >= h_gap_pct));
+      y_tvalid <= y_hold || (y_on && (y_beats.size() != 0) && (!one_thread || !prior_turn) &&
+                             ($urandom_range(0, 99) >= y_gap_pct));
+      prior_tvalid <= p_hold || (p_on && (p_beats.size() != 0) && (!one_thread || prior_turn) &&
+                                 ($urandom_range(0, 99) >= p_gap_pct));
       if (qrd_period != 0) begin
         qrd_ready <= (qrd_phase % qrd_period) == 0;
         qrd_phase <= qrd_phase + 1;
       end else begin
         qrd_ready <= ($urandom_range(0, 99) >= qrd_stall_pct);
       end
-      yv_ready  <= ($urandom_range(0, 99) >= y_stall_pct);
+      sink_ready <= ($urandom_range(0, 99) >= y_stall_pct);
     end
   end
 
@@ -550,6 +689,9 @@ module tb_ingest #(
     y_tdata = (y_beats.size() != 0) ? y_beats[0].data : '0;
     y_tuser = (y_beats.size() != 0) ? y_beats[0].user : '0;
     y_tlast = (y_beats.size() != 0) ? y_beats[0].last : 1'b0;
+    prior_tdata = (p_beats.size() != 0) ? p_beats[0].data : '0;
+    prior_tuser = (p_beats.size() != 0) ? p_beats[0].user : '0;
+    prior_tlast = (p_beats.size() != 0) ? p_beats[0].last : 1'b0;
   end
 
   // Context pushes, never into a full queue
@@ -584,6 +726,7 @@ module tb_ingest #(
   // Scoreboards
   int qrd_seen = 0;
   int y_seen = 0;
+  int p_seen = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -658,6 +801,8 @@ module tb_ingest #(
             ok &= (int'(yv.y[r].re) == e.re[r]) && (int'(yv.y[r].im) == e.im[r]);
           end
           check(ok, $sformatf("y %0d: samples", y_seen));
+          check(yv.apriori == e.apriori, $sformatf(
+                "y %0d: APRIORI %0b, expected %0b", y_seen, yv.apriori, e.apriori));
           check(
               (int'(yv.tone) == e.tone) && (int'(yv.symbol) == e.symbol) &&
                 (yv.first == e.first) && (yv.last == e.last) && (yv.perr == e.perr),
@@ -677,6 +822,31 @@ module tb_ingest #(
               ));
         end
       end
+      if (pv_valid && pv_ready) begin
+        p_seen++;
+        if (exp_p.size() == 0) begin
+          check(1'b0, "prior with none expected");
+        end else begin
+          exp_p_t e;
+          e = exp_p.pop_front();
+          check(pv == e.p, $sformatf(
+                "prior %0d of tone %0d symbol %0d: %p, expected %p",
+                p_seen,
+                e.tone,
+                e.symbol,
+                pv,
+                e.p
+                ));
+          check((int'(yv.tone) == e.tone) && (int'(yv.symbol) == e.symbol), $sformatf(
+                "prior %0d of tone %0d symbol %0d taken with y of tone %0d symbol %0d",
+                p_seen,
+                e.tone,
+                e.symbol,
+                yv.tone,
+                yv.symbol
+                ));
+        end
+      end
     end
   end
 
@@ -684,22 +854,25 @@ module tb_ingest #(
   task automatic wait_drained(input int limit, input string what);
     int n;
     n = 0;
-    while (((exp_qrd.size() != 0) || (exp_y.size() != 0) || (h_beats.size() != 0) ||
-            (y_beats.size() != 0) || (ctx_list.size() != 0)) && (n < limit)) begin
+    while (((exp_qrd.size() != 0) || (exp_y.size() != 0) || (exp_p.size() != 0) ||
+            (h_beats.size() != 0) || (y_beats.size() != 0) || (p_beats.size() != 0) ||
+            (ctx_list.size() != 0)) && (n < limit)) begin
       @(posedge clk);
       n++;
     end
     repeat (8) @(posedge clk);
     check(
-        (exp_qrd.size() == 0) && (exp_y.size() == 0) && (h_beats.size() == 0) &&
-          (y_beats.size() == 0),
+        (exp_qrd.size() == 0) && (exp_y.size() == 0) && (exp_p.size() == 0) &&
+          (h_beats.size() == 0) && (y_beats.size() == 0) && (p_beats.size() == 0),
         $sformatf(
-        "%s: drained (%0d matrices, %0d y left, %0d/%0d beats unsent)",
+        "%s: drained (%0d matrices, %0d y, %0d priors left, %0d/%0d/%0d beats unsent)",
         what,
         exp_qrd.size(),
         exp_y.size(),
+        exp_p.size(),
         h_beats.size(),
-        y_beats.size()
+        y_beats.size(),
+        p_beats.size()
         ));
   endtask
 
@@ -718,7 +891,7 @@ module tb_ingest #(
   // Tests
   initial begin
     qrd_ready = 1'b1;
-    yv_ready  = 1'b1;
+    sink_ready = 1'b1;
     void'($urandom(1));
     do_reset();
     check(ctx_level == 2'd0, "queue empty after reset");
@@ -869,6 +1042,137 @@ module tb_ingest #(
             "%0d clocks with errors on both streams", clocks_with_two - mark));
     end
 
+    // APRIORI packets between ordinary ones, the prior stream idle in between,
+    // with gaps on every stream and a stalling rotator
+    h_gap_pct = 20;
+    y_gap_pct = 20;
+    p_gap_pct = 30;
+    y_stall_pct = 30;
+    for (int p = 0; p < 12; p++) begin
+      ctx_t c;
+      c = rand_ctx($urandom_range(1, 7), $urandom_range(1, 3), rand_n0());
+      c.apriori = (p % 3) != 1;
+      build_packet(c, FR_CLEAN, FR_CLEAN, -1);
+    end
+    wait_drained(10000, "APRIORI and ordinary packets");
+    check_errors("APRIORI and ordinary packets");
+
+    // Framing faults on the prior stream, each followed by an ordinary packet
+    // and a clean APRIORI one
+    for (int f = 1; f < 5; f++) begin
+      build_packet(prior_ctx($urandom_range(2, 6), $urandom_range(1, 3), rand_n0()), FR_CLEAN,
+                   FR_CLEAN, -1, no_channels, no_norms, fault_e'(f));
+      build_packet(rand_ctx($urandom_range(1, 4), $urandom_range(1, 2), rand_n0()), FR_CLEAN,
+                   FR_CLEAN, -1);
+      build_packet(prior_ctx($urandom_range(1, 4), $urandom_range(1, 2), rand_n0()), FR_CLEAN,
+                   FR_CLEAN, -1);
+      wait_drained(10000, $sformatf("prior framing fault %s", fault_e'(f)));
+      check_errors($sformatf("prior framing fault %s", fault_e'(f)));
+    end
+
+    // Faults on y and on the prior stream of one packet stay on their own stream
+    build_packet(prior_ctx(4, 2, rand_n0()), FR_CLEAN, FR_EARLY, -1, no_channels, no_norms,
+                 FR_SURPLUS);
+    build_packet(prior_ctx(3, 2, rand_n0()), FR_CLEAN, FR_SURPLUS, -1, no_channels, no_norms,
+                 FR_EARLY);
+    build_packet(prior_ctx(2, 2, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
+    wait_drained(10000, "faults on both y and priors");
+    check_errors("faults on both y and priors");
+
+    // Missing prior tlast followed at once by the next APRIORI packet
+    h_gap_pct = 0;
+    y_gap_pct = 0;
+    p_gap_pct = 0;
+    y_stall_pct = 0;
+    build_packet(prior_ctx(3, 2, rand_n0()), FR_CLEAN, FR_CLEAN, -1, no_channels, no_norms,
+                 FR_MISSING);
+    build_packet(prior_ctx(2, 2, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
+    wait_drained(5000, "missing prior tlast then next packet");
+    check_errors("missing prior tlast then next packet");
+
+    // Faulty beats on all three streams in the same clocks are all counted
+    begin
+      int mark;
+      mark = clocks_with_three;
+      for (int p = 0; p < 4; p++) begin
+        build_packet(prior_ctx(32, 4, rand_n0()), FR_INDEX_ALL, FR_INDEX_ALL, -1, no_channels,
+                     no_norms, FR_INDEX_ALL);
+      end
+      wait_drained(4000, "errors on three streams");
+      check_errors("errors on three streams");
+      check(clocks_with_three - mark >= 200, $sformatf(
+            "%0d clocks with errors on three streams", clocks_with_three - mark));
+    end
+
+    // A source with one thread offers a y beat, waits for it to be taken and
+    // then offers its prior beat (DR22)
+    begin
+      int y_mark;
+      y_mark = y_seen;
+      one_thread = 1'b1;
+      for (int p = 0; p < 6; p++) begin
+        ctx_t c;
+        c = rand_ctx($urandom_range(1, 6), $urandom_range(1, 3), rand_n0());
+        c.apriori = (p != 3);
+        build_packet(c, FR_CLEAN, FR_CLEAN, -1);
+      end
+      wait_drained(10000, "one-thread source");
+      check_errors("one-thread source");
+      y_gap_pct = 20;
+      p_gap_pct = 20;
+      y_stall_pct = 20;
+      for (int p = 0; p < 4; p++) begin
+        build_packet(prior_ctx($urandom_range(1, 6), $urandom_range(1, 3), rand_n0()), FR_CLEAN,
+                     FR_CLEAN, -1);
+      end
+      wait_drained(10000, "one-thread source with gaps");
+      check_errors("one-thread source with gaps");
+      one_thread = 1'b0;
+      y_gap_pct = 0;
+      p_gap_pct = 0;
+      y_stall_pct = 0;
+      check(y_seen > y_mark, "one-thread source delivered vectors");
+    end
+
+    // The prior stream idle and then late: y stops at its first vector, H and
+    // the QRD side go on (DR22)
+    begin
+      int y_mark;
+      int q_mark;
+      int y_left;
+      p_on = 1'b0;
+      y_mark = y_seen;
+      q_mark = qrd_seen;
+      build_packet(prior_ctx(3, 2, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
+      y_left = y_beats.size();
+      repeat (200) @(posedge clk);
+      check(qrd_seen - q_mark == 3, $sformatf("%0d matrices while priors wait", qrd_seen - q_mark));
+      check(y_seen == y_mark, "no y vector leaves without its prior");
+      check(yv_valid && yv.apriori && !pv_valid, "first vector waits at the join");
+      check(y_left - y_beats.size() == 1, $sformatf(
+            "%0d y beats taken while priors wait", y_left - y_beats.size()));
+      check(y_tvalid && !y_tready, "y held off by the full output register");
+      p_on = 1'b1;
+      wait_drained(2000, "late priors");
+      check_errors("late priors");
+    end
+
+    // y idle and priors early: the prior FIFO fills and holds the stream off
+    begin
+      int p_left;
+      y_on = 1'b0;
+      build_packet(prior_ctx(4, 2, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
+      p_left = p_beats.size();
+      repeat (100) @(posedge clk);
+      check(p_left - p_beats.size() == 2, $sformatf(
+            "%0d prior beats taken while y is idle", p_left - p_beats.size()));
+      check(pv_valid && !yv_valid, "prior waits at the join");
+      check(prior_tvalid && !prior_tready, "priors held off by the full FIFO");
+      y_on = 1'b1;
+      wait_drained(2000, "early priors");
+      check_errors("early priors");
+    end
+
     // H waits at its first beat for a late commit (DR1)
     begin
       int   waited;
@@ -971,6 +1275,28 @@ module tb_ingest #(
             "y rate: %0d vectors over %0d clocks", count, last_clock - first_clock + 1));
       wait_drained(4000, "y rate");
     end
+    begin
+      int   first_clock;
+      int   last_clock;
+      int   count;
+      ctx_t c;
+      c = prior_ctx(RATE_Y / 4, 4, 64'h100);
+      build_packet(c, FR_CLEAN, FR_CLEAN, 0);
+      first_clock = -1;
+      last_clock = 0;
+      count = 0;
+      for (int clock = 0; (count < RATE_Y) && (clock < 4000); clock++) begin
+        @(posedge clk);
+        if (pv_valid && pv_ready) begin
+          if (first_clock < 0) first_clock = clock;
+          last_clock = clock;
+          count++;
+        end
+      end
+      check(last_clock - first_clock == RATE_Y - 1, $sformatf(
+            "y with priors: %0d vectors over %0d clocks", count, last_clock - first_clock + 1));
+      wait_drained(4000, "y rate with priors");
+    end
     check_errors("rate");
 
     // Reset in mid-traffic, then a clean start
@@ -978,25 +1304,28 @@ module tb_ingest #(
       bit ready_low;
       h_gap_pct = 10;
       y_gap_pct = 10;
-      build_packet(rand_ctx(16, 4, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
+      build_packet(prior_ctx(16, 4, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
       repeat (30) @(posedge clk);
       @(negedge clk);
       rst_n = 1'b0;
       ready_low = 1'b1;
       for (int i = 0; i < 4; i++) begin
         #1;
-        ready_low &= !h_tready && !y_tready;
+        ready_low &= !h_tready && !y_tready && !prior_tready;
         @(negedge clk);
       end
       check(ready_low, "readies low in every clock of reset");
-      check(!qrd_valid && !yv_valid, "outputs invalid in reset");
+      check(!qrd_valid && !yv_valid && !pv_valid, "outputs invalid in reset");
       h_beats.delete();
       y_beats.delete();
+      p_beats.delete();
       exp_qrd.delete();
       exp_y.delete();
+      exp_p.delete();
       ctx_list.delete();
       packets_built = 0;
       rst_n = 1'b1;
+      check(!pv_valid, "no prior left after reset");
       check(ctx_level == 2'd0, "queue emptied by reset");
       build_packet(rand_ctx(3, 2, rand_n0()), FR_CLEAN, FR_CLEAN, -1);
       build_packet(rand_ctx(2, 1, rand_n0()), FR_CLEAN, FR_CLEAN, -1);

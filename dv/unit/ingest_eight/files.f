@@ -4,6 +4,7 @@ rtl/ank_ctx_queue.sv
 rtl/ank_frame.sv
 rtl/ank_ingest_h.sv
 rtl/ank_ingest_y.sv
+rtl/ank_ingest_p.sv
 rtl/ank_ingest.sv
 dv/unit/ingest/tb_ingest.sv
 dv/unit/ingest_eight/tb_ingest_eight.sv
