@@ -112,6 +112,7 @@ module ank_regs
     logic [NSTREAMS_BITS-1:0] nstreams;
     logic [1:0]               kcode;
     logic                     llr_std;
+    logic                     apriori;
     logic [CLIP_W-1:0]        clip;
   } cfg_mode_t;
 
@@ -119,6 +120,7 @@ module ank_regs
       nstreams: NSTREAMS_BITS'(4),
       kcode: 2'd1,
       llr_std: 1'b0,
+      apriori: 1'b0,
       clip: 7'h7F
   };
   localparam logic [QAM_FIELDS-1:0][1:0] QAM_RESET = {QAM_FIELDS{2'd2}};
@@ -232,6 +234,7 @@ module ank_regs
         read_value[NSTREAMS_BITS-1:0] = mode_r.nstreams;
         read_value[5:4] = mode_r.kcode;
         read_value[8] = mode_r.llr_std;
+        read_value[9] = mode_r.apriori;
         read_value[22:16] = mode_r.clip;
       end
       ADDR_CFG_QAM: begin
@@ -320,6 +323,7 @@ module ank_regs
     o_ctx.tones_m1 = tones_m1_r;
     o_ctx.symbols_m1 = symbols_m1_r;
     o_ctx.llr_std = llr_std_e'(mode_r.llr_std);
+    o_ctx.apriori = mode_r.apriori;
     o_ctx.clip = mode_r.clip;
     o_ctx.rank_thresh = rank_thresh_r;
   end
@@ -366,6 +370,7 @@ module ank_regs
             mode_r.nstreams <= i_pwdata[NSTREAMS_BITS-1:0];
             mode_r.kcode <= i_pwdata[5:4];
             mode_r.llr_std <= i_pwdata[8];
+            mode_r.apriori <= i_pwdata[9];
             mode_r.clip <= i_pwdata[22:16];
           end
           ADDR_CFG_QAM: begin
@@ -413,7 +418,7 @@ module ank_regs
 
   // Statistics counters
   //
-  // Each counter adds the events of its clock, up to two protocol errors, and
+  // Each counter adds the events of its clock, up to three protocol errors, and
   // stops at its largest value.
   logic [NUM_COUNTERS-1:0][CNT_INC_W-1:0] cnt_inc;
   logic [NUM_COUNTERS-1:0][      CNT_W:0] cnt_sum;

@@ -97,6 +97,8 @@
 #define ANK_CFG_MODE_K_MASK      0x00000030u
 #define ANK_CFG_MODE_STD_SHIFT   8u
 #define ANK_CFG_MODE_STD_MASK    0x00000100u
+#define ANK_CFG_MODE_APRIORI_SHIFT 9u
+#define ANK_CFG_MODE_APRIORI_MASK 0x00000200u
 #define ANK_CFG_MODE_CLIP_SHIFT  16u
 #define ANK_CFG_MODE_CLIP_MASK   0x007F0000u
 
@@ -157,6 +159,7 @@
 #define ANK_DESC_SIZE            36u
 #define ANK_DESC_RANK_THRESH     40u
 #define ANK_DESC_STATUS          48u
+#define ANK_DESC_PRIOR_ADDR      56u  /* read when MODE has APRIORI set */
 
 /* Build J: status word at ANK_DESC_STATUS, 64 bits */
 #define ANK_JOB_DONE             0x00000001u
@@ -165,16 +168,19 @@
 #define ANK_JOB_H_ERR            0x00000008u
 #define ANK_JOB_Y_ERR            0x00000010u
 #define ANK_JOB_LLR_ERR          0x00000020u
+#define ANK_JOB_PRIOR_ERR        0x00000040u
 #define ANK_JOB_FLAG_RANK        0x00000100u
 #define ANK_JOB_FLAG_ZSAT        0x00000200u
 #define ANK_JOB_FLAG_PEDSAT      0x00000400u
 #define ANK_JOB_FLAG_CLIP        0x00000800u
 #define ANK_JOB_FLAG_PERR        0x00001000u
+#define ANK_JOB_EXTR             0x00002000u
 #define ANK_JOB_VECTORS_SHIFT    32u
 
 /* Build J: buffer layout */
 #define ANK_H_BEAT_BYTES         64u
 #define ANK_Y_VECTOR_BYTES       16u
 #define ANK_LLR_RECORD_BYTES     32u
+#define ANK_PRIOR_RECORD_BYTES   32u
 
 #endif /* ANK_REGS_H */

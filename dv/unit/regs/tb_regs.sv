@@ -45,7 +45,7 @@ module `TB_REGS_NAME;
   localparam logic [31:0] SIZE_RESET = 32'h0007_03FF;
 
   // Writable bits of each RW register, from the field tables
-  localparam logic [31:0] MODE_MASK = 32'h007F_0137;
+  localparam logic [31:0] MODE_MASK = 32'h007F_0337;
   localparam logic [31:0] QAM_MASK = 32'h0000_3333;
   localparam logic [31:0] SIZE_MASK = 32'h0FFF_03FF;
   localparam logic [31:0] RANK_MASK = 32'h0000_FFFF;
@@ -507,11 +507,18 @@ module `TB_REGS_NAME;
     check(last_ctx[FULL].tones_m1 == 10'h155, "ctx tones_m1");
     check(last_ctx[FULL].symbols_m1 == 12'hABC, "ctx symbols_m1");
     check(last_ctx[FULL].rank_thresh == 16'h0777, "ctx rank_thresh");
+    check(!last_ctx[FULL].apriori, "ctx apriori clear");
     check(ctx_level[FULL] == 2'd1, "queue holds one context");
 
-    // Second commit fills the queue, the third is refused as full
+    // Second commit fills the queue with APRIORI set, the third is refused as full
     expect_rd(A_CNT0 + 12'h1C, 32'h0, "no refusal yet");
+    wr(A_CFG_MODE, 32'h0033_0313);
+    expect_rd(A_CFG_MODE, 32'h0033_0313, "CFG_MODE with APRIORI");
     commit_expect(0, "second commit");
+    check(last_ctx[FULL].apriori, "ctx apriori set");
+    check((last_ctx[FULL].nstreams == 3'd3) && (last_ctx[FULL].kmode == KMODE_8) &&
+          (last_ctx[FULL].llr_std == LLR_STD_38211) && (last_ctx[FULL].clip == 7'h33),
+          "APRIORI leaves the other fields");
     commit_expect(2, "commit into a full queue");
     expect_rd(A_INT_STATUS, 32'h4, "COMMIT_REFUSED raised");
     expect_rd(A_CNT0 + 12'h1C, 32'h1, "CNT_REFUSED counts the refusal");
@@ -737,18 +744,18 @@ module `TB_REGS_NAME;
     end
   end
 
-  // Random events in every clock, or every event at once with two protocol
+  // Random events in every clock, or every event at once with three protocol
   // errors when stress_full is set
   bit stress_full = 1'b0;
 
   always @(negedge clk) begin
     if (stress_full) begin
       stress_events <= '1;
-      stress_events.proto_err <= PROTO_ERR_W'(2);
+      stress_events.proto_err <= PROTO_ERR_W'(3);
       stress_job <= '1;
     end else begin
       stress_events <= events_t'($urandom);
-      stress_events.proto_err <= PROTO_ERR_W'($urandom_range(0, 2));
+      stress_events.proto_err <= PROTO_ERR_W'($urandom_range(0, 3));
       stress_job <= 3'($urandom);
     end
   end
@@ -813,9 +820,10 @@ module `TB_REGS_NAME;
     target = FULL;
   endtask
 
-  // Two protocol errors in one clock: count, saturation and interrupt timing
+  // Two and three protocol errors in one clock: count, saturation and interrupt timing
   task automatic test_two_errors();
     events_t two;
+    events_t three;
     two = '0;
     two.proto_err = PROTO_ERR_W'(2);
     target = FULL;
@@ -845,10 +853,31 @@ module `TB_REGS_NAME;
     pulse(two);
     expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'hFFFF_FFFF, "errors at the top are held");
 
+    // Three streams faulty in one clock add three
+    three = '0;
+    three.proto_err = PROTO_ERR_W'(3);
+    rd(A_CNT0 + 12'(4 * CNT_PROTO), data);
+    repeat (5) pulse(three);
+    ev_setup  = three;
+    ev_access = three;
+    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd15, "fifteen errors before a read racing two");
+    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd6, "both triples of the read's clocks kept");
+    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd0, "protocol error counter empty");
+    force u_full.cnt_r[CNT_PROTO] = 32'hFFFF_FFFC;
+    @(negedge clk);
+    release u_full.cnt_r[CNT_PROTO];
+    pulse(three);
+    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'hFFFF_FFFF, "three errors reach the top exactly");
+    force u_full.cnt_r[CNT_PROTO] = 32'hFFFF_FFFD;
+    @(negedge clk);
+    release u_full.cnt_r[CNT_PROTO];
+    pulse(three);
+    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'hFFFF_FFFF, "three errors stop at the top");
+
     // PROTO_ERR is raised at the end of the clock of its event
     wr(A_INT_STATUS, INT_MASK);
     wr(A_INT_ENABLE, 32'h1 << INT_PROTO);
-    for (int n = 1; n <= 2; n++) begin
+    for (int n = 1; n <= 3; n++) begin
       events = '0;
       events.proto_err = PROTO_ERR_W'(n);
       #1;

@@ -25,8 +25,8 @@ module tb_regs_eight;
   localparam logic [11:0] A_COMMIT = 12'h034;
   localparam logic [11:0] A_CNT_REFUSED = 12'h05C;
   localparam logic [31:0] MODE_RESET = 32'h007F_0014;
-  localparam logic [31:0] MODE_MASK_8 = 32'h007F_013F;
-  localparam logic [31:0] MODE_MASK_4 = 32'h007F_0137;
+  localparam logic [31:0] MODE_MASK_8 = 32'h007F_033F;
+  localparam logic [31:0] MODE_MASK_4 = 32'h007F_0337;
   localparam logic [31:0] QAM_RESET_8 = 32'h2222_2222;
   localparam logic [31:0] QAM_RESET_4 = 32'h0000_2222;
   localparam logic [31:0] QAM_MASK_8 = 32'h3333_3333;
@@ -235,9 +235,10 @@ module tb_regs_eight;
 
     // Every field of an eight-stream commit reaches the context
     target = EIGHT;
-    wr(A_CFG_MODE, 32'h0042_0128);
+    wr(A_CFG_MODE, 32'h0042_0328);
     wr(A_CFG_QAM, 32'h1320_3102);
     commit_expect(0, "eight streams, mixed constellations");
+    check(last_ctx[EIGHT].apriori, "eight-stream context: APRIORI");
     check(last_ctx[EIGHT].nstreams == 4'd8, "eight-stream context: stream count");
     check(last_ctx[EIGHT].qam == {QAM16, QAM256, QAM64, QAM4, QAM256, QAM16, QAM4, QAM64},
           "eight-stream context: constellations of streams 0 to 7");
