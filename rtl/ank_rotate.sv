@@ -5,7 +5,9 @@
 // it, and the later ones follow the bank we recorded then. Q^H and meta are
 // read in the admission clock, and z leaves rot_lat(N_ANT) clocks later. A
 // K=16 vector leaves on two consecutive clocks, so nothing is admitted in the
-// clock after it.
+// clock after it. A vector of an APRIORI packet also waits for its prior beat,
+// which we take apart into I and Q priors by the packet's standard and permute
+// into detection order with the tone's permutation, alongside z.
 module ank_rotate
   import ank_pkg::*;
 #(
@@ -20,6 +22,10 @@ module ank_rotate
     output logic   o_y_ready,
     input  y_vec_t i_y,
 
+    input  logic        i_p_valid,
+    output logic        o_p_ready,
+    input  prior_beat_t i_p,
+
     input  bank_state_e [1:0] i_bank_state,
     input  ctx_der_t    [1:0] i_bank_ctx,
     output logic              o_take,
@@ -31,11 +37,13 @@ module ank_rotate
 
     input logic i_credit_return,
 
-    output logic    o_valid,
-    output logic    o_half,
-    output vec_sb_t o_sb,
-    output logic    o_ev_zsat,
-    output logic    o_drained
+    output logic                     o_valid,
+    output logic                     o_half,
+    output vec_sb_t                  o_sb,
+    output prior_row_t [ANT_MAX-1:0] o_prior_rows,
+    output llr_vec_t                 o_prior_streams,
+    output logic                     o_ev_zsat,
+    output logic                     o_drained
 );
 
   // Antennas 2h and 2h + 1 are summed first
@@ -67,6 +75,9 @@ module ank_rotate
   localparam int unsigned TERMS = QUADS ? 2 : PAIRS;
   localparam int unsigned QUAD_W = PAIR_W + 1;
 
+  // Prior bytes a stream can fill
+  localparam int unsigned KEEP_BYTES = 2 * (QAM_MAX + 1);
+
   // Products of one output row: Re*Re, Im*Im, Re*Im and Im*Re per antenna
   typedef struct packed {
     logic signed [PROD_W-1:0] rr;
@@ -90,6 +101,19 @@ module ank_rotate
     logic signed [ACC_W-1:0] re;
   } acc_t;
 
+  typedef logic [ANT_MAX-1:0][PRIOR_BYTES-1:0][LLR_W-1:0] prior_bytes_t;
+
+  // Stream of each stage pair's row, entry p-1 for pair p
+  typedef struct packed {
+    logic [ANT_MAX-1:0]                on;
+    logic [ANT_MAX-1:0][ANT_IDX_W-1:0] stream;
+  } row_sel_t;
+
+  typedef struct packed {
+    llr_vec_t streams;
+    row_sel_t rows;
+  } prior_pipe_t;
+
   function automatic meta_t meta_cut(meta_t meta);
     meta_t cut;
     cut      = meta;
@@ -100,16 +124,50 @@ module ank_rotate
     return cut;
   endfunction
 
+  // nm of the packet, N0reg normalized by INV_EXP as the noise derivation does
+  function automatic logic [PEN_MANT_W-1:0] noise_mant(logic [N0_W-1:0] n0,
+                                                       logic signed [EXP_W-1:0] inv_exp);
+    if (inv_exp >= 0) begin
+      return PEN_MANT_W'(n0 >> inv_exp);
+    end
+    return PEN_MANT_W'(n0 << (-inv_exp));
+  endfunction
+
+  // I bit b and Q bit b of every active stream by the packet's bit order;
+  // every other byte is zero
+  function automatic llr_vec_t take_apart(prior_bytes_t bytes, llr_std_e order,
+                                          qam_e [ANT_MAX-1:0] qam, logic [STREAMS_W-1:0] nstreams);
+    llr_vec_t    v;
+    int unsigned q;
+    v = '0;
+    for (int j = 0; j < N_ANT; j++) begin
+      q = 32'(qam_limit(qam[j], QAM_MAX)) + 1;
+      for (int b = 0; b <= QAM_MAX; b++) begin
+        if ((32'(j) < 32'(nstreams)) && (32'(b) < q)) begin
+          if (order == LLR_STD_80211) begin
+            v.llr_i[j][b] = bytes[j][b];
+            v.llr_q[j][b] = bytes[j][q+32'(b)];
+          end else begin
+            v.llr_i[j][b] = bytes[j][2*b];
+            v.llr_q[j][b] = bytes[j][2*b+1];
+          end
+        end
+      end
+    end
+    return v;
+  endfunction
+
   // Admission
   logic                     bank_r;
   logic                     hold_r;
   logic     [CREDITS_W-1:0] credits_r;
   logic                     pace_r;
   logic                     bank_ok;
+  logic                     prior_ok;
   logic                     admit;
   kmode_e                   kmode;
 
-  // The rotator takes only the stream settings from the context
+  // The rotator takes the stream settings and noise terms from the context
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_der_t                 ctx;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -117,8 +175,10 @@ module ank_rotate
   assign ctx       = i_bank_ctx[bank_r];
   assign kmode     = kmode_limit(ctx.cfg.kmode, KMAX);
   assign bank_ok   = hold_r || (i_bank_state[bank_r] == BANK_READY);
-  assign o_y_ready = i_rst_n && bank_ok && (credits_r != '0) && !pace_r;
+  assign prior_ok  = !i_y.apriori || i_p_valid;
+  assign o_y_ready = i_rst_n && bank_ok && prior_ok && (credits_r != '0) && !pace_r;
   assign admit     = i_y_valid && o_y_ready;
+  assign o_p_ready = admit && i_y.apriori;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -145,10 +205,14 @@ module ank_rotate
   assign o_qh_rd.tone = i_y.tone;
 
   // Stage 1: store read in flight
-  logic                  valid1_r;
-  vec_sb_t               sb1_r;
-  qam_e    [ANT_MAX-1:0] qam1_r;
-  cplx16_t [ANT_MAX-1:0] y1_r;
+  logic                       valid1_r;
+  vec_sb_t                    sb1_r;
+  qam_e         [ANT_MAX-1:0] qam1_r;
+  cplx16_t      [ANT_MAX-1:0] y1_r;
+  prior_bytes_t               prior1_r;
+  logic signed  [    EXP_W:0] base_shift;
+
+  assign base_shift = (EXP_W + 1)'(signed'(PEN_BASE)) - (EXP_W + 1)'(ctx.inv_exp);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -160,26 +224,40 @@ module ank_rotate
 
   always_ff @(posedge i_clk) begin
     if (admit) begin
-      sb1_r          <= '0;
-      sb1_r.bank     <= bank_r;
-      sb1_r.tone     <= i_y.tone;
-      sb1_r.symbol   <= i_y.symbol;
-      sb1_r.first    <= i_y.first;
-      sb1_r.last     <= i_y.last;
-      sb1_r.perr     <= i_y.perr;
-      sb1_r.nstreams <= STREAMS_W'(ctx.cfg.nstreams[NSTREAMS_W-1:0]);
-      sb1_r.kmode    <= kmode;
-      qam1_r         <= ctx.cfg.qam;
-      y1_r           <= i_y.y;
+      sb1_r           <= '0;
+      sb1_r.bank      <= bank_r;
+      sb1_r.tone      <= i_y.tone;
+      sb1_r.symbol    <= i_y.symbol;
+      sb1_r.first     <= i_y.first;
+      sb1_r.last      <= i_y.last;
+      sb1_r.nstreams  <= STREAMS_W'(ctx.cfg.nstreams[NSTREAMS_W-1:0]);
+      sb1_r.kmode     <= kmode;
+      sb1_r.perr      <= i_y.perr || (i_y.apriori && i_p.perr);
+      sb1_r.apriori   <= i_y.apriori;
+      sb1_r.llr_std   <= ctx.cfg.llr_std;
+      sb1_r.pen_mant  <= (i_y.apriori && !ctx.n0_zero) ? noise_mant(ctx.cfg.n0, ctx.inv_exp) : '0;
+      sb1_r.pen_shift <= PEN_SHIFT_W'(base_shift);
+      qam1_r          <= ctx.cfg.qam;
+      y1_r            <= i_y.y;
+      prior1_r        <= '0;
+      if (i_y.apriori) begin
+        for (int j = 0; j < N_ANT; j++) begin
+          for (int n = 0; n < KEEP_BYTES; n++) begin
+            prior1_r[j][n] <= i_p.bytes[j][n];
+          end
+        end
+      end
     end
   end
 
-  // Stage 2: Q^H and meta registered, layer constellations by row
-  logic                               valid2_r;
-  vec_sb_t                            sb2_r;
-  cplx16_t [ANT_MAX-1:0]              y2_r;
-  cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] qh2_r;
-  meta_t                              meta1;
+  // Stage 2: Q^H and meta registered, layer constellations by row, priors
+  // taken apart by stream
+  logic                                valid2_r;
+  vec_sb_t                             sb2_r;
+  cplx16_t  [ANT_MAX-1:0]              y2_r;
+  cplx16_t  [ANT_MAX-1:0][ANT_MAX-1:0] qh2_r;
+  llr_vec_t                            streams2_r;
+  meta_t                               meta1;
 
   assign meta1 = meta_cut(i_meta_rdata);
 
@@ -198,22 +276,29 @@ module ank_rotate
       for (int m = 0; m < N_ANT; m++) begin
         sb2_r.row_qam[m] <= qam_limit(qam1_r[meta1.perm[m]], QAM_MAX);
       end
-      y2_r  <= y1_r;
-      qh2_r <= i_qh_rdata;
+      y2_r       <= y1_r;
+      qh2_r      <= i_qh_rdata;
+      streams2_r <= take_apart(prior1_r, sb1_r.llr_std, qam1_r, sb1_r.nstreams);
     end
   end
 
-  // Stage 3: the complex products, and the shift from e_t
-  logic                                   valid3_r;
-  vec_sb_t                                sb3_r;
-  prod_t       [ANT_MAX-1:0][ANT_MAX-1:0] prod3_r;
-  logic                                   right3_r;
-  logic        [SHIFT_W-1:0]              shift3_r;
-  logic        [  ACC_W-1:0]              round3_r;
-  logic signed [    EXP_W:0]              shift_signed;
+  // Stage 3: the complex products, the shifts from e_t and the stream of each
+  // pair's row
+  logic                                       valid3_r;
+  vec_sb_t                                    sb3_r;
+  prior_pipe_t                                prior3_r;
+  logic signed [PEN_SHIFT_W-1:0]              pen_shift;
+  prod_t       [    ANT_MAX-1:0][ANT_MAX-1:0] prod3_r;
+  logic                                       right3_r;
+  logic        [    SHIFT_W-1:0]              shift3_r;
+  logic        [      ACC_W-1:0]              round3_r;
+  logic signed [        EXP_W:0]              shift_signed;
 
   // rnd(acc, 14 - e_t) rounds and shifts right for e_t < 14 and shifts left otherwise
   assign shift_signed = (EXP_W + 1)'(signed'(QONE_LOG2)) - (EXP_W + 1)'(sb2_r.meta.e_t);
+
+  // PEN_SHIFT = 20 - INV_EXP - 2 e_t, from -56 to 41
+  assign pen_shift = sb2_r.pen_shift - (PEN_SHIFT_W'(sb2_r.meta.e_t) <<< 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -225,7 +310,16 @@ module ank_rotate
 
   always_ff @(posedge i_clk) begin
     if (valid2_r) begin
-      sb3_r   <= sb2_r;
+      sb3_r            <= sb2_r;
+      sb3_r.pen_shift  <= pen_shift;
+      prior3_r         <= '0;
+      prior3_r.streams <= streams2_r;
+      for (int p = 1; p <= N_ANT; p++) begin
+        if (32'(p) <= 32'(sb2_r.nstreams)) begin
+          prior3_r.rows.on[p-1]     <= 1'b1;
+          prior3_r.rows.stream[p-1] <= sb2_r.meta.perm[32'(sb2_r.nstreams)-32'(p)];
+        end
+      end
       prod3_r <= '0;
       for (int i = 0; i < N_ANT; i++) begin
         for (int r = 0; r < N_ANT; r++) begin
@@ -248,12 +342,13 @@ module ank_rotate
   end
 
   // Stage 4: two levels of the adder tree
-  logic                             valid4_r;
-  vec_sb_t                          sb4_r;
-  pair_t   [ANT_MAX-1:0][PAIRS-1:0] pair4_r;
-  logic                             right4_r;
-  logic    [SHIFT_W-1:0]            shift4_r;
-  logic    [  ACC_W-1:0]            round4_r;
+  logic                                 valid4_r;
+  vec_sb_t                              sb4_r;
+  prior_pipe_t                          prior4_r;
+  pair_t       [ANT_MAX-1:0][PAIRS-1:0] pair4_r;
+  logic                                 right4_r;
+  logic        [SHIFT_W-1:0]            shift4_r;
+  logic        [  ACC_W-1:0]            round4_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,6 +361,7 @@ module ank_rotate
   always_ff @(posedge i_clk) begin
     if (valid3_r) begin
       sb4_r    <= sb3_r;
+      prior4_r <= prior3_r;
       right4_r <= right3_r;
       shift4_r <= shift3_r;
       round4_r <= round3_r;
@@ -284,20 +380,22 @@ module ank_rotate
   end
 
   // Terms of the last sum, the pairs themselves or the quads of the next clock
-  logic                             valid_terms;
-  vec_sb_t                          sb_terms;
-  acc_t    [ANT_MAX-1:0][TERMS-1:0] terms;
-  logic                             right_terms;
-  logic    [SHIFT_W-1:0]            shift_terms;
-  logic    [  ACC_W-1:0]            round_terms;
+  logic                                 valid_terms;
+  vec_sb_t                              sb_terms;
+  prior_pipe_t                          prior_terms;
+  acc_t        [ANT_MAX-1:0][TERMS-1:0] terms;
+  logic                                 right_terms;
+  logic        [SHIFT_W-1:0]            shift_terms;
+  logic        [  ACC_W-1:0]            round_terms;
 
   if (QUADS) begin : g_quads
-    logic                             valid_r;
-    vec_sb_t                          sb_r;
-    quad_t   [ANT_MAX-1:0][TERMS-1:0] quad_r;
-    logic                             right_r;
-    logic    [SHIFT_W-1:0]            shift_r;
-    logic    [  ACC_W-1:0]            round_r;
+    logic                                 valid_r;
+    vec_sb_t                              sb_r;
+    prior_pipe_t                          prior_r;
+    quad_t       [ANT_MAX-1:0][TERMS-1:0] quad_r;
+    logic                                 right_r;
+    logic        [SHIFT_W-1:0]            shift_r;
+    logic        [  ACC_W-1:0]            round_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -310,6 +408,7 @@ module ank_rotate
     always_ff @(posedge i_clk) begin
       if (valid4_r) begin
         sb_r    <= sb4_r;
+        prior_r <= prior4_r;
         right_r <= right4_r;
         shift_r <= shift4_r;
         round_r <= round4_r;
@@ -335,6 +434,7 @@ module ank_rotate
 
     assign valid_terms = valid_r;
     assign sb_terms    = sb_r;
+    assign prior_terms = prior_r;
     assign right_terms = right_r;
     assign shift_terms = shift_r;
     assign round_terms = round_r;
@@ -352,18 +452,20 @@ module ank_rotate
 
     assign valid_terms = valid4_r;
     assign sb_terms    = sb4_r;
+    assign prior_terms = prior4_r;
     assign right_terms = right4_r;
     assign shift_terms = shift4_r;
     assign round_terms = round4_r;
   end
 
   // Stage 5: last sum with the rounding constant
-  logic                  valid5_r;
-  vec_sb_t               sb5_r;
-  acc_t    [ANT_MAX-1:0] acc_nxt;
-  acc_t    [ANT_MAX-1:0] acc5_r;
-  logic                  right5_r;
-  logic    [SHIFT_W-1:0] shift5_r;
+  logic                      valid5_r;
+  vec_sb_t                   sb5_r;
+  prior_pipe_t               prior5_r;
+  acc_t        [ANT_MAX-1:0] acc_nxt;
+  acc_t        [ANT_MAX-1:0] acc5_r;
+  logic                      right5_r;
+  logic        [SHIFT_W-1:0] shift5_r;
 
   always_comb begin
     acc_nxt = '0;
@@ -388,6 +490,7 @@ module ank_rotate
   always_ff @(posedge i_clk) begin
     if (valid_terms) begin
       sb5_r    <= sb_terms;
+      prior5_r <= prior_terms;
       right5_r <= right_terms;
       shift5_r <= shift_terms;
       acc5_r   <= acc_nxt;
@@ -459,6 +562,20 @@ module ank_rotate
     end
   end
 
+  // Priors of each pair's row and in stream order, held over both halves
+  always_ff @(posedge i_clk) begin
+    if (valid5_r) begin
+      o_prior_streams <= prior5_r.streams;
+      o_prior_rows    <= '0;
+      for (int p = 0; p < N_ANT; p++) begin
+        if (prior5_r.rows.on[p]) begin
+          o_prior_rows[p].i <= prior5_r.streams.llr_i[prior5_r.rows.stream[p]];
+          o_prior_rows[p].q <= prior5_r.streams.llr_q[prior5_r.rows.stream[p]];
+        end
+      end
+    end
+  end
+
   // A vector holds its credit from admission, so this also covers our own stages
   assign o_drained = (credits_r == CREDITS_W'(CREDITS));
 
@@ -493,6 +610,24 @@ module ank_rotate
   a_k16_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) second_r |-> !valid5_r)
   else $error("ank_rotate: vector behind a K=16 vector in the next clock");
+
+  a_prior_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_p_ready |-> i_p_valid)
+  else $error("ank_rotate: prior taken while none is offered");
+
+  a_prior_with_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) admit |-> (o_p_ready == i_y.apriori))
+  else $error("ank_rotate: vector admitted without its prior, or a prior taken alone");
+
+  a_apriori_of_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    admit |-> (i_y.apriori == ctx.cfg.apriori))
+  else
+    $error(
+        "ank_rotate: vector APRIORI %0b in a packet whose bank says %0b",
+        i_y.apriori,
+        ctx.cfg.apriori
+    );
 
   a_k16_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,8 @@ module fv_rotate_credit
     input logic                                   i_rst_n,
     input logic                                   i_y_valid,
     input y_vec_t                                 i_y,
+    input logic                                   i_p_valid,
+    input prior_beat_t                            i_p,
     input bank_state_e [        1:0]              i_bank_state,
     input ctx_der_t    [        1:0]              i_bank_ctx,
     input cplx16_t     [ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
@@ -19,15 +21,18 @@ module fv_rotate_credit
     input logic                                   i_credit_return
 );
 
-  logic      y_ready;
-  logic      take;
-  logic      take_bank;
-  store_rd_t qh_rd;
-  logic      out_valid;
-  logic      out_half;
-  vec_sb_t   out_sb;
-  logic      ev_zsat;
-  logic      drained;
+  logic                     y_ready;
+  logic                     p_ready;
+  logic                     take;
+  logic                     take_bank;
+  store_rd_t                qh_rd;
+  logic                     out_valid;
+  logic                     out_half;
+  vec_sb_t                  out_sb;
+  prior_row_t [ANT_MAX-1:0] out_rows;
+  llr_vec_t                 out_streams;
+  logic                     ev_zsat;
+  logic                     drained;
 
   localparam int unsigned CREDITS = out_fifo_depth(N_ANT);
   localparam int unsigned CREDITS_W = credit_w(N_ANT);
@@ -40,6 +45,9 @@ module fv_rotate_credit
       .i_y_valid      (i_y_valid),
       .o_y_ready      (y_ready),
       .i_y            (i_y),
+      .i_p_valid      (i_p_valid),
+      .o_p_ready      (p_ready),
+      .i_p            (i_p),
       .i_bank_state   (i_bank_state),
       .i_bank_ctx     (i_bank_ctx),
       .o_take         (take),
@@ -51,6 +59,8 @@ module fv_rotate_credit
       .o_valid        (out_valid),
       .o_half         (out_half),
       .o_sb           (out_sb),
+      .o_prior_rows   (out_rows),
+      .o_prior_streams(out_streams),
       .o_ev_zsat      (ev_zsat),
       .o_drained      (drained)
   );

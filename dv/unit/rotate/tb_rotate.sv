@@ -50,6 +50,11 @@ module tb_rotate #(
   logic y_valid;
   logic y_ready;
   y_vec_t y;
+  logic p_valid;
+  logic p_ready;
+  prior_beat_t p;
+  prior_row_t [ANT_MAX-1:0] rot_rows;
+  llr_vec_t rot_streams;
   logic credit_return;
   logic rot_valid;
   logic rot_half;
@@ -98,6 +103,9 @@ module tb_rotate #(
       .i_y_valid      (y_valid),
       .o_y_ready      (y_ready),
       .i_y            (y),
+      .i_p_valid      (p_valid),
+      .o_p_ready      (p_ready),
+      .i_p            (p),
       .i_bank_state   (bank_state),
       .i_bank_ctx     (bank_ctx),
       .o_take         (take),
@@ -109,6 +117,8 @@ module tb_rotate #(
       .o_valid        (rot_valid),
       .o_half         (rot_half),
       .o_sb           (rot_sb),
+      .o_prior_rows   (rot_rows),
+      .o_prior_streams(rot_streams),
       .o_ev_zsat      (ev_zsat),
       .o_drained      (drained)
   );
@@ -191,6 +201,7 @@ module tb_rotate #(
   logic bank_base = 1'b0;
 
   // Phase settings
+  int   prior_pct = 100;
   int   valid_pct = 100;
   int   ready_pct = 100;
   int   fifo_latency = 20;
@@ -245,6 +256,40 @@ module tb_rotate #(
     packet_qh[n][t][1][3].re = IQ_W'(1);
   endtask
 
+  // N0 at zero, at the ends of its range and in between, and the noise terms
+  // that ingest derives from it (specification, Packet settings)
+  function automatic logic [N0_W-1:0] random_n0();
+    case ($urandom_range(5))
+      0: return '0;
+      1: return N0_W'($urandom_range(64, 1));
+      2: return N0_W'(1) << $urandom_range(31);
+      3: return '1;
+      default: return N0_W'($urandom);
+    endcase
+  endfunction
+
+  function automatic void set_noise(inout ctx_der_t ctx, input logic [N0_W-1:0] n0);
+    int lz;
+    ctx.cfg.n0 = n0;
+    if (n0 == 0) begin
+      ctx.inv_exp = EXP_W'(-16);
+      ctx.n0_zero = 1'b1;
+    end else begin
+      lz = 0;
+      while ((64'd1 << (lz + 1)) <= 64'(n0)) lz++;
+      ctx.inv_exp = EXP_W'(lz - 15);
+      ctx.n0_zero = 1'b0;
+    end
+  endfunction
+
+  // nm of a packet: 2^15 <= nm < 2^16 unless N0 is zero
+  function automatic longint noise_mant(input ctx_der_t ctx);
+    int e;
+    e = int'(ctx.inv_exp);
+    if (ctx.n0_zero) return 0;
+    return (e >= 0) ? (longint'(ctx.cfg.n0) >> e) : (longint'(ctx.cfg.n0) << -e);
+  endfunction
+
   // Fill packet n with random settings and store contents
   task automatic make_packet(input int n, input int tones, input int symbols, input int kcode);
     int perm[];
@@ -255,6 +300,8 @@ module tb_rotate #(
     packets[n].ctx              = ctx_der_t'({$urandom, $urandom, $urandom, $urandom});
     packets[n].ctx.cfg.nstreams = STREAMS_W'($urandom_range(N_ANT, 1));
     packets[n].ctx.cfg.kmode    = kmode_e'(kcode);
+    packets[n].ctx.cfg.apriori  = ($urandom_range(3) != 0);
+    set_noise(packets[n].ctx, random_n0());
 
     // The four words above leave the constellations of streams 5 to 7 at zero
     if (N_ANT > 4) begin
@@ -350,10 +397,46 @@ module tb_rotate #(
 
   // Reference rotation on 64-bit integers
   typedef struct {
-    int      cycle;
-    int      packet;
-    vec_sb_t sb;
+    int                       cycle;
+    int                       packet;
+    vec_sb_t                  sb;
+    prior_row_t [ANT_MAX-1:0] rows;
+    llr_vec_t                 streams;
   } expect_t;
+
+  // Priors of a vector from the specification's rules. Stream j's byte 8j + n
+  // holds I bit n for n < q and Q bit n - q after (802.11), or I bit n at
+  // 8j + 2n and Q bit n at 8j + 2n + 1 (38.211). Pair p works on row N - p,
+  // which holds stream perm[N - p]. Ignored bytes and absent rows are zero.
+  function automatic void reference_priors(input int n, input meta_t meta,
+                                           input prior_beat_t beat,
+                                           output prior_row_t [ANT_MAX-1:0] rows,
+                                           output llr_vec_t streams);
+    int nstreams;
+    int q;
+    int j;
+    rows     = '0;
+    streams  = '0;
+    nstreams = int'(packets[n].ctx.cfg.nstreams);
+    if (!packets[n].ctx.cfg.apriori) return;
+    for (int s = 0; s < nstreams; s++) begin
+      q = int'(packets[n].ctx.cfg.qam[s]) + 1;
+      for (int b = 0; b < q; b++) begin
+        if (packets[n].ctx.cfg.llr_std == LLR_STD_80211) begin
+          streams.llr_i[s][b] = beat.bytes[s][b];
+          streams.llr_q[s][b] = beat.bytes[s][q+b];
+        end else begin
+          streams.llr_i[s][b] = beat.bytes[s][2*b];
+          streams.llr_q[s][b] = beat.bytes[s][2*b+1];
+        end
+      end
+    end
+    for (int pair = 1; pair <= nstreams; pair++) begin
+      j = int'(meta.perm[nstreams-pair]);
+      rows[pair-1].i = streams.llr_i[j];
+      rows[pair-1].q = streams.llr_q[j];
+    end
+  endfunction
 
   expect_t expected[$];
   int bound_unsaturated_seen = 0;
@@ -383,6 +466,10 @@ module tb_rotate #(
     sb.nstreams = packets[n].ctx.cfg.nstreams;
     sb.kmode    = packets[n].ctx.cfg.kmode;
     sb.meta     = meta;
+    sb.apriori  = packets[n].ctx.cfg.apriori;
+    sb.llr_std  = packets[n].ctx.cfg.llr_std;
+    sb.pen_mant = sb.apriori ? PEN_MANT_W'(noise_mant(packets[n].ctx)) : '0;
+    sb.pen_shift = PEN_SHIFT_W'(PEN_BASE - int'(packets[n].ctx.inv_exp) - 2 * int'(meta.e_t));
     for (int m = 0; m < N_ANT; m++) begin
       sb.row_qam[m] = packets[n].ctx.cfg.qam[meta.perm[m]];
     end
@@ -437,6 +524,31 @@ module tb_rotate #(
   int   admitted_k8_run;
   int   admitted_k8_run_peak;
 
+  // Prior source: one beat per vector of the APRIORI packets, in order, with
+  // random bytes everywhere, ignored ones included
+  int   prior_packet;
+  int   prior_index;
+  int   prior_tag_packet;
+  int   prior_tag_index;
+  int   priors_taken;
+  int   apriori_admitted;
+  int   prior_waits;
+  int   perr_from_prior;
+  int   perr_ignored;
+
+  // A packet's first prior often waits while ordinary vectors pass, so it
+  // carries perr more often, which those vectors must ignore
+  function automatic prior_beat_t make_prior(input int index);
+    prior_beat_t beat;
+    for (int j = 0; j < ANT_MAX; j++) begin
+      for (int b = 0; b < PRIOR_BYTES; b++) begin
+        beat.bytes[j][b] = LLR_W'($urandom);
+      end
+    end
+    beat.perr = (index == 0) ? ($urandom_range(1) == 0) : ($urandom_range(7) == 0);
+    return beat;
+  endfunction
+
   function automatic y_vec_t make_beat(input int n, input int index);
     y_vec_t beat;
     longint target_re;
@@ -447,6 +559,7 @@ module tb_rotate #(
     beat.first  = (index == 0);
     beat.last   = (index == packets[n].tones * packets[n].symbols - 1);
     beat.perr   = ($urandom_range(15) == 0);
+    beat.apriori = packets[n].ctx.cfg.apriori;
     for (int r = 0; r < ANT_W; r++) begin
       if (data_mode == 3) begin
         beat.y[r] = model_y[int'(beat.tone)][r];
@@ -475,7 +588,11 @@ module tb_rotate #(
     int   index;
     if (!rst_n) begin
       check(!y_ready, "ready to ingest while in reset");
+      check(!p_ready, "prior taken while in reset");
       y_valid         <= 1'b0;
+      p_valid         <= 1'b0;
+      prior_packet    <= 0;
+      prior_index     <= 0;
       ingest_packet   <= 0;
       ingest_index    <= 0;
       model_hold      <= 1'b0;
@@ -488,10 +605,13 @@ module tb_rotate #(
       restart       <= 1'b0;
       ingest_packet <= 0;
       ingest_index  <= 0;
+      prior_packet  <= 0;
+      prior_index   <= 0;
     end else begin
       // Expected admission
       ready_expected = (outstanding < CREDITS) && !model_pace &&
-                       (model_hold || (bank_state[model_bank] == BANK_READY));
+                       (model_hold || (bank_state[model_bank] == BANK_READY)) &&
+                       (!y.apriori || p_valid);
       check(y_ready == ready_expected, $sformatf(
             "ready %0b, expected %0b (outstanding %0d, hold %0b, bank %0d state %0d)",
             y_ready,
@@ -508,6 +628,13 @@ module tb_rotate #(
       admit = y_valid && y_ready;
       index = ingest_index;
       n     = ingest_packet;
+      check(p_ready == (admit && y.apriori), $sformatf(
+            "prior ready %0b with admission %0b of an APRIORI %0b vector", p_ready, admit,
+            y.apriori));
+      if (y_valid && y.apriori && !p_valid && ready_expected == 1'b0) begin
+        prior_waits <= prior_waits + 1;
+      end
+      if (admit && !y.apriori && p_valid && p.perr) perr_ignored <= perr_ignored + 1;
       if (admit) begin
         check(packets[n].bank == model_bank, "packet bank against the alternation");
         check(qh_rd.re && (qh_rd.bank == model_bank) && (qh_rd.tone == y.tone),
@@ -516,9 +643,22 @@ module tb_rotate #(
         if (!model_hold) begin
           check(bank_state[model_bank] == BANK_READY, "first vector takes a READY bank");
         end
-        expected.push_back(
-            '{cycle: cycle, packet: n,
-            sb: reference(n, int'(y.tone), int'(y.symbol), y.first, y.last, y.perr, y.y)});
+        begin
+          expect_t e;
+          e.cycle  = cycle;
+          e.packet = n;
+          e.sb     = reference(n, int'(y.tone), int'(y.symbol), y.first, y.last, y.perr, y.y);
+          reference_priors(n, packet_meta[n][int'(y.tone)], p, e.rows, e.streams);
+          if (y.apriori) begin
+            apriori_admitted <= apriori_admitted + 1;
+            check((prior_tag_packet == n) && (prior_tag_index == index), $sformatf(
+                  "prior of packet %0d vector %0d taken with vector %0d of packet %0d",
+                  prior_tag_packet, prior_tag_index, index, n));
+            if (p.perr && !y.perr) perr_from_prior <= perr_from_prior + 1;
+            e.sb.perr = y.perr || p.perr;
+          end
+          expected.push_back(e);
+        end
         model_hold <= !y.last;
         if (y.last) begin
           model_bank <= !model_bank;
@@ -559,6 +699,35 @@ module tb_rotate #(
           y_valid <= 1'b0;
         end
       end
+
+      // Next prior beat, skipping the packets without APRIORI
+      begin
+        int pn;
+        int pi;
+        pn = prior_packet;
+        pi = prior_index;
+        if (p_valid && p_ready) begin
+          priors_taken <= priors_taken + 1;
+          pi++;
+          if (pi == packets[pn].tones * packets[pn].symbols) begin
+            pi = 0;
+            pn++;
+          end
+        end
+        while ((pn < packet_count) && !packets[pn].ctx.cfg.apriori) pn++;
+        prior_packet <= pn;
+        prior_index  <= pi;
+        if (!p_valid || p_ready) begin
+          if ((pn < packet_count) && ($urandom_range(99) < prior_pct)) begin
+            p_valid          <= 1'b1;
+            p                <= make_prior(pi);
+            prior_tag_packet <= pn;
+            prior_tag_index  <= pi;
+          end else begin
+            p_valid <= 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -573,6 +742,9 @@ module tb_rotate #(
   int fifo_count;
   logic second_expected;
   vec_sb_t second_sb;
+  prior_row_t [ANT_MAX-1:0] second_rows;
+  llr_vec_t second_streams;
+  int apriori_checked;
   int vectors_checked;
   int k16_checked;
 
@@ -608,6 +780,17 @@ module tb_rotate #(
               "sideband of packet %0d tone %0d: %p, expected %p", e.packet, e.sb.tone, rot_sb, e.sb
               ));
           check(ev_zsat == e.sb.zsat, "z saturation event");
+          check((rot_rows == e.rows) && (rot_streams == e.streams), $sformatf(
+                "priors of packet %0d tone %0d symbol %0d: rows %p streams %p, expected %p %p",
+                e.packet,
+                e.sb.tone,
+                e.sb.symbol,
+                rot_rows,
+                rot_streams,
+                e.rows,
+                e.streams
+                ));
+          if (e.sb.apriori) apriori_checked++;
           if (data_mode == 3) begin
             check(
                 (rot_sb.z == model_z[int'(rot_sb.tone)]) &&
@@ -637,10 +820,14 @@ module tb_rotate #(
           vectors_checked++;
           second_expected <= (e.sb.kmode == KMODE_16);
           second_sb       <= e.sb;
+          second_rows     <= e.rows;
+          second_streams  <= e.streams;
           entering.push_back('{cycle: cycle + fifo_latency, last: e.sb.last, bank: e.sb.bank});
         end
       end else if (rot_valid && rot_half) begin
         check(second_expected && (rot_sb == second_sb), "second half of a K=16 vector");
+        check((rot_rows == second_rows) && (rot_streams == second_streams),
+              "priors held on the second half of a K=16 vector");
         check(!ev_zsat, "z saturation event on a second half");
         second_expected <= 1'b0;
         k16_checked++;
@@ -722,12 +909,19 @@ module tb_rotate #(
     admitted_k8_run_peak = 0;
     vectors_checked = 0;
     k16_checked = 0;
+    apriori_checked = 0;
+    priors_taken = 0;
+    apriori_admitted = 0;
+    prior_waits = 0;
+    perr_from_prior = 0;
+    perr_ignored = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Mixed settings with gaps on both sides
+    // Mixed settings with gaps on both sides, priors with gaps of their own
     valid_pct = 70;
+    prior_pct = 70;
     ready_pct = 80;
     fifo_latency = 20;
     stall_until = 0;
@@ -736,8 +930,18 @@ module tb_rotate #(
     end
     run_phase("mixed K=4 and K=8 with valid and ready gaps", 0);
 
+    // Priors far behind y, so vectors of APRIORI packets wait at the join
+    valid_pct = 100;
+    prior_pct = 15;
+    for (int p = 0; p < 4; p++) begin
+      add_packet($urandom_range(12, 1), $urandom_range(3, 1), $urandom_range(2));
+    end
+    run_phase("priors behind y", 0);
+    check(prior_waits > 0, "no vector waited for its prior");
+
     // K=16 pacing at full input rate
     valid_pct = 100;
+    prior_pct = 100;
     ready_pct = 100;
     for (int p = 0; p < 8; p++) begin
       add_packet($urandom_range(20, 1), $urandom_range(3, 1), $urandom_range(2));
@@ -813,10 +1017,16 @@ module tb_rotate #(
     check(unsaturated_seen > 0, "no unsaturated vector");
     check(bound_unsaturated_seen > 0, "no z exactly at a bound without saturation");
     check(k16_checked > 0, "no K=16 vector");
+    check(apriori_checked > 0, "no vector of an APRIORI packet");
+    check(priors_taken == apriori_admitted, $sformatf(
+          "%0d priors taken for %0d APRIORI vectors admitted", priors_taken, apriori_admitted));
+    check(perr_from_prior > 0, "no perr from a prior beat alone");
+    check(perr_ignored > 0, "no ordinary vector passed a waiting prior with perr");
     check(admitted_k8_run_peak >= 32, $sformatf(
           "longest run of back-to-back admissions %0d", admitted_k8_run_peak));
     $display("vectors checked %0d, K=16 vectors %0d, credit peak %0d, DR8 waits %0d",
              vectors_checked, k16_checked, outstanding_peak, first_waits_on_active);
+    $display("APRIORI vectors %0d, waits for a prior %0d", apriori_checked, prior_waits);
     $display("antennas %0d", N_ANT);
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
