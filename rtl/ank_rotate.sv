@@ -178,7 +178,7 @@ module ank_rotate
   assign prior_ok  = !i_y.apriori || i_p_valid;
   assign o_y_ready = i_rst_n && bank_ok && prior_ok && (credits_r != '0) && !pace_r;
   assign admit     = i_y_valid && o_y_ready;
-  assign o_p_ready = admit && i_y.apriori;
+  assign o_p_ready = i_y_valid && i_y.apriori && o_y_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -317,7 +317,7 @@ module ank_rotate
       for (int p = 1; p <= N_ANT; p++) begin
         if (32'(p) <= 32'(sb2_r.nstreams)) begin
           prior3_r.rows.on[p-1]     <= 1'b1;
-          prior3_r.rows.stream[p-1] <= sb2_r.meta.perm[32'(sb2_r.nstreams)-32'(p)];
+          prior3_r.rows.stream[p-1] <= sb2_r.meta.perm[ANT_IDX_W'(32'(sb2_r.nstreams)-32'(p))];
         end
       end
       prod3_r <= '0;

@@ -200,7 +200,10 @@ module tb_rotate #(
   int   packet_count = 0;
   logic bank_base = 1'b0;
 
-  // Phase settings
+  // Phase settings; apriori_pick of 0 or 1 sets APRIORI of the packets added,
+  // and -1 draws it
+  int   apriori_pick = -1;
+  bit   first_prior_perr = 1'b0;
   int   prior_pct = 100;
   int   valid_pct = 100;
   int   ready_pct = 100;
@@ -259,7 +262,9 @@ module tb_rotate #(
   // N0 at zero, at the ends of its range and in between, and the noise terms
   // that ingest derives from it (specification, Packet settings)
   function automatic logic [N0_W-1:0] random_n0();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return '0;
       1: return N0_W'($urandom_range(64, 1));
       2: return N0_W'(1) << $urandom_range(31);
@@ -300,7 +305,7 @@ module tb_rotate #(
     packets[n].ctx              = ctx_der_t'({$urandom, $urandom, $urandom, $urandom});
     packets[n].ctx.cfg.nstreams = STREAMS_W'($urandom_range(N_ANT, 1));
     packets[n].ctx.cfg.kmode    = kmode_e'(kcode);
-    packets[n].ctx.cfg.apriori  = ($urandom_range(3) != 0);
+    packets[n].ctx.cfg.apriori  = (apriori_pick < 0) ? ($urandom_range(3) != 0) : 1'(apriori_pick);
     set_noise(packets[n].ctx, random_n0());
 
     // The four words above leave the constellations of streams 5 to 7 at zero
@@ -408,8 +413,7 @@ module tb_rotate #(
   // holds I bit n for n < q and Q bit n - q after (802.11), or I bit n at
   // 8j + 2n and Q bit n at 8j + 2n + 1 (38.211). Pair p works on row N - p,
   // which holds stream perm[N - p]. Ignored bytes and absent rows are zero.
-  function automatic void reference_priors(input int n, input meta_t meta,
-                                           input prior_beat_t beat,
+  function automatic void reference_priors(input int n, input meta_t meta, input prior_beat_t beat,
                                            output prior_row_t [ANT_MAX-1:0] rows,
                                            output llr_vec_t streams);
     int nstreams;
@@ -454,21 +458,21 @@ module tb_rotate #(
     longint v;
     int shift;
     bit at_bound;
-    at_bound    = 1'b0;
-    meta        = packet_meta[n][tone];
-    sb          = '0;
-    sb.bank     = packets[n].bank;
-    sb.tone     = TONE_W'(tone);
-    sb.symbol   = SYMBOL_W'(symbol);
-    sb.first    = first;
-    sb.last     = last;
-    sb.perr     = perr;
-    sb.nstreams = packets[n].ctx.cfg.nstreams;
-    sb.kmode    = packets[n].ctx.cfg.kmode;
-    sb.meta     = meta;
-    sb.apriori  = packets[n].ctx.cfg.apriori;
-    sb.llr_std  = packets[n].ctx.cfg.llr_std;
-    sb.pen_mant = sb.apriori ? PEN_MANT_W'(noise_mant(packets[n].ctx)) : '0;
+    at_bound     = 1'b0;
+    meta         = packet_meta[n][tone];
+    sb           = '0;
+    sb.bank      = packets[n].bank;
+    sb.tone      = TONE_W'(tone);
+    sb.symbol    = SYMBOL_W'(symbol);
+    sb.first     = first;
+    sb.last      = last;
+    sb.perr      = perr;
+    sb.nstreams  = packets[n].ctx.cfg.nstreams;
+    sb.kmode     = packets[n].ctx.cfg.kmode;
+    sb.meta      = meta;
+    sb.apriori   = packets[n].ctx.cfg.apriori;
+    sb.llr_std   = packets[n].ctx.cfg.llr_std;
+    sb.pen_mant  = sb.apriori ? PEN_MANT_W'(noise_mant(packets[n].ctx)) : '0;
     sb.pen_shift = PEN_SHIFT_W'(PEN_BASE - int'(packets[n].ctx.inv_exp) - 2 * int'(meta.e_t));
     for (int m = 0; m < N_ANT; m++) begin
       sb.row_qam[m] = packets[n].ctx.cfg.qam[meta.perm[m]];
@@ -545,7 +549,8 @@ module tb_rotate #(
         beat.bytes[j][b] = LLR_W'($urandom);
       end
     end
-    beat.perr = (index == 0) ? ($urandom_range(1) == 0) : ($urandom_range(7) == 0);
+    beat.perr = (index == 0) ?
+        (first_prior_perr || ($urandom_range(1) == 0)) : ($urandom_range(7) == 0);
     return beat;
   endfunction
 
@@ -553,12 +558,12 @@ module tb_rotate #(
     y_vec_t beat;
     longint target_re;
     longint target_im;
-    beat        = '0;
-    beat.tone   = TONE_W'(index % packets[n].tones);
-    beat.symbol = SYMBOL_W'(index / packets[n].tones);
-    beat.first  = (index == 0);
-    beat.last   = (index == packets[n].tones * packets[n].symbols - 1);
-    beat.perr   = ($urandom_range(15) == 0);
+    beat         = '0;
+    beat.tone    = TONE_W'(index % packets[n].tones);
+    beat.symbol  = SYMBOL_W'(index / packets[n].tones);
+    beat.first   = (index == 0);
+    beat.last    = (index == packets[n].tones * packets[n].symbols - 1);
+    beat.perr    = ($urandom_range(15) == 0);
     beat.apriori = packets[n].ctx.cfg.apriori;
     for (int r = 0; r < ANT_W; r++) begin
       if (data_mode == 3) begin
@@ -629,8 +634,8 @@ module tb_rotate #(
       index = ingest_index;
       n     = ingest_packet;
       check(p_ready == (admit && y.apriori), $sformatf(
-            "prior ready %0b with admission %0b of an APRIORI %0b vector", p_ready, admit,
-            y.apriori));
+            "prior ready %0b with admission %0b of an APRIORI %0b vector", p_ready, admit, y.apriori
+            ));
       if (y_valid && y.apriori && !p_valid && ready_expected == 1'b0) begin
         prior_waits <= prior_waits + 1;
       end
@@ -653,7 +658,11 @@ module tb_rotate #(
             apriori_admitted <= apriori_admitted + 1;
             check((prior_tag_packet == n) && (prior_tag_index == index), $sformatf(
                   "prior of packet %0d vector %0d taken with vector %0d of packet %0d",
-                  prior_tag_packet, prior_tag_index, index, n));
+                  prior_tag_packet,
+                  prior_tag_index,
+                  index,
+                  n
+                  ));
             if (p.perr && !y.perr) perr_from_prior <= perr_from_prior + 1;
             e.sb.perr = y.perr || p.perr;
           end
@@ -938,6 +947,18 @@ module tb_rotate #(
     end
     run_phase("priors behind y", 0);
     check(prior_waits > 0, "no vector waited for its prior");
+
+    // Ordinary packets between APRIORI ones: each passes the next packet's
+    // first prior, which waits with perr set
+    prior_pct = 100;
+    first_prior_perr = 1'b1;
+    for (int p = 0; p < 5; p++) begin
+      apriori_pick = (p % 2 == 0) ? 1 : 0;
+      add_packet($urandom_range(8, 2), $urandom_range(2, 1), $urandom_range(1));
+    end
+    run_phase("ordinary packets past a waiting prior", 0);
+    apriori_pick = -1;
+    first_prior_perr = 1'b0;
 
     // K=16 pacing at full input rate
     valid_pct = 100;
