@@ -50,36 +50,36 @@ module tb_ingest #(
   end
 
   // DUT
-  logic                    ctx_push;
-  ctx_t                    ctx_in;
-  logic    [          1:0] ctx_level;
-  logic                    h_tvalid;
-  logic                    h_tready;
-  logic    [      H_W-1:0] h_tdata;
-  logic    [H_TUSER_W-1:0] h_tuser;
-  logic                    h_tlast;
-  logic                    y_tvalid;
-  logic                    y_tready;
-  logic    [      Y_W-1:0] y_tdata;
-  logic    [Y_TUSER_W-1:0] y_tuser;
-  logic                    y_tlast;
-  logic                    qrd_valid;
-  logic                    qrd_ready;
-  qrd_in_t                 qrd;
-  logic                    yv_valid;
-  logic                    yv_ready;
-  y_vec_t                  yv;
-  logic                    prior_tvalid;
-  logic                    prior_tready;
-  logic    [      P_W-1:0] prior_tdata;
-  logic    [Y_TUSER_W-1:0] prior_tuser;
-  logic                    prior_tlast;
-  logic                    pv_valid;
-  logic                    pv_ready;
-  prior_beat_t             pv;
-  logic    [PROTO_ERR_W-1:0] ev_proto_err;
-  logic                    ev_ctx_taken;
-  logic                    busy;
+  logic                          ctx_push;
+  ctx_t                          ctx_in;
+  logic        [            1:0] ctx_level;
+  logic                          h_tvalid;
+  logic                          h_tready;
+  logic        [        H_W-1:0] h_tdata;
+  logic        [  H_TUSER_W-1:0] h_tuser;
+  logic                          h_tlast;
+  logic                          y_tvalid;
+  logic                          y_tready;
+  logic        [        Y_W-1:0] y_tdata;
+  logic        [  Y_TUSER_W-1:0] y_tuser;
+  logic                          y_tlast;
+  logic                          qrd_valid;
+  logic                          qrd_ready;
+  qrd_in_t                       qrd;
+  logic                          yv_valid;
+  logic                          yv_ready;
+  y_vec_t                        yv;
+  logic                          prior_tvalid;
+  logic                          prior_tready;
+  logic        [        P_W-1:0] prior_tdata;
+  logic        [  Y_TUSER_W-1:0] prior_tuser;
+  logic                          prior_tlast;
+  logic                          pv_valid;
+  logic                          pv_ready;
+  prior_beat_t                   pv;
+  logic        [PROTO_ERR_W-1:0] ev_proto_err;
+  logic                          ev_ctx_taken;
+  logic                          busy;
 
   ank_ingest #(
       .N_ANT  (DUT_ANT),
@@ -350,16 +350,15 @@ module tb_ingest #(
     endcase
   endfunction
 
-  function automatic ctx_t prior_ctx(input int tones, input int symbols,
-                                     input longint unsigned n0);
+  function automatic ctx_t prior_ctx(input int tones, input int symbols, input longint unsigned n0);
     ctx_t c;
     c = rand_ctx(tones, symbols, n0);
     c.apriori = 1'b1;
     return c;
   endfunction
 
-  cmat_t    no_channels         [];
-  norm_t    no_norms            [];
+  cmat_t no_channels[];
+  norm_t no_norms   [];
 
   // One packet on both streams with an optional framing fault on each. The
   // channels and expected matrices are drawn here unless given.
@@ -525,7 +524,7 @@ module tb_ingest #(
       extra.data = {AW{32'hBAD0_0BAD}};
       extra.user = {12'd3, 10'd5};
       extra.last = 1'b0;
-      extra.err  = 1'b0;
+      extra.err = 1'b0;
       extra.paired = 1'b0;
       y_beats.push_back(extra);
       extra.user = {12'd0, 10'd9};
@@ -554,12 +553,12 @@ module tb_ingest #(
         if ((p_fault == FR_MISSING) || (p_fault == FR_SURPLUS)) beat.last = 1'b0;
         if (p_fault == FR_INDEX_ALL) begin
           beat.user = beat.user ^ 22'h2B4B4B;
-          e.p.perr = 1'b1;
+          e.p.perr  = 1'b1;
           expected_errors++;
         end
         if ((p_fault == FR_INDEX) && (b == cut)) begin
           beat.user = beat.user ^ 22'h2B4B4B;
-          e.p.perr = 1'b1;
+          e.p.perr  = 1'b1;
         end
         beat.err = (beat.user != {12'(s), 10'(t)}) || (beat.last != (b == beats - 1));
         if ((p_fault == FR_EARLY) && (b > cut)) begin
@@ -613,9 +612,9 @@ module tb_ingest #(
   bit          p_hold = 1'b0;
 
   // Protocol errors of the beats taken in a clock are due in the next clock
-  int err_due = 0;
-  int clocks_with_two = 0;
-  int clocks_with_three = 0;
+  int          err_due = 0;
+  int          clocks_with_two = 0;
+  int          clocks_with_three = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -669,9 +668,13 @@ module tb_ingest #(
     end else begin
       h_tvalid <= h_hold || ((h_beats.size() != 0) && ($urandom_range(0, 99) >= h_gap_pct));
       y_tvalid <= y_hold || (y_on && (y_beats.size() != 0) && (!one_thread || !prior_turn) &&
-                             ($urandom_range(0, 99) >= y_gap_pct));
+                             ($urandom_range(
+          0, 99
+      ) >= y_gap_pct));
       prior_tvalid <= p_hold || (p_on && (p_beats.size() != 0) && (!one_thread || prior_turn) &&
-                                 ($urandom_range(0, 99) >= p_gap_pct));
+                                 ($urandom_range(
+          0, 99
+      ) >= p_gap_pct));
       if (qrd_period != 0) begin
         qrd_ready <= (qrd_phase % qrd_period) == 0;
         qrd_phase <= qrd_phase + 1;
@@ -829,14 +832,10 @@ module tb_ingest #(
         end else begin
           exp_p_t e;
           e = exp_p.pop_front();
-          check(pv == e.p, $sformatf(
-                "prior %0d of tone %0d symbol %0d: %p, expected %p",
-                p_seen,
-                e.tone,
-                e.symbol,
-                pv,
-                e.p
-                ));
+          check(
+              pv == e.p, $sformatf(
+              "prior %0d of tone %0d symbol %0d: %p, expected %p", p_seen, e.tone, e.symbol, pv, e.p
+              ));
           check((int'(yv.tone) == e.tone) && (int'(yv.symbol) == e.symbol), $sformatf(
                 "prior %0d of tone %0d symbol %0d taken with y of tone %0d symbol %0d",
                 p_seen,
@@ -890,7 +889,7 @@ module tb_ingest #(
 
   // Tests
   initial begin
-    qrd_ready = 1'b1;
+    qrd_ready  = 1'b1;
     sink_ready = 1'b1;
     void'($urandom(1));
     do_reset();
@@ -1044,9 +1043,9 @@ module tb_ingest #(
 
     // APRIORI packets between ordinary ones, the prior stream idle in between,
     // with gaps on every stream and a stalling rotator
-    h_gap_pct = 20;
-    y_gap_pct = 20;
-    p_gap_pct = 30;
+    h_gap_pct   = 20;
+    y_gap_pct   = 20;
+    p_gap_pct   = 30;
     y_stall_pct = 30;
     for (int p = 0; p < 12; p++) begin
       ctx_t c;
@@ -1080,9 +1079,9 @@ module tb_ingest #(
     check_errors("faults on both y and priors");
 
     // Missing prior tlast followed at once by the next APRIORI packet
-    h_gap_pct = 0;
-    y_gap_pct = 0;
-    p_gap_pct = 0;
+    h_gap_pct   = 0;
+    y_gap_pct   = 0;
+    p_gap_pct   = 0;
     y_stall_pct = 0;
     build_packet(prior_ctx(3, 2, rand_n0()), FR_CLEAN, FR_CLEAN, -1, no_channels, no_norms,
                  FR_MISSING);
@@ -1118,8 +1117,8 @@ module tb_ingest #(
       end
       wait_drained(10000, "one-thread source");
       check_errors("one-thread source");
-      y_gap_pct = 20;
-      p_gap_pct = 20;
+      y_gap_pct   = 20;
+      p_gap_pct   = 20;
       y_stall_pct = 20;
       for (int p = 0; p < 4; p++) begin
         build_packet(prior_ctx($urandom_range(1, 6), $urandom_range(1, 3), rand_n0()), FR_CLEAN,
@@ -1127,9 +1126,9 @@ module tb_ingest #(
       end
       wait_drained(10000, "one-thread source with gaps");
       check_errors("one-thread source with gaps");
-      one_thread = 1'b0;
-      y_gap_pct = 0;
-      p_gap_pct = 0;
+      one_thread  = 1'b0;
+      y_gap_pct   = 0;
+      p_gap_pct   = 0;
       y_stall_pct = 0;
       check(y_seen > y_mark, "one-thread source delivered vectors");
     end
@@ -1140,7 +1139,7 @@ module tb_ingest #(
       int y_mark;
       int q_mark;
       int y_left;
-      p_on = 1'b0;
+      p_on   = 1'b0;
       y_mark = y_seen;
       q_mark = qrd_seen;
       build_packet(prior_ctx(3, 2, rand_n0()), FR_CLEAN, FR_CLEAN, -1);

@@ -516,9 +516,10 @@ module `TB_REGS_NAME;
     expect_rd(A_CFG_MODE, 32'h0033_0313, "CFG_MODE with APRIORI");
     commit_expect(0, "second commit");
     check(last_ctx[FULL].apriori, "ctx apriori set");
-    check((last_ctx[FULL].nstreams == 3'd3) && (last_ctx[FULL].kmode == KMODE_8) &&
+    check(
+        (last_ctx[FULL].nstreams == 3'd3) && (last_ctx[FULL].kmode == KMODE_8) &&
           (last_ctx[FULL].llr_std == LLR_STD_38211) && (last_ctx[FULL].clip == 7'h33),
-          "APRIORI leaves the other fields");
+        "APRIORI leaves the other fields");
     commit_expect(2, "commit into a full queue");
     expect_rd(A_INT_STATUS, 32'h4, "COMMIT_REFUSED raised");
     expect_rd(A_CNT0 + 12'h1C, 32'h1, "CNT_REFUSED counts the refusal");
