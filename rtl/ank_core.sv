@@ -38,6 +38,13 @@ module ank_core
     input  logic [       Y_TUSER_W-1:0] i_y_tuser,
     input  logic                        i_y_tlast,
 
+    // Prior stream
+    input  logic                        i_prior_tvalid,
+    output logic                        o_prior_tready,
+    input  logic [o_tdata_w(N_ANT)-1:0] i_prior_tdata,
+    input  logic [       Y_TUSER_W-1:0] i_prior_tuser,
+    input  logic                        i_prior_tlast,
+
     // LLR stream
     output logic                        o_llr_tvalid,
     input  logic                        i_llr_tready,
@@ -95,6 +102,9 @@ module ank_core
   logic                                   yv_valid;
   logic                                   yv_ready;
   y_vec_t                                 yv;
+  logic                                   pv_valid;
+  logic                                   pv_ready;
+  prior_beat_t                            pv;
   logic                                   ingest_busy;
 
   // QRD to store
@@ -130,35 +140,44 @@ module ank_core
   // Detection chain, two real layers per antenna
   localparam int unsigned LAYERS = 2 * N_ANT;
 
-  logic      [       LAYERS:0] chain_valid;
-  logic      [       LAYERS:0] chain_half;
-  vec_sb_t   [       LAYERS:0] chain_sb;
-  list_t     [       LAYERS:0] chain_list;
+  logic       [       LAYERS:0] chain_valid;
+  logic       [       LAYERS:0] chain_half;
+  vec_sb_t    [       LAYERS:0] chain_sb;
+  list_t      [       LAYERS:0] chain_list;
   // Second stages of a pair issue no R read, so half of these stay unread
   /* verilator lint_off UNUSEDSIGNAL */
-  store_rd_t [     LAYERS-1:0] layer_r_rd;
+  store_rd_t  [     LAYERS-1:0] layer_r_rd;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Priors from the rotator, by row and by stream, and their delay lines. A
+  // build with fewer antennas has no stage for the upper entries.
+  prior_row_t [    ANT_MAX-1:0] prior_rows;
+  llr_vec_t                     prior_streams;
+  /* verilator lint_off UNUSEDSIGNAL */
+  prior_dim_t [ LAYERS_MAX-1:0] prior_stage;
+  /* verilator lint_on UNUSEDSIGNAL */
+  llr_vec_t                     prior_llr;
+
   // Back end
-  logic                        llr_valid;
-  llr_vec_t                    llr;
-  llr_sb_t                     llr_sb;
-  logic                        credit_return;
-  logic                        out_empty;
+  logic                         llr_valid;
+  llr_vec_t                     llr;
+  llr_sb_t                      llr_sb;
+  logic                         credit_return;
+  logic                         out_empty;
 
   // Events
-  events_t                     events;
-  logic      [PROTO_ERR_W-1:0] ev_proto_err;
-  logic                        ev_ctx_taken;
-  logic                        ev_rank_def;
-  logic                        ev_zsat;
-  logic                        ev_ped_sat;
-  logic                        ev_llr_clip;
-  logic                        ev_vector_out;
-  logic                        ev_packet_done;
-  logic                        ev_stall;
-  logic                        idle;
-  logic                        drained;
+  events_t                      events;
+  logic       [PROTO_ERR_W-1:0] ev_proto_err;
+  logic                         ev_ctx_taken;
+  logic                         ev_rank_def;
+  logic                         ev_zsat;
+  logic                         ev_ped_sat;
+  logic                         ev_llr_clip;
+  logic                         ev_vector_out;
+  logic                         ev_packet_done;
+  logic                         ev_stall;
+  logic                         idle;
+  logic                         drained;
 
   ank_regs #(
       .N_ANT  (N_ANT),
@@ -197,7 +216,8 @@ module ank_core
   assign o_soft_rst    = soft_rst;
 
   ank_ingest #(
-      .N_ANT(N_ANT)
+      .N_ANT  (N_ANT),
+      .QAM_MAX(QAM_MAX)
   ) u_ingest (
       .i_clk         (i_clk),
       .i_rst_n       (dp_rst_n),
@@ -214,12 +234,20 @@ module ank_core
       .i_y_tdata     (i_y_tdata),
       .i_y_tuser     (i_y_tuser),
       .i_y_tlast     (i_y_tlast),
+      .i_prior_tvalid(i_prior_tvalid),
+      .o_prior_tready(o_prior_tready),
+      .i_prior_tdata (i_prior_tdata),
+      .i_prior_tuser (i_prior_tuser),
+      .i_prior_tlast (i_prior_tlast),
       .o_qrd_valid   (qrd_in_valid),
       .i_qrd_ready   (qrd_in_ready),
       .o_qrd         (qrd_in),
       .o_y_valid     (yv_valid),
       .i_y_ready     (yv_ready),
       .o_y           (yv),
+      .o_p_valid     (pv_valid),
+      .i_p_ready     (pv_ready),
+      .o_p           (pv),
       .o_ev_proto_err(ev_proto_err),
       .o_ev_ctx_taken(ev_ctx_taken),
       .o_busy        (ingest_busy)
@@ -288,6 +316,9 @@ module ank_core
       .i_y_valid      (yv_valid),
       .o_y_ready      (yv_ready),
       .i_y            (yv),
+      .i_p_valid      (pv_valid),
+      .o_p_ready      (pv_ready),
+      .i_p            (pv),
       .i_bank_state   (bank_state),
       .i_bank_ctx     (bank_ctx),
       .o_take         (take),
@@ -299,11 +330,27 @@ module ank_core
       .o_valid        (chain_valid[0]),
       .o_half         (chain_half[0]),
       .o_sb           (chain_sb[0]),
+      .o_prior_rows   (prior_rows),
+      .o_prior_streams(prior_streams),
       .o_ev_zsat      (ev_zsat),
       .o_drained      (drained)
   );
 
   assign chain_list[0] = '0;
+
+  // Priors wait for their stages and the LLR unit at fixed offsets
+  ank_prior_line #(
+      .N_ANT  (N_ANT),
+      .QAM_MAX(QAM_MAX),
+      .KMAX   (KMAX)
+  ) u_prior_line (
+      .i_clk    (i_clk),
+      .i_rst_n  (dp_rst_n),
+      .i_rows   (prior_rows),
+      .i_streams(prior_streams),
+      .o_stage  (prior_stage),
+      .o_llr    (prior_llr)
+  );
 
   // Real layers; the first stage of each pair reads its R slice
   for (genvar s = 0; s < LAYERS; s++) begin : g_layer
@@ -319,6 +366,7 @@ module ank_core
         .i_half   (chain_half[s]),
         .i_sb     (chain_sb[s]),
         .i_list   (chain_list[s]),
+        .i_prior  (prior_stage[s]),
         .o_r_rd   (layer_r_rd[s]),
         .i_r_rdata(r_rdata[s/2]),
         .o_valid  (chain_valid[s+1]),
@@ -347,6 +395,7 @@ module ank_core
       .i_half    (chain_half[LAYERS]),
       .i_sb      (chain_sb[LAYERS]),
       .i_list    (chain_list[LAYERS]),
+      .i_prior   (prior_llr),
       .i_bank_ctx(bank_ctx),
       .o_valid   (llr_valid),
       .o_llr     (llr),

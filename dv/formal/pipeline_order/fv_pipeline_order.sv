@@ -9,9 +9,11 @@ module fv_pipeline_order
     parameter int unsigned N_ANT        = 2,
     parameter int unsigned QAM_MAX      = 1,
     parameter int unsigned KMAX         = 16,
-    // Valid, half and K mode against the admission, and the tags link by link
+    // Valid, half and K mode against the admission, the tags link by link, and
+    // the priors through their FIFO and the join
     parameter bit          ORDER_CHECKS = 1'b1,
-    parameter bit          TAG_CHECKS   = 1'b1
+    parameter bit          TAG_CHECKS   = 1'b1,
+    parameter bit          PRIOR_CHECKS = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,9 +23,15 @@ module fv_pipeline_order
     input logic [Y_TUSER_W-1:0] i_y_tuser,
     input logic                 i_y_tlast,
 
+    input logic                 i_prior_tvalid,
+    input logic [O_TDATA_W-1:0] i_prior_tdata,
+    input logic [Y_TUSER_W-1:0] i_prior_tuser,
+    input logic                 i_prior_tlast,
+
     input logic                i_size_push,
     input logic [  TONE_W-1:0] i_tones_m1,
     input logic [SYMBOL_W-1:0] i_symbols_m1,
+    input logic                i_apriori,
 
     input bank_state_e [        1:0]              i_bank_state,
     input ctx_der_t    [        1:0]              i_bank_ctx,
@@ -56,8 +64,12 @@ module fv_pipeline_order
   end
 
   // Committed settings never hold the unused K code, and sizes are pushed
-  // only with room, as the H side does
+  // only with room in both queues, as the H side does
   logic size_room;
+  logic y_size_room;
+  logic p_size_room;
+
+  assign size_room = y_size_room && p_size_room;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
@@ -89,7 +101,8 @@ module fv_pipeline_order
       .i_size_push (i_size_push),
       .i_tones_m1  (i_tones_m1),
       .i_symbols_m1(i_symbols_m1),
-      .o_size_room (size_room),
+      .i_apriori   (i_apriori),
+      .o_size_room (y_size_room),
       .o_y_valid   (yv_valid),
       .i_y_ready   (yv_ready),
       .o_y         (yv),
@@ -97,18 +110,51 @@ module fv_pipeline_order
       .o_busy      (y_busy)
   );
 
+  // Prior intake
+  logic        prior_tready;
+  logic        pv_valid;
+  logic        pv_ready;
+  prior_beat_t pv;
+  logic        prior_proto_err;
+  logic        prior_busy;
+
+  ank_ingest_p #(
+      .N_ANT  (N_ANT),
+      .QAM_MAX(QAM_MAX)
+  ) u_ingest_p (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_prior_tvalid(i_prior_tvalid),
+      .o_prior_tready(prior_tready),
+      .i_prior_tdata (i_prior_tdata),
+      .i_prior_tuser (i_prior_tuser),
+      .i_prior_tlast (i_prior_tlast),
+      .i_size_push   (i_size_push),
+      .i_tones_m1    (i_tones_m1),
+      .i_symbols_m1  (i_symbols_m1),
+      .i_apriori     (i_apriori),
+      .o_size_room   (p_size_room),
+      .o_p_valid     (pv_valid),
+      .i_p_ready     (pv_ready),
+      .o_p           (pv),
+      .o_proto_err   (prior_proto_err),
+      .o_busy        (prior_busy)
+  );
+
   // Rotator and detection chain
-  logic                   take;
-  logic                   take_bank;
-  store_rd_t              qh_rd;
-  logic                   ev_zsat;
-  logic                   drained;
-  logic      [  LAYERS:0] chain_valid;
-  logic      [  LAYERS:0] chain_half;
-  vec_sb_t   [  LAYERS:0] chain_sb;
-  list_t     [  LAYERS:0] chain_list;
-  list_t     [  LAYERS:0] free_list;
-  store_rd_t [LAYERS-1:0] layer_r_rd;
+  logic                     take;
+  logic                     take_bank;
+  store_rd_t                qh_rd;
+  logic                     ev_zsat;
+  logic                     drained;
+  logic       [   LAYERS:0] chain_valid;
+  logic       [   LAYERS:0] chain_half;
+  vec_sb_t    [   LAYERS:0] chain_sb;
+  list_t      [   LAYERS:0] chain_list;
+  list_t      [   LAYERS:0] free_list;
+  store_rd_t  [ LAYERS-1:0] layer_r_rd;
+  prior_row_t [ANT_MAX-1:0] prior_rows;
+  llr_vec_t                 prior_streams;
 
   ank_rotate #(
       .N_ANT  (N_ANT),
@@ -120,6 +166,9 @@ module fv_pipeline_order
       .i_y_valid      (yv_valid),
       .o_y_ready      (yv_ready),
       .i_y            (yv),
+      .i_p_valid      (pv_valid),
+      .o_p_ready      (pv_ready),
+      .i_p            (pv),
       .i_bank_state   (i_bank_state),
       .i_bank_ctx     (i_bank_ctx),
       .o_take         (take),
@@ -131,6 +180,8 @@ module fv_pipeline_order
       .o_valid        (chain_valid[0]),
       .o_half         (chain_half[0]),
       .o_sb           (chain_sb[0]),
+      .o_prior_rows   (prior_rows),
+      .o_prior_streams(prior_streams),
       .o_ev_zsat      (ev_zsat),
       .o_drained      (drained)
   );
@@ -250,7 +301,7 @@ module fv_pipeline_order
     admit_tag.tone   = yv.tone;
     admit_tag.symbol = yv.symbol;
     admit_tag.last   = yv.last;
-    admit_tag.perr   = yv.perr;
+    admit_tag.perr   = yv.perr || (yv.apriori && pv.perr);
   end
 
   assign admit_k16 = kmode_limit(i_bank_ctx[packet_bank_r].cfg.kmode, KMAX) == KMODE_16;
@@ -396,6 +447,67 @@ module fv_pipeline_order
   always_comb begin
     if (TAG_CHECKS && started_r && i_rst_n && llr_in_last_r[LLR_LAT-1]) begin
       assert (out_tag(llr_sb) == llr_in_tag_r[LLR_LAT-1]);
+    end
+  end
+
+  // Priors framed and waiting in the prior FIFO, in a shadow of its two
+  // entries. The FIFO offers the framed priors in order with their fault
+  // flags, a vector of an APRIORI packet is admitted with the prior at the
+  // head and a prior is taken with no other vector.
+  typedef struct packed {
+    logic [TONE_W-1:0]   tone;
+    logic [SYMBOL_W-1:0] symbol;
+    logic                fault;
+  } place_t;
+
+  logic prior_framed;
+  logic prior_taken;
+  place_t prior_place;
+  place_t slot0_r;
+  place_t slot1_r;
+  logic [1:0] slots_r;
+
+  assign prior_framed = u_ingest_p.fifo_push;
+  assign prior_taken  = pv_valid && pv_ready;
+
+  always_comb begin
+    prior_place        = '0;
+    prior_place.tone   = u_ingest_p.frame_tone;
+    prior_place.symbol = u_ingest_p.frame_symbol;
+    prior_place.fault  = u_ingest_p.fifo_in.perr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slots_r <= '0;
+    end else begin
+      slots_r <= slots_r + 2'(prior_framed) - 2'(prior_taken);
+    end
+    if (prior_taken) begin
+      slot0_r <= slot1_r;
+    end
+    if (prior_framed) begin
+      if ((slots_r == 2'd0) || ((slots_r == 2'd1) && prior_taken)) begin
+        slot0_r <= prior_place;
+      end else begin
+        slot1_r <= prior_place;
+      end
+    end
+  end
+
+  always_comb begin
+    if (PRIOR_CHECKS && started_r && i_rst_n) begin
+      assert (slots_r <= 2'd2);
+      assert (pv_valid == (slots_r != 2'd0));
+      if (pv_valid) begin
+        assert (pv.perr == slot0_r.fault);
+      end
+      if (prior_taken) begin
+        assert (admit && yv.apriori);
+      end
+      if (admit && yv.apriori) begin
+        assert (prior_taken);
+      end
     end
   end
 

@@ -1,12 +1,19 @@
 # Vector order from the y input through the LLR unit, at two antennas, 16-QAM
 # and K up to 16 (the smallest build with K=16 halves). Admission is free: y
-# valid, bank states, credit returns and resets are free inputs, and the
-# contexts hold any legal K mode.
+# valid, the prior stream, the APRIORI bit of each packet, bank states, credit
+# returns and resets are free inputs, and the contexts hold any legal K mode.
 # The order task proves valid, half and K mode at every chain position and
 # the LLR unit's output against the admission, unbounded. The tags task
-# proves the tags link by link by k-induction of depth 22, which is
-# unbounded too: the longest link is a layer stage of 20 clocks, and every
-# register on a link is filled from the link's input within that window.
+# proves the tags link by link by k-induction of depth 25, which is
+# unbounded too: the longest link is a layer stage of layer_lat(16) clocks,
+# 23 with the sorting network, and every register on a link is filled from
+# the link's input within that window.
+# The prior task proves, unbounded, that the prior FIFO offers the framed
+# priors once and in order with their fault flags, that a vector of an
+# APRIORI packet is admitted with the prior at the FIFO head and that a prior
+# is taken with no other vector. That the head's place is the vector's own
+# is checked in simulation only (pipeline_order_sva.sv), because the proof of
+# that relation between the two framers stayed undecided after 15 minutes.
 # The arithmetic is cut. The metric units, the sorter's merge nodes and the
 # LLR minimum and scaling units are black boxes turned into free values, the
 # rotator's z and saturation flag are free, and every layer stage and the LLR
@@ -18,19 +25,23 @@
 [tasks]
 order
 tags
+prior
 
 [options]
 order: mode prove
 tags: mode prove
-tags: depth 22
+tags: depth 25
+prior: mode prove
 
 [engines]
 order: abc pdr
 tags: smtbmc yices
+prior: abc pdr
 
 [script]
-order: read_slang --unroll-limit=100000 -D SYNTHESIS -G TAG_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
-tags: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+order: read_slang --unroll-limit=100000 -D SYNTHESIS -G TAG_CHECKS=0 -G PRIOR_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+tags: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G PRIOR_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+prior: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G TAG_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
 hierarchy -top fv_pipeline_order
 cutpoint -blackbox
 cutpoint w:u_rotate.z_nxt w:u_rotate.zsat_nxt
@@ -45,6 +56,7 @@ rtl/ank_pkg.sv
 rtl/ank_order_table.sv
 rtl/ank_frame.sv
 rtl/ank_ingest_y.sv
+rtl/ank_ingest_p.sv
 rtl/ank_rotate.sv
 rtl/ank_mcu_scale.sv
 rtl/ank_mcu_region.sv

@@ -8,10 +8,17 @@ module pipeline_order_sva
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic           i_admit,
-    input logic           i_take_bank,
-    input y_vec_t         i_admit_y,
-    input ctx_der_t [1:0] i_bank_ctx,
+    input logic   i_admit,
+    input logic   i_take_bank,
+    input y_vec_t i_admit_y,
+    input logic   i_admit_prior_perr,
+
+    input logic                    i_prior_framed,
+    input logic     [  TONE_W-1:0] i_prior_tone,
+    input logic     [SYMBOL_W-1:0] i_prior_symbol,
+    input logic                    i_prior_fault,
+    input logic                    i_prior_taken,
+    input ctx_der_t [         1:0] i_bank_ctx,
 
     input logic    [2*N_ANT:0] i_chain_valid,
     input logic    [2*N_ANT:0] i_chain_half,
@@ -90,7 +97,7 @@ module pipeline_order_sva
     admit_tag.tone   = i_admit_y.tone;
     admit_tag.symbol = i_admit_y.symbol;
     admit_tag.last   = i_admit_y.last;
-    admit_tag.perr   = i_admit_y.perr;
+    admit_tag.perr   = i_admit_y.perr || (i_admit_y.apriori && i_admit_prior_perr);
   end
 
   always_ff @(posedge i_clk) begin
@@ -201,5 +208,63 @@ module pipeline_order_sva
   a_port_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid |-> head_match)
   else $error("pipeline_order: port beat is not the oldest vector admitted");
+
+  // Priors framed and waiting in ingest's FIFO, by place. A vector of an
+  // APRIORI packet is admitted with the prior framed for its own place, and
+  // the prior's fault flag reaches the rotator with it.
+  localparam int unsigned PRIOR_SLOTS = 2;
+
+  typedef struct packed {
+    logic [TONE_W-1:0]   tone;
+    logic [SYMBOL_W-1:0] symbol;
+    logic                fault;
+  } place_t;
+
+  place_t      prior_slot_r  [PRIOR_SLOTS];
+  int unsigned prior_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prior_count_r <= 0;
+    end else begin
+      if (i_prior_taken) begin
+        for (int k = 0; k < PRIOR_SLOTS - 1; k++) begin
+          prior_slot_r[k] <= prior_slot_r[k+1];
+        end
+      end
+      if (i_prior_framed) begin
+        prior_slot_r[prior_count_r-int'(i_prior_taken)] <= '{
+            tone: i_prior_tone,
+            symbol: i_prior_symbol,
+            fault: i_prior_fault
+        };
+      end
+      prior_count_r <= prior_count_r + int'(i_prior_framed) - int'(i_prior_taken);
+    end
+  end
+
+  a_prior_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (prior_count_r <= PRIOR_SLOTS) && (i_prior_taken -> (prior_count_r != 0)))
+  else $error("pipeline_order: prior taken with none framed, or framed beyond the FIFO");
+
+  a_prior_with_its_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_admit && i_admit_y.apriori |-> i_prior_taken &&
+      (prior_slot_r[0].tone == i_admit_y.tone) && (prior_slot_r[0].symbol == i_admit_y.symbol) &&
+      (prior_slot_r[0].fault == i_admit_prior_perr))
+  else
+    $error(
+        "pipeline_order: vector of tone %0d symbol %0d admitted with the prior of %0d %0d",
+        i_admit_y.tone,
+        i_admit_y.symbol,
+        prior_slot_r[0].tone,
+        prior_slot_r[0].symbol
+    );
+
+  a_prior_only_with_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_prior_taken |-> i_admit && i_admit_y.apriori)
+  else $error("pipeline_order: prior taken without a vector of an APRIORI packet");
 
 endmodule
