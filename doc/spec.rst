@@ -670,6 +670,16 @@ protocol error. Neither stream's ready depends on the other, and a fault on
 one never shifts the other. The rotator admits a vector of an APRIORI packet
 only when the heads of both FIFOs hold it.
 
+The prior FIFO holds two beats and the prior stream's ready is its room, so
+priors at full rate enter one a clock whatever y does. y keeps its one output
+register, which takes a beat when it is empty or when its vector is admitted
+in the same clock, as before. For an APRIORI packet that admission waits for
+the prior at the FIFO head. A source with one thread that offers a y beat, waits
+for it to be taken and then offers the same vector's prior beat never blocks,
+because each side takes its beat while the other's is still missing. A
+vector of a packet without APRIORI never waits for a prior, even when
+priors of a later packet are already in the FIFO.
+
 Pipeline and flow control
 -------------------------
 
@@ -758,11 +768,20 @@ which counted place, is left to the rules of the Framing section.
 pipeline_order runs at two antennas, 16-QAM and ``KMAX`` of 16, the smallest
 size that has the halves mode, and is unbounded. It proves valid, half and K
 mode at every point against the admission itself, by property-directed
-reachability. It proves the tags link by link, by k-induction of depth 22: the
+reachability. It proves the tags link by link, by k-induction of depth 25: the
 rotator output against the admission, each layer stage output against its own
-input 20 clocks before and the LLR unit output against the last half that
-entered it. Every register on a link is filled from the link's input within 20
-clocks, so that depth closes the induction. We cut the arithmetic. The metric units (``ank_mcu_u``, ``ank_mcu_scale``,
+input ``layer_lat(16)`` clocks before (23) and the LLR unit output against the
+last half that entered it. Every register on a link is filled from the link's
+input within 23 clocks, so that depth closes the induction. The padding flag
+at the rotator output includes the fault flag of the prior taken with a vector
+of an APRIORI packet. The harness also frames the prior stream, with the
+APRIORI bit of each packet free, and proves by property-directed reachability
+that the prior FIFO offers the framed priors once and in order with their
+fault flags, that a vector of an APRIORI packet is admitted with the prior at
+the FIFO head and that no prior is taken with any other vector. That the
+head's prior was framed for the vector's own tone and symbol is checked by a
+concurrent assertion in the top-level testbenches and by the ingest unit
+bench, not by the proof. We cut the arithmetic. The metric units (``ank_mcu_u``, ``ank_mcu_scale``,
 ``ank_mcu_region``, ``ank_mcu_order``, ``ank_mcu_branch``), the merge nodes of
 the sorter (``ank_merge``), the LLR minimum and scaling units
 (``ank_llr_min``, ``ank_llr_scale``) and the rotator's z and saturation flag
