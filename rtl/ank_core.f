@@ -11,6 +11,7 @@ rtl/ank_noise_derive.sv
 rtl/ank_frame.sv
 rtl/ank_ingest_h.sv
 rtl/ank_ingest_y.sv
+rtl/ank_ingest_p.sv
 rtl/ank_ingest.sv
 rtl/ank_cordic_vec.sv
 rtl/ank_cordic_rot.sv
@@ -22,6 +23,7 @@ rtl/ank_qrd_last.sv
 rtl/ank_qrd.sv
 rtl/ank_rstore.sv
 rtl/ank_rotate.sv
+rtl/ank_prior_line.sv
 rtl/ank_mcu_scale.sv
 rtl/ank_mcu_region.sv
 rtl/ank_mcu_order.sv
