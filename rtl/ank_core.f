@@ -27,6 +27,7 @@ rtl/ank_mcu_region.sv
 rtl/ank_mcu_order.sv
 rtl/ank_mcu_branch.sv
 rtl/ank_mcu_u.sv
+rtl/ank_mcu_prior.sv
 rtl/ank_mcu.sv
 rtl/ank_merge.sv
 rtl/ank_sort_halves.sv

@@ -4,8 +4,10 @@
 // its order table row, and each branch gets its PED. We take the region of a
 // path from |u| against the per-vector thresholds k|R|, read the row of that
 // region and fold in sign(u) * sign(R), so the distance of a branch depends
-// only on |u|, |R| and the table entry. The root stage expands one parent into
-// one branch per lane, and stages past the stream count pass the list through.
+// only on |u|, |R| and the table entry. Each branch adds the penalty of its
+// level from the stage's prior table, so the branches of a path leave in
+// distance order but not always in PED order. The root stage expands one parent
+// into one branch per lane, and stages past the stream count pass the list through.
 module ank_mcu
   import ank_pkg::*;
 #(
@@ -14,18 +16,19 @@ module ank_mcu
     parameter int unsigned QAM_MAX = 3,
     parameter int unsigned KMAX    = 16
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_valid,
-    input  logic                  i_half,
-    input  vec_sb_t               i_sb,
-    input  list_t                 i_list,
-    input  r_slice_t              i_r_rdata,
-    output logic                  o_valid,
-    output logic                  o_half,
-    output vec_sb_t               o_sb,
-    output list_t                 o_list,
-    output lane_exp_t [LANES-1:0] o_exp
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_valid,
+    input  logic                   i_half,
+    input  vec_sb_t                i_sb,
+    input  list_t                  i_list,
+    input  prior_dim_t             i_prior,
+    input  r_slice_t               i_r_rdata,
+    output logic                   o_valid,
+    output logic                   o_half,
+    output vec_sb_t                o_sb,
+    output list_t                  o_list,
+    output lane_exp_t  [LANES-1:0] o_exp
 );
 
   localparam int unsigned PAIR = (STAGE + 1) / 2;
@@ -43,6 +46,7 @@ module ank_mcu
   // Up to four antennas the stream count needs three bits and the row two
   localparam int unsigned COUNT_W = (N_ANT > 4) ? STREAMS_W : 3;
   localparam int unsigned ROW_W = (N_ANT > 4) ? ANT_IDX_W : 2;
+  localparam int unsigned PENALTY_W = PED_W + 2;
 
   if (STAGE < 1 || STAGE > 2 * N_ANT || N_ANT > ANT_MAX || QAM_MAX < 1 || QAM_MAX > 3 ||
       !(KMAX inside {4, 8, 16})) begin : g_bad_config
@@ -315,6 +319,22 @@ module ank_mcu
     end
   end
 
+  // Penalty of every level, ready with the parent PEDs of clock 5
+  logic [LEVELS-1:0][PENALTY_W-1:0] penalty;
+
+  ank_mcu_prior #(
+      .QAM_MAX(QAM_MAX)
+  ) u_prior (
+      .i_clk      (i_clk),
+      .i_prior    (i_prior),
+      .i_use      (sb_in.apriori && !pass),
+      .i_qam      (sb_in.row_qam[row]),
+      .i_llr_std  (sb_in.llr_std),
+      .i_pen_mant (sb_in.pen_mant),
+      .i_pen_shift(sb_in.pen_shift),
+      .o_penalty  (penalty)
+  );
+
   // Branch order, distances and PEDs
   always_ff @(posedge i_clk) begin
     qam_r4 <= qam_r[3];
@@ -361,7 +381,8 @@ module ank_mcu
             .i_mag       (mag[b]),
             .i_far       (far[b]),
             .i_idx       (pass_r[4] ? '0 : idx[b]),
-            .i_parent_ped(ROOT ? '0 : list_r[6][l].ped),
+            .i_parent_ped(ROOT ? '0 : list_r[5][l].ped),
+            .i_penalty   (penalty),
             .o_valid     (branch_valid),
             .o_ped       (ped),
             .o_idx       (sym)
@@ -438,16 +459,42 @@ module ank_mcu
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> qam_ok)
   else $error("constellation above the build's largest");
 
-  // Valid branches first and in ascending PED
+  // Penalty conversion of the packet and tone: nm is normalized, and only a
+  // packet with priors has one
+  localparam int PEN_SHIFT_MIN = -56;
+  localparam int PEN_SHIFT_MAX = 41;
+
+  logic pen_mant_ok;
+  logic pen_shift_ok;
+
+  assign pen_mant_ok = (i_sb.pen_mant == '0) || (i_sb.apriori && i_sb.pen_mant[PEN_MANT_W-1]);
+  assign pen_shift_ok = (int'(i_sb.pen_shift) >= PEN_SHIFT_MIN) &&
+      (int'(i_sb.pen_shift) <= PEN_SHIFT_MAX);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> pen_mant_ok)
+  else $error("noise mantissa of the penalties not normalized, or set without priors");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> pen_shift_ok)
+  else $error("penalty shift out of range");
+
+  // Without penalties every path's branches leave in ascending PED
+  logic no_penalty_r6;
+  logic no_penalty_r7;
+
+  always_ff @(posedge i_clk) begin
+    no_penalty_r6 <= penalty == '0;
+    no_penalty_r7 <= no_penalty_r6;
+  end
+
+  // Valid branches first, and in ascending PED when the table is zero
   for (genvar l = 0; l < LANES; l++) begin : g_check
     for (genvar b = 1; b < B_MAX; b++) begin : g_slot
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
                        o_valid && o_exp[l].cand[b].valid |-> o_exp[l].cand[b-1].valid)
       else $error("lane %0d branch %0d valid after an invalid one", l, b);
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       o_valid && o_exp[l].cand[b].valid |->
+                       o_valid && no_penalty_r7 && o_exp[l].cand[b].valid |->
                        o_exp[l].cand[b-1].ped <= o_exp[l].cand[b].ped)
-      else $error("lane %0d branch %0d out of PED order", l, b);
+      else $error("lane %0d branch %0d out of PED order with no penalty", l, b);
     end
   end
 `endif

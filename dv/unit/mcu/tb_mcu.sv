@@ -13,17 +13,13 @@ module tb_mcu #(
   localparam int LEVELS_MAX = 2 << QAM_MAX;
   localparam int LATENCY = 7;
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam longint PED_LIMIT = (64'd1 << PED_W) - 1;
   // Off-diagonal entries of R drawn at full range would take the seven-term
   // u of eight antennas past U_W, which the QRD's row norm rules out, so they
   // keep within one bit less there
   localparam int OFF_W = (N_ANT > 4) ? IQ_W - 1 : IQ_W;
   localparam longint OFF_MAX = (64'd1 << (OFF_W - 1)) - 1;
-
-  // Branch counts per rank, typed in from the specification
-  localparam int COUNT_K4[LANES] = '{3, 3, 2, 2, 0, 0, 0, 0};
-  localparam int COUNT_K8[LANES] = '{6, 6, 4, 4, 3, 3, 2, 2};
-  localparam int COUNT_K16_HI[LANES] = '{3, 3, 2, 2, 2, 2, 1, 1};
+  localparam int PEN_SHIFT_MIN = -56;
+  localparam int PEN_SHIFT_MAX = 41;
 
   typedef struct {
     longint                due;
@@ -45,6 +41,7 @@ module tb_mcu #(
   logic                    in_half = 1'b0;
   vec_sb_t                 in_sb = '0;
   list_t                   in_list = '0;
+  prior_dim_t              in_prior = '0;
   r_slice_t                r_rdata = '0;
   logic                    dut_valid          [DUT_COUNT];
   logic                    out_valid          [DUT_COUNT];
@@ -87,6 +84,7 @@ module tb_mcu #(
         .i_half   (in_half),
         .i_sb     (in_sb),
         .i_list   (in_list),
+        .i_prior  (in_prior),
         .i_r_rdata(r_rdata),
         .o_valid  (out_valid[d]),
         .o_half   (out_half[d]),
@@ -114,169 +112,7 @@ module tb_mcu #(
       .o_ok (prop_ok)
   );
 
-  // Reference arithmetic
-  function automatic int levels_of(qam_e qam);
-    return 2 << int'(qam);
-  endfunction
-
-  function automatic longint level_of(int idx, int levels);
-    return longint'(2 * idx - (levels - 1));
-  endfunction
-
-  function automatic longint abs64(longint value);
-    return (value < 0) ? -value : value;
-  endfunction
-
-  // True when level a goes before level b for this u and R
-  function automatic bit goes_first(longint u, longint r, longint a, longint b);
-    bit sign_neg;
-    longint dist_a;
-    longint dist_b;
-    sign_neg = (u < 0) != (r < 0);
-    if (r == 0) begin
-      // Spec rule for R = 0: the order of the top region, signed by sign(u)
-      return sign_neg ? (a < b) : (a > b);
-    end
-    dist_a = abs64(u - r * a);
-    dist_b = abs64(u - r * b);
-    if (dist_a != dist_b) return dist_a < dist_b;
-    if (abs64(a) != abs64(b)) return abs64(a) > abs64(b);
-    return (a < 0) == sign_neg;
-  endfunction
-
-  // Level indices of the row in ascending distance
-  function automatic void sort_levels(longint u, longint r, int levels, output int order[PAM_MAX]);
-    for (int n = 0; n < PAM_MAX; n++) order[n] = n;
-    for (int n = 1; n < levels; n++) begin
-      int pick;
-      int pos;
-      pick = order[n];
-      pos  = n;
-      while (pos > 0 && goes_first(
-          u, r, level_of(pick, levels), level_of(order[pos-1], levels)
-      )) begin
-        order[pos] = order[pos-1];
-        pos--;
-      end
-      order[pos] = pick;
-    end
-  endfunction
-
-  function automatic longint ped_of(longint parent, longint u, longint r, longint level);
-    longint e;
-    longint sum;
-    e   = u - r * level;
-    sum = parent + ((e * e) >>> PED_SHIFT);
-    return (sum > PED_LIMIT) ? PED_LIMIT : sum;
-  endfunction
-
-  function automatic int count_of(kmode_e kmode, logic half, int lane);
-    case (kmode)
-      KMODE_4: return COUNT_K4[lane];
-      KMODE_8: return COUNT_K8[lane];
-      default: return half ? COUNT_K16_HI[lane] : COUNT_K8[lane];
-    endcase
-  endfunction
-
-  // Expected outputs of one stage
-  function automatic void model_stage(input int stage, input logic half, input vec_sb_t sb,
-                                      input list_t list, input r_slice_t slice,
-                                      output vec_sb_t sb_out, output list_t list_out,
-                                      output lane_exp_t [LANES-1:0] exp_out);
-    int pair;
-    bit first;
-    int row;
-    int levels;
-    int k_value;
-    longint r;
-    int order[PAM_MAX];
-
-    pair     = (stage + 1) / 2;
-    first    = (stage % 2) == 1;
-    sb_out   = sb;
-    list_out = list;
-    exp_out  = '0;
-
-    if (pair > int'(sb.nstreams)) begin
-      for (int l = 0; l < LANES; l++) begin
-        list_out[l].u_pend        = '0;
-        exp_out[l].cand[0].valid  = list[l].valid;
-        exp_out[l].cand[0].ped    = list[l].ped;
-        exp_out[l].cand[0].parent = 4'(8 * int'(half) + l);
-        exp_out[l].cand[0].branch = '0;
-        exp_out[l].sym[0]         = '0;
-      end
-      return;
-    end
-
-    row     = int'(sb.nstreams) - pair;
-    levels  = levels_of(sb.row_qam[row]);
-    k_value = 4 << int'(sb.kmode);
-    r       = first ? longint'($signed(slice.rmm)) : longint'($signed(sb.rmm));
-    if (first) sb_out.rmm = slice.rmm;
-
-    for (int l = 0; l < LANES; l++) begin
-      longint u;
-      longint u_im;
-
-      if (first) begin
-        u    = longint'(sb.z[row].re);
-        u_im = longint'(sb.z[row].im);
-        for (int k = 1; k < pair; k++) begin
-          int lk;
-          longint s_i;
-          longint s_q;
-          longint a;
-          longint b;
-          lk   = levels_of(sb.row_qam[row+k]);
-          s_i  = level_of(int'(list[l].hist[2*(pair-k)-2]), lk);
-          s_q  = level_of(int'(list[l].hist[2*(pair-k)-1]), lk);
-          a    = longint'(slice.off[k-1].re);
-          b    = longint'(slice.off[k-1].im);
-          u    = u - (a * s_i - b * s_q);
-          u_im = u_im - (a * s_q + b * s_i);
-        end
-        list_out[l].u_pend = U_W'(u_im);
-      end else begin
-        u = longint'(list[l].u_pend);
-        list_out[l].u_pend = '0;
-      end
-
-      sort_levels(u, r, levels, order);
-
-      if (stage == 1) begin
-        int rank;
-        bit valid;
-        rank = 8 * int'(half) + l;
-        valid = (rank < k_value) && (rank < levels);
-        list_out[l].valid = valid;
-        list_out[l].ped = '0;
-        list_out[l].hist = '0;
-        exp_out[l].cand[0].valid = valid;
-        if (valid) begin
-          exp_out[l].cand[0].ped    = PED_W'(ped_of(0, u, r, level_of(order[rank], levels)));
-          exp_out[l].cand[0].parent = 4'(rank);
-          exp_out[l].sym[0]         = PAM_IDX_W'(order[rank]);
-        end
-      end else begin
-        int count;
-        count = count_of(sb.kmode, half, l);
-        if (count > levels) count = levels;
-        for (int b = 0; b < B_MAX; b++) begin
-          bit valid;
-          valid = list[l].valid && (b < count);
-          exp_out[l].cand[b].valid = valid;
-          if (valid) begin
-            exp_out[l].cand[b].ped =
-                PED_W'(ped_of(longint'(list[l].ped), u, r, level_of(order[b], levels)));
-            exp_out[l].cand[b].parent = 4'(8 * int'(half) + l);
-            exp_out[l].cand[b].branch = 3'(b);
-            exp_out[l].sym[b] = PAM_IDX_W'(order[b]);
-          end
-        end
-      end
-    end
-  endfunction
+  `include "mcu_ref.svh"
 
   // Compare one output vector, only the valid branch slots in full
   function automatic bit same_output(int d, expect_t want);
@@ -375,7 +211,8 @@ module tb_mcu #(
         expect_t want;
         want.due  = cycle + LATENCY;
         want.half = in_half;
-        model_stage(d + 1, in_half, in_sb, in_list, pending_slice, want.sb, want.list, want.exp);
+        model_stage(d + 1, in_half, in_sb, in_list, pending_slice, in_prior, want.sb, want.list,
+                    want.exp);
         want.list = build_list(want.list);
         expect_q[d].push_back(want);
       end
@@ -384,7 +221,8 @@ module tb_mcu #(
 
   // One clock of input, with the R slice one clock after a half-0 vector
 
-  task automatic drive_clock(bit valid, logic half, vec_sb_t sb, list_t list, r_slice_t slice);
+  task automatic drive_clock(bit valid, logic half, vec_sb_t sb, list_t list, r_slice_t slice,
+                             prior_dim_t prior);
     @(negedge clk);
     if (slice_due) r_rdata = pending_slice;
     else r_rdata = {$urandom, $urandom, $urandom, $urandom};
@@ -394,25 +232,27 @@ module tb_mcu #(
     in_half       = half;
     in_sb         = sb;
     in_list       = list;
+    in_prior      = prior;
   endtask
 
   task automatic idle(int clocks);
     for (int n = 0; n < clocks; n++) begin
-      drive_clock(1'b0, 1'b0, '0, '0, '0);
+      drive_clock(1'b0, 1'b0, '0, '0, '0, prior_dim_t'({$urandom}));
     end
   endtask
 
-  // A vector is one clock, or two at K=16 with a second list
-  // A list holds at most K paths, so lanes past K are empty
-  task automatic send(vec_sb_t sb, list_t list0, list_t list1, r_slice_t slice);
+  // A vector is one clock, or two at K=16 with a second list and the same priors.
+  // A list holds at most K paths, so lanes past K are empty.
+  task automatic send(vec_sb_t sb, list_t list0, list_t list1, r_slice_t slice,
+                      prior_dim_t prior = '0);
     sb    = build_sb(sb);
     list0 = build_list(list0);
     list1 = build_list(list1);
     for (int l = 0; l < LANES; l++) begin
       if (l >= (4 << int'(sb.kmode))) list0[l].valid = 1'b0;
     end
-    drive_clock(1'b1, 1'b0, sb, list0, slice);
-    if (sb.kmode == KMODE_16) drive_clock(1'b1, 1'b1, sb, list1, slice);
+    drive_clock(1'b1, 1'b0, sb, list0, slice, prior);
+    if (sb.kmode == KMODE_16) drive_clock(1'b1, 1'b1, sb, list1, slice, prior);
   endtask
 
   // Random stimulus
@@ -467,7 +307,51 @@ module tb_mcu #(
       sb.z[m].im = Z_W'(pick_signed(Z_W));
     end
     sb.rmm = pick_r();
+    sb.apriori = 1'b0;
+    sb.pen_mant = '0;
+    sb.pen_shift = PEN_SHIFT_W'($urandom_range(0, PEN_SHIFT_MAX - PEN_SHIFT_MIN) + PEN_SHIFT_MIN);
     return sb;
+  endfunction
+
+  // Penalty conversion of a packet with priors: nm normalized, PEN_SHIFT mostly
+  // where the pens neither vanish nor saturate
+  function automatic vec_sb_t with_priors(vec_sb_t sb);
+    sb.apriori = 1'b1;
+    case ($urandom_range(
+        0, 7
+    ))
+      0: sb.pen_mant = '0;
+      1: sb.pen_mant = 16'h8000;
+      2: sb.pen_mant = 16'hffff;
+      default: sb.pen_mant = PEN_MANT_W'($urandom_range(32768, 65535));
+    endcase
+    case ($urandom_range(
+        0, 7
+    ))
+      0:
+      sb.pen_shift = PEN_SHIFT_W'($urandom_range(0, PEN_SHIFT_MAX - PEN_SHIFT_MIN) + PEN_SHIFT_MIN);
+      1: sb.pen_shift = PEN_SHIFT_W'((($urandom_range(0, 1) == 1) ? PEN_SHIFT_MAX : PEN_SHIFT_MIN));
+      default: sb.pen_shift = PEN_SHIFT_W'($urandom_range(0, 31) - 6);
+    endcase
+    return sb;
+  endfunction
+
+  function automatic logic [LLR_W-1:0] pick_prior();
+    case ($urandom_range(
+        0, 7
+    ))
+      0: return '0;
+      1: return 8'h80;
+      2: return 8'h7f;
+      3: return LLR_W'($urandom_range(0, 2) - 1);
+      default: return LLR_W'($urandom);
+    endcase
+  endfunction
+
+  function automatic prior_dim_t random_prior();
+    prior_dim_t prior;
+    for (int b = 0; b < BITS_PER_DIM_MAX; b++) prior[b] = pick_prior();
+    return prior;
   endfunction
 
   // Decided levels are legal for the row each stage detected
@@ -653,11 +537,57 @@ module tb_mcu #(
     end
   endtask
 
+  // Directed: each label bit of every constellation and standard alone, then
+  // the rounding and saturation of pen() over the shifts, all lanes valid
+  task automatic prior_tests();
+    for (int q = 0; q <= QAM_MAX; q++) begin
+      for (int standard = 0; standard < 2; standard++) begin
+        for (int b = 0; b <= q; b++) begin
+          for (int sign = 0; sign < 2; sign++) begin
+            vec_sb_t sb;
+            prior_dim_t prior;
+            sb = with_priors(random_sb());
+            sb.nstreams = STREAMS_W'(N_ANT);
+            sb.kmode = kmode_e'($urandom_range(0, KMODE_TOP));
+            sb.llr_std = llr_std_e'(standard);
+            sb.pen_mant = 16'hc000;
+            sb.pen_shift = PEN_SHIFT_W'(4);
+            for (int m = 0; m < ANT_MAX; m++) sb.row_qam[m] = qam_e'(q);
+            prior = '0;
+            prior[b] = LLR_W'(sign ? -$urandom_range(1, 128) : $urandom_range(1, 127));
+            send(sb, full_list(random_list(sb)), full_list(random_list(sb)), random_slice(), prior);
+          end
+        end
+      end
+    end
+    for (int shift = PEN_SHIFT_MIN; shift <= PEN_SHIFT_MAX; shift++) begin
+      for (int n = 0; n < 3; n++) begin
+        vec_sb_t sb;
+        list_t list;
+        prior_dim_t prior;
+        sb = with_priors(random_sb());
+        sb.pen_shift = PEN_SHIFT_W'(shift);
+        sb.pen_mant = (n == 0) ?
+            16'h8000 : ((n == 1) ? 16'hffff : PEN_MANT_W'($urandom_range(32768, 65535)));
+        list = full_list(random_list(sb));
+        if (n == 2) begin
+          for (int l = 0; l < LANES; l++) list[l].ped = PED_W'(PED_LIMIT - $urandom_range(0, 64));
+        end
+        for (int b = 0; b < BITS_PER_DIM_MAX; b++) begin
+          prior[b] = (n == 0) ? LLR_W'(b[0] ? 1 : -1) : ((b[0] == n[0]) ? 8'h80 : 8'h7f);
+        end
+        send(sb, list, full_list(random_list(sb)), random_slice(), prior);
+      end
+    end
+  endtask
+
   task automatic random_tests(int vectors);
     for (int n = 0; n < vectors; n++) begin
       vec_sb_t sb;
+      // Without APRIORI the bytes must be ignored
       sb = random_sb();
-      send(sb, random_list(sb), random_list(sb), random_slice());
+      if ($urandom_range(0, 1) == 1) sb = with_priors(sb);
+      send(sb, random_list(sb), random_list(sb), random_slice(), random_prior());
       if ($urandom_range(0, 5) == 0) idle($urandom_range(1, 3));
       if ($urandom_range(0, 3) == 0) begin
         order_q.push_back('{pick_signed(U_W - 1), longint'($signed(pick_r())),
@@ -695,6 +625,7 @@ module tb_mcu #(
     boundary_tests();
     saturation_tests();
     mode_tests();
+    prior_tests();
     random_tests(3000);
     reset_test();
     random_tests(500);
