@@ -29,6 +29,7 @@ rtl/ank_mcu_branch.sv
 rtl/ank_mcu_u.sv
 rtl/ank_mcu_prior.sv
 rtl/ank_mcu.sv
+rtl/ank_sortnet.sv
 rtl/ank_merge.sv
 rtl/ank_sort_halves.sv
 rtl/ank_sorter.sv

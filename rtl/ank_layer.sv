@@ -1,9 +1,11 @@
 // One real layer of the K-best search
 //
-// The metric unit expands every path of the list, the sorter keeps the K best
-// branches, and the path unit builds the new list from them. The parent list,
-// branch symbols and sideband wait in delay lines beside the sorter, and the
-// first stage of a pair reads its R slice in the clock the vector enters.
+// The metric unit expands every path of the list, a sorting network per path
+// puts its branches in PED order, the sorter keeps the K best branches, and the
+// path unit builds the new list from them. The parent list, branch symbols and
+// sideband wait in delay lines beside the network and the sorter, and the first
+// stage of a pair reads its R slice in the clock the vector enters. The symbols
+// stay in distance order, because a branch keeps its rank through the network.
 // Every mode, pass-through included, takes exactly layer_lat(KMAX) clocks,
 // which is LAYER_LAT in a build with K=16.
 module ank_layer
@@ -14,31 +16,49 @@ module ank_layer
     parameter int unsigned QAM_MAX = 3,
     parameter int unsigned KMAX    = 16
 ) (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_valid,
-    input  logic      i_half,
-    input  vec_sb_t   i_sb,
-    input  list_t     i_list,
-    output store_rd_t o_r_rd,
-    input  r_slice_t  i_r_rdata,
-    output logic      o_valid,
-    output logic      o_half,
-    output vec_sb_t   o_sb,
-    output list_t     o_list
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_valid,
+    input  logic       i_half,
+    input  vec_sb_t    i_sb,
+    input  list_t      i_list,
+    input  prior_dim_t i_prior,
+    output store_rd_t  o_r_rd,
+    input  r_slice_t   i_r_rdata,
+    output logic       o_valid,
+    output logic       o_half,
+    output vec_sb_t    o_sb,
+    output list_t      o_list
 );
 
   localparam bit FIRST_OF_PAIR = (STAGE % 2) == 1;
   localparam int unsigned SORT_LAT = sorter_lat(KMAX);
   localparam int unsigned STAGE_LAT = layer_lat(KMAX);
-  localparam int unsigned PARENT_DELAY = SORT_LAT - 1;
-  localparam int unsigned SB_DELAY = SORT_LAT + PATHS_LAT;
+  localparam int unsigned PARENT_DELAY = SORTNET_LAT + SORT_LAT - 1;
+  localparam int unsigned SB_DELAY = SORTNET_LAT + SORT_LAT + PATHS_LAT;
+  localparam int unsigned USED_LANES = list_lanes(KMAX);
+  localparam int unsigned LEVELS = 2 << QAM_MAX;
 
   typedef logic [LANES-1:0][B_MAX-1:0][PAM_IDX_W-1:0] sym_table_t;
 
-  if (STAGE < 1 || STAGE > 2 * N_ANT || PATHS_LAT != 1 || SORT_LAT < 3) begin : g_bad_config
+  if (STAGE < 1 || STAGE > 2 * N_ANT || PATHS_LAT != 1 || SORT_LAT < 3 || SORTNET_LAT < 1)
+  begin : g_bad_config
     $error("ank_layer: unsupported STAGE or latency split");
   end
+
+  // Branches of a path, as the metric unit expands them
+  function automatic int unsigned lane_slots(int unsigned lane);
+    int unsigned slots;
+    if (lane >= USED_LANES) begin
+      slots = 0;
+    end else if (STAGE == 1) begin
+      slots = 1;
+    end else begin
+      slots = (KMAX <= 4) ? BRANCHES_K4[lane] : BRANCHES_SLOT[lane];
+      slots = (slots < LEVELS) ? slots : LEVELS;
+    end
+    return slots;
+  endfunction
 
   // R slice read
   if (FIRST_OF_PAIR) begin : g_r_read
@@ -50,11 +70,12 @@ module ank_layer
   end
 
   // Expansion
-  logic                  mcu_valid;
-  logic                  mcu_half;
-  vec_sb_t               mcu_sb;
-  list_t                 mcu_list;
-  lane_exp_t [LANES-1:0] mcu_exp;
+  logic                   mcu_valid;
+  logic                   mcu_half;
+  vec_sb_t                mcu_sb;
+  list_t                  mcu_list;
+  lane_exp_t  [LANES-1:0] mcu_exp;
+  sym_table_t             mcu_sym;
 
   ank_mcu #(
       .STAGE  (STAGE),
@@ -68,6 +89,7 @@ module ank_layer
       .i_half   (i_half),
       .i_sb     (i_sb),
       .i_list   (i_list),
+      .i_prior  (i_prior),
       .i_r_rdata(i_r_rdata),
       .o_valid  (mcu_valid),
       .o_half   (mcu_half),
@@ -76,33 +98,8 @@ module ank_layer
       .o_exp    (mcu_exp)
   );
 
-  // K best
-  cand_t      [LANES-1:0][B_MAX-1:0] mcu_cand;
-  sym_table_t                        mcu_sym;
-  logic                              win_valid;
-  logic                              win_half;
-  cand_t      [LANES-1:0]            win_cand;
-
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign mcu_cand[l] = mcu_exp[l].cand;
-    assign mcu_sym[l]  = mcu_exp[l].sym;
-  end
-
-  ank_sorter #(
-      .KMAX(KMAX)
-  ) u_sorter (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(mcu_valid),
-      .i_half (mcu_half),
-      .i_kmode(mcu_sb.kmode),
-      .i_cand (mcu_cand),
-      .o_valid(win_valid),
-      .o_half (win_half),
-      .o_cand (win_cand)
-  );
-
-  // Parent list and symbols, one clock ahead of the winners
+  // Parent list and symbols, one clock ahead of the winners. The first clocks
+  // of the valid and half delay also time the sorter's input.
   logic       [PARENT_DELAY-1:0] parent_valid_r;
   logic       [PARENT_DELAY-1:0] parent_half_r;
   list_t                         parent_list_r  [PARENT_DELAY];
@@ -127,6 +124,66 @@ module ank_layer
     end
   end
 
+  // Sideband
+  vec_sb_t sb_r[SB_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    sb_r[0] <= mcu_sb;
+    for (int unsigned d = 1; d < SB_DELAY; d++) begin
+      sb_r[d] <= sb_r[d-1];
+    end
+  end
+
+  // Branches of each path in PED order
+  cand_t [LANES-1:0][B_MAX-1:0] net_cand;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    localparam int unsigned SLOTS = lane_slots(l);
+
+    assign mcu_sym[l] = mcu_exp[l].sym;
+
+    if (SLOTS > 0) begin : g_net
+      ank_sortnet #(
+          .COUNT(SLOTS),
+          .LAT  (SORTNET_LAT)
+      ) u_sortnet (
+          .i_clk (i_clk),
+          .i_cand(mcu_exp[l].cand[SLOTS-1:0]),
+          .o_cand(net_cand[l][SLOTS-1:0])
+      );
+    end
+
+    for (genvar b = SLOTS; b < B_MAX; b++) begin : g_empty
+      assign net_cand[l][b] = '0;
+    end
+  end
+
+  // K best
+  logic               net_valid;
+  logic               net_half;
+  kmode_e             net_kmode;
+  logic               win_valid;
+  logic               win_half;
+  cand_t  [LANES-1:0] win_cand;
+
+  assign net_valid = parent_valid_r[SORTNET_LAT-1];
+  assign net_half  = parent_half_r[SORTNET_LAT-1];
+  assign net_kmode = sb_r[SORTNET_LAT-1].kmode;
+
+  ank_sorter #(
+      .KMAX(KMAX)
+  ) u_sorter (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(net_valid),
+      .i_half (net_half),
+      .i_kmode(net_kmode),
+      .i_cand (net_cand),
+      .o_valid(win_valid),
+      .o_half (win_half),
+      .o_cand (win_cand)
+  );
+
   ank_paths #(
       .STAGE  (STAGE),
       .N_ANT  (N_ANT),
@@ -146,16 +203,6 @@ module ank_layer
       .o_half        (o_half),
       .o_list        (o_list)
   );
-
-  // Sideband
-  vec_sb_t sb_r[SB_DELAY];
-
-  always_ff @(posedge i_clk) begin
-    sb_r[0] <= mcu_sb;
-    for (int unsigned d = 1; d < SB_DELAY; d++) begin
-      sb_r[d] <= sb_r[d-1];
-    end
-  end
 
   assign o_sb = sb_r[SB_DELAY-1];
 
@@ -177,6 +224,23 @@ module ank_layer
   a_layer_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid == in_valid_r[STAGE_LAT-1] && (o_valid -> o_half == in_half_r[STAGE_LAT-1]));
+
+  // Each path's branches leave the network valid first and in (PED, rank) order
+  function automatic logic lanes_sorted(cand_t [LANES-1:0][B_MAX-1:0] cand);
+    for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned b = 1; b < B_MAX; b++) begin
+        if (cand[l][b].valid && (!cand[l][b-1].valid ||
+                                 ({cand[l][b-1].ped, cand[l][b-1].branch} >=
+                                  {cand[l][b].ped, cand[l][b].branch}))) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_net_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) net_valid |-> lanes_sorted(net_cand));
 
   a_mcu_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mcu_valid == in_valid_r[MCU_LAT-1]);

@@ -102,7 +102,7 @@ package ank_pkg;
 
   // Pipeline
   localparam int unsigned MCU_LAT = 7;
-  localparam int unsigned SORTNET_LAT = 0;
+  localparam int unsigned SORTNET_LAT = 3;
   localparam int unsigned SORTER_LAT = 12;
   localparam int unsigned PATHS_LAT = 1;
   localparam int unsigned LAYER_LAT = MCU_LAT + SORTNET_LAT + SORTER_LAT + PATHS_LAT;
