@@ -603,10 +603,12 @@ as without priors, with prior-augmented metrics. The floating-point model
 makes the same approximation. A path's branches are then no longer in
 ascending metric order, so each path's branches pass a sorting network on
 ``(PED, n)``, with ``n`` the branch rank in distance order, before the merge
-tree. Invalid branches sort last. The candidate index stays ``(a, n)``, so
-ties break as before. With every penalty 0 the network returns the branches
-in the order it got them. The root stage's branches sit one to a lane and
-need no network, because the merge tree sorts them.
+tree. Invalid branches sort last, in rank order whatever their PED. The
+candidate index stays ``(a, n)``, so ties break as before. With every penalty
+0 the network returns the branches in the order it got them. The networks
+have 12 compare-exchanges for six branches, 5 for four, 3 for three and 1 for
+two. The root stage's branches sit one to a lane and need no network, because
+the merge tree sorts them.
 
 The network takes ``SORTNET_LAT`` (3) clocks in every stage, the root and
 pass-through stages included, with or without priors, so every stage has one
