@@ -151,15 +151,12 @@ module ank_mcu_prior
   // Labels of the packet's standard, label bit 0 the MSB of the q-bit Gray code
   function automatic logic [BITS-1:0] label_of(int unsigned idx, qam_e qam, llr_std_e standard);
     logic [BITS-1:0] gray;
+    logic [BITS-1:0] aligned;
     logic [BITS-1:0] label;
-    int unsigned q;
-    gray  = BITS'(idx ^ (idx >> 1));
-    q     = bits_per_dim(qam);
-    label = '0;
+    gray    = BITS'(idx ^ (idx >> 1));
+    aligned = gray << (BITS - bits_per_dim(qam));
     for (int unsigned b = 0; b < BITS; b++) begin
-      if (b < q) begin
-        label[b] = gray[q-1-b] ^ (standard == LLR_STD_38211);
-      end
+      label[b] = aligned[BITS-1-b] ^ (standard == LLR_STD_38211);
     end
     return label;
   endfunction
