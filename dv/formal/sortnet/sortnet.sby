@@ -1,8 +1,11 @@
 # Per-path sorting network of every size the layer stages use: the output is
 # the input of SORTNET_LAT clocks before, permuted and sorted by (valid first,
 # PED, branch rank). Every field is free, with 3 PED bits. The network and the
-# checker's delay are registers without feedback, so k-induction of depth 5
-# (SORTNET_LAT + 2) closes, and the proof is unbounded.
+# checker's delay are registers without feedback, so k-induction closes once
+# its window spans the delay, and the proof is unbounded. A clocked assertion
+# checks the values of the clock before, so we take depth 6 (SORTNET_LAT + 3),
+# where the base case already reaches the first checked output and a fault
+# ends as a counterexample rather than an undecided proof.
 [tasks]
 count6
 count4
