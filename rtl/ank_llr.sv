@@ -2,10 +2,12 @@
 //
 // We take the MMSE regularization term out of every path metric, find per
 // label bit the least corrected metric with the bit at 0 and at 1, and scale
-// the difference by the packet's 1/N0 and the tone exponent. The work is done
-// per stage pair and mapped back to streams through the tone's permutation at
-// the end. A K=16 list arrives over two clocks, so its first half is held one
-// clock and the minimum runs over all sixteen paths at once.
+// the difference by the packet's 1/N0 and the tone exponent. The bit's prior
+// is subtracted before the clip, which gives the extrinsic LLR of an APRIORI
+// packet and today's LLR with a zero prior. The work is done per stage pair
+// and mapped back to streams through the tone's permutation at the end. A
+// K=16 list arrives over two clocks, so its first half is held one clock and
+// the minimum runs over all sixteen paths at once.
 module ank_llr
   import ank_pkg::*;
 #(
@@ -22,6 +24,8 @@ module ank_llr
     input  vec_sb_t        i_sb,
     input  list_t          i_list,
     input  ctx_der_t [1:0] i_bank_ctx,
+    // Streams and bits beyond the build are zero
+    input  llr_vec_t       i_prior,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic           o_valid,
     output llr_vec_t       o_llr,
@@ -85,10 +89,12 @@ module ank_llr
     logic                         rank_def;
     logic                         perr;
     logic                         ped_sat;
+    logic                         apriori;
   } vec_info_t;
 
   typedef logic [PAIRS-1:0][SSQ_W-1:0] lane_ssq_t;
   typedef logic [LLR_BITS-1:0] lane_label_t;
+  typedef logic [LLR_BITS-1:0][LLR_W-1:0] bit_prior_t;
 
   function automatic logic [SSQ_W-1:0] level_square(logic [PAM_IDX_W-1:0] idx, qam_e qam);
     logic signed [PAM_IDX_W+1:0] level;
@@ -130,6 +136,7 @@ module ank_llr
   lane_label_t [USED_LANES-1:0]                          label_r     [4:1];
   logic        [USED_LANES-1:0][  PAIRS-1:0][TERM_W-1:0] term_r;
   logic        [USED_LANES-1:0][ PEDC_W-1:0]             pedc_r;
+  bit_prior_t                                            prior_r     [6:1];
 
   // Per-bank noise products
   // We compute N0 x COL_SCALE_SQ for every code of both banks from the bank
@@ -161,10 +168,21 @@ module ank_llr
   list_t   list_in;
   /* verilator lint_on UNUSEDSIGNAL */
   logic    half_in;
+  llr_vec_t prior_in;
 
   always_comb begin
     sb_in          = sb_limit(i_sb, N_ANT, QAM_MAX, KMAX);
     sb_in.nstreams = STREAMS_W'(i_sb.nstreams[COUNT_W-1:0]);
+  end
+
+  always_comb begin
+    prior_in = '0;
+    for (int stream = 0; stream < N_ANT; stream++) begin
+      for (int b = 0; b < BITS; b++) begin
+        prior_in.llr_i[stream][b] = i_prior.llr_i[stream][b];
+        prior_in.llr_q[stream][b] = i_prior.llr_q[stream][b];
+      end
+    end
   end
 
   assign list_in = list_limit(i_list, N_ANT, QAM_MAX, KMAX);
@@ -188,6 +206,7 @@ module ank_llr
   logic        [        PAIRS-1:0]                x2_sticky_nxt;
   lane_ssq_t   [   USED_LANES-1:0]                ssq_nxt;
   lane_label_t [   USED_LANES-1:0]                label_nxt;
+  bit_prior_t                                     prior_nxt;
 
   always_comb begin
     ctx      = i_bank_ctx[sb_in.bank];
@@ -199,6 +218,14 @@ module ank_llr
       pair_active[pair] = (pair < int'(sb_in.nstreams)) && (pair < N_ANT);
       pair_stream[pair] = pair_active[pair] ? sb_in.meta.perm[row] : '0;
       pair_qam[pair]    = qam_limit(ctx.cfg.qam[pair_stream[pair]], QAM_MAX);
+    end
+
+    // Priors in pair order
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      for (int b = 0; b < BITS; b++) begin
+        prior_nxt[bit_index(pair, 0, b)] = prior_in.llr_i[pair_stream[pair]][b];
+        prior_nxt[bit_index(pair, 1, b)] = prior_in.llr_q[pair_stream[pair]][b];
+      end
     end
 
     for (int stream = 0; stream < N_ANT; stream++) begin
@@ -284,6 +311,7 @@ module ank_llr
     info_nxt.rank_def = sb_in.meta.rank_def;
     info_nxt.perr     = sb_in.perr;
     info_nxt.ped_sat  = lane_ped_sat;
+    info_nxt.apriori  = sb_in.apriori;
   end
 
   // Pipeline control
@@ -325,6 +353,14 @@ module ank_llr
     info_r[5] <= info_s5;
     info_r[6] <= info_r[5];
     info_r[7] <= info_r[6];
+  end
+
+  // Priors, due at the scaling's second clock
+  always_ff @(posedge i_clk) begin
+    prior_r[1] <= prior_nxt;
+    for (int stage = 2; stage <= 6; stage++) begin
+      prior_r[stage] <= prior_r[stage-1];
+    end
   end
 
   // Stage 1 registers
@@ -477,6 +513,7 @@ module ank_llr
         .i_used        (info_r[5].bit_used[k]),
         .i_inv_mant    (info_r[5].inv_mant),
         .i_coarse_shift(info_r[6].scale_shift[SCALE_SHIFT_W-1:3]),
+        .i_prior       (prior_r[6][k]),
         .i_fine_shift  (info_r[7].scale_shift[2:0]),
         .i_clip        (info_r[7].clip),
         .i_n0_zero     (info_r[7].n0_zero),
@@ -507,6 +544,7 @@ module ank_llr
     sb_nxt.nstreams       = info_r[7].nstreams;
     sb_nxt.qam            = info_r[7].qam;
     sb_nxt.llr_std        = info_r[7].llr_std;
+    sb_nxt.extr           = info_r[7].apriori;
     sb_nxt.flags.perr     = info_r[7].perr;
     sb_nxt.flags.llr_clip = |bit_clip;
     sb_nxt.flags.ped_sat  = info_r[7].ped_sat;
@@ -562,6 +600,19 @@ module ank_llr
       i_valid && !i_half
   ) && (i_sb.kmode == KMODE_16))
   else $error("ank_llr: K=16 second half without its first half");
+
+  // Without APRIORI every prior the build carries is zero
+  a_prior_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !i_sb.apriori |-> (prior_in == '0))
+  else $error("ank_llr: nonzero prior on a vector without APRIORI");
+
+  // Both halves of a K=16 vector carry the same priors
+  a_prior_halves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_half |-> (prior_in == $past(
+      prior_in
+  )))
+  else $error("ank_llr: K=16 halves with different priors");
 
   a_half_only_k16 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[4] && half_r[4] |-> use_prev)

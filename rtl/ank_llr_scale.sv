@@ -1,10 +1,11 @@
-// LLR scaling of one label bit: D x INV_MANT, rounding shift and clip
+// LLR scaling of one label bit: D x INV_MANT, rounding shift, prior and clip
 //
 // The 41-bit product is built from two 8-bit slices of the mantissa in one
 // clock and summed in the next, where the coarse part of the shift follows.
-// The fine shift, the rounding and the clip to the packet's level run in the
-// third clock, whose result the caller registers. A missing hypothesis or a
-// zero N0 replaces the scaled value by the clip level with the right sign.
+// The fine shift, the rounding, the subtraction of the prior and the clip to
+// the packet's level run in the third clock, whose result the caller
+// registers. A missing hypothesis or a zero N0 with a nonzero D replaces the
+// result by the clip level with the right sign.
 module ank_llr_scale
   import ank_pkg::*;
 #(
@@ -20,7 +21,8 @@ module ank_llr_scale
     input logic [INV_MANT_W-1:0] i_inv_mant,
 
     // Clock 2
-    input logic [2:0] i_coarse_shift,
+    input logic [      2:0] i_coarse_shift,
+    input logic [LLR_W-1:0] i_prior,
 
     // Clock 3
     input  logic [       2:0] i_fine_shift,
@@ -65,6 +67,7 @@ module ank_llr_scale
   logic                     used_r2;
   logic                     diff_neg_r2;
   logic                     diff_zero_r2;
+  logic signed [ RANGE_W:0] offset_r;
 
   always_comb begin
     product = PROD_W'(part_low_r) + (PROD_W'(part_high_r) <<< SLICE_W);
@@ -79,9 +82,13 @@ module ank_llr_scale
     used_r2      <= used_r1;
     diff_neg_r2  <= diff_neg_r1;
     diff_zero_r2 <= diff_zero_r1;
+    offset_r     <= (RANGE_W + 1)'(1) - ((RANGE_W + 1)'($signed(i_prior)) <<< 1);
   end
 
-  // Clock 3: fine shift, rounding and clip
+  // Clock 3: fine shift, rounding, prior and clip
+  // rnd(x, 1) - a is (x + 1 - 2a) >>> 1, so the prior rides in the rounding
+  // add. The range saturation of x keeps the clip exact, because |a| <= 128
+  // and CLIP <= 127 leave any x beyond the range outside the clip level.
   logic signed [ KEEP_W-1:0] fine;
   logic                      fits;
   logic signed [RANGE_W-1:0] ranged;
@@ -94,7 +101,7 @@ module ank_llr_scale
     fits = uniform_r && ((&fine[KEEP_W-1:RANGE_W-1]) || !(|fine[KEEP_W-1:RANGE_W-1]));
     ranged   = fits ? fine[RANGE_W-1:0] : (sign_r ? {1'b1, {(RANGE_W - 1) {1'b0}}} :
                                                     {1'b0, {(RANGE_W - 1) {1'b1}}});
-    rounded = ((RANGE_W + 1)'(ranged) + (RANGE_W + 1)'(1)) >>> 1;
+    rounded = ((RANGE_W + 1)'(ranged) + offset_r) >>> 1;
     clip_pos = $signed((RANGE_W + 1)'(i_clip));
     clip_neg = -clip_pos;
 
@@ -108,9 +115,9 @@ module ank_llr_scale
     end else if (!present_r2[0]) begin
       o_llr  = LLR_W'(clip_neg);
       o_clip = 1'b1;
-    end else if (i_n0_zero) begin
-      o_llr  = diff_zero_r2 ? '0 : LLR_W'(diff_neg_r2 ? clip_neg : clip_pos);
-      o_clip = !diff_zero_r2;
+    end else if (i_n0_zero && !diff_zero_r2) begin
+      o_llr  = LLR_W'(diff_neg_r2 ? clip_neg : clip_pos);
+      o_clip = 1'b1;
     end else if (rounded >= clip_pos) begin
       o_llr  = LLR_W'(clip_pos);
       o_clip = 1'b1;

@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Vectors and expected LLRs for the LLR unit testbench."""
+"""Vectors and expected LLRs for the LLR unit testbench.
+
+Priors enter the expected values by the extrinsic rule of the specification,
+computed here from its text while the bit-true model has no priors."""
 
 import argparse
 import os
@@ -90,8 +93,9 @@ def levels(qam):
 
 
 def expected(ctx, vec):
-    """Expected LLRs and flags of one vector."""
+    """Expected LLRs and flags of one vector, extrinsic when it has priors."""
     n = vec["nstreams"]
+    prior = vec["prior"]
     perm = vec["perm"]
     e_t = vec["e_t"]
     inv_mant, inv_exp, n0_zero, _ = derive(ctx["n0"])
@@ -132,16 +136,17 @@ def expected(ctx, vec):
                 elif m[0] is None:
                     value = -clip
                 else:
+                    # L_E = clamp(L_D - a) with L_D unclamped, infinite for N0_ZERO
                     diff = m[1] - m[0]
-                    if n0_zero:
-                        value = clip if diff > 0 else (-clip if diff < 0 else 0)
+                    if n0_zero and diff != 0:
+                        value = clip if diff > 0 else -clip
                     else:
-                        value = rnd(diff * inv_mant, 11 + inv_exp + 2 * e_t)
-                        value = max(-clip, min(clip, value))
+                        posterior = 0 if n0_zero else rnd(diff * inv_mant, 11 + inv_exp + 2 * e_t)
+                        value = max(-clip, min(clip, posterior - prior[j][d][b]))
                 llr[j][d][b] = value
                 any_clip = any_clip or abs(value) == clip
     ped_sat = any(p["valid"] and p["ped"] == PED_MAX for p in vec["paths"])
-    flags = [vec["perr"], int(any_clip), int(ped_sat), vec["zsat"], vec["rank"]]
+    flags = [vec["perr"], int(any_clip), int(ped_sat), vec["zsat"], vec["rank"], vec["apriori"]]
     return llr, flags
 
 
@@ -152,7 +157,7 @@ class Writer:
         self.ctx = {0: None, 1: None}
         self.bank = 1
         self.count = 0
-        self.stats = {"llr": 0, "clipped": 0, "zero": 0}
+        self.stats = {"llr": 0, "clipped": 0, "zero": 0, "prior": 0}
 
     def packet(self, nstreams, qam, n0, std, clip, kmode=1):
         assert len(qam) == N_ANT, "one constellation per antenna"
@@ -166,8 +171,13 @@ class Writer:
             inv_mant, inv_exp, n0_zero, root))
         return ctx
 
-    def vector(self, paths, perm, e_t, kmode, last=0, tone=None, flags=(0, 0, 0)):
+    def vector(self, paths, perm, e_t, kmode, last=0, tone=None, flags=(0, 0, 0), prior=None):
+        """A vector with priors [stream][dim][bit] is one of an APRIORI packet.
+        Its bytes outside the packet's streams and bits reach the unit as given."""
         ctx = self.ctx[self.bank]
+        apriori = int(prior is not None)
+        if prior is None:
+            prior = [[[0] * 4 for _ in range(2)] for _ in range(N_ANT)]
         k = K_OF_MODE[kmode]
         assert len(paths) <= k and all(0 <= p["ped"] <= PED_MAX for p in paths)
         lanes = 16 if k == 16 else 8
@@ -175,16 +185,19 @@ class Writer:
                                "hist": [self.rng.randrange(16) for _ in range(2 * N_ANT)]}
                               for _ in range(lanes - len(paths))]
         vec = {"nstreams": ctx["nstreams"], "perm": perm, "e_t": e_t, "paths": full,
-               "perr": flags[0], "zsat": flags[1], "rank": flags[2]}
+               "perr": flags[0], "zsat": flags[1], "rank": flags[2],
+               "prior": prior, "apriori": apriori}
         llr, out_flags = expected(ctx, vec)
         tone = self.count % 1024 if tone is None else tone
-        self.lines.append("V %d %d %d %d %d %s %d %d %d %d %d" % (
+        self.lines.append("V %d %d %d %d %d %s %d %d %d %d %d %d" % (
             tone, self.count % 4096, last, ctx["nstreams"], kmode,
-            " ".join(str(x) for x in perm), e_t, flags[2], flags[1], flags[0], lanes))
+            " ".join(str(x) for x in perm), e_t, flags[2], flags[1], flags[0], lanes, apriori))
         for p in full:
             hist = sum(h << (4 * s) for s, h in enumerate(p["hist"]))
             self.lines.append("P %d %d %0*x %d" % (p["valid"], p["ped"], 2 * N_ANT, hist,
                                                    self.rng.randrange(1 << 24)))
+        self.lines.append("A %s" % " ".join(
+            str(prior[j][d][b]) for j in range(N_ANT) for d in range(2) for b in range(4)))
         flat = [llr[j][d][b] for j in range(N_ANT) for d in range(2) for b in range(4)]
         self.lines.append("E %s %s" % (" ".join(str(v) for v in flat),
                                        " ".join(str(f) for f in out_flags)))
@@ -195,7 +208,9 @@ class Writer:
                     v = llr[j][d][b]
                     self.stats["clipped"] += abs(v) == ctx["clip"]
                     self.stats["zero"] += v == 0
+                    self.stats["prior"] += apriori
         self.count += 1
+        return llr
 
     def gap(self, cycles):
         self.lines.append("G %d" % cycles)
@@ -609,6 +624,153 @@ def case8_mixed(w, rng, count):
             w.gap(rng.randrange(1, 12))
 
 
+def used_bit(ctx, j, b):
+    return j < ctx["nstreams"] and b <= ctx["qam"][j]
+
+
+def random_prior(rng, ctx, low=-128, high=127, junk=True):
+    """Priors of the packet's bits, and random bytes elsewhere when junk is set."""
+    prior = [[[0] * 4 for _ in range(2)] for _ in range(N_ANT)]
+    for j in range(N_ANT):
+        for d in range(2):
+            for b in range(4):
+                if used_bit(ctx, j, b):
+                    prior[j][d][b] = rng.randint(low, high)
+                elif junk:
+                    prior[j][d][b] = rng.randint(-128, 127)
+    return prior
+
+
+def strong_prior(rng, ctx):
+    """Priors at or near full scale of either sign, -128 among them."""
+    prior = random_prior(rng, ctx, junk=True)
+    for j in range(ctx["nstreams"]):
+        for d in range(2):
+            for b in range(ctx["qam"][j] + 1):
+                prior[j][d][b] = rng.choice([-128, -127, -100, -64, 64, 96, 100, 127])
+    return prior
+
+
+def case_prior_zero(w, rng):
+    """Each vector twice, without APRIORI and with zero priors: the same LLRs."""
+    for packet in range(8):
+        n = 1 + packet % N_ANT
+        qam = [rng.randrange(4) for _ in range(N_ANT)]
+        e_t, n0, unit = pick_scale(rng)
+        if packet == 5:
+            n0 = 0
+        clip = (1, 16, 31, 63, 100, 127, 7, 64)[packet]
+        ctx = w.packet(n, qam, n0, packet % 2, clip)
+        for i in range(6):
+            kmode = i % 3
+            k = K_OF_MODE[kmode]
+            perm = random_perm(rng, n)
+            paths = random_list(rng, ctx, perm, k, unit, rng.choice([k, k, 1, k // 2]))
+            plain = w.vector(paths, perm, e_t, kmode)
+            zero = [[[0] * 4 for _ in range(2)] for _ in range(N_ANT)]
+            extrinsic = w.vector(paths, perm, e_t, kmode, last=int(i == 5), prior=zero)
+            assert plain == extrinsic, "zero priors must give the LLRs of no priors"
+
+
+def case_prior_random(w, rng, count):
+    for packet in range(count):
+        n = rng.randrange(1, N_ANT + 1)
+        qam = [rng.randrange(4) for _ in range(N_ANT)]
+        e_t, n0, unit = pick_scale(rng)
+        clip = rng.choice([1, 2, 8, 16, 31, 40, 64, 100, 126, 127, rng.randrange(1, 128)])
+        ctx = w.packet(n, qam, n0, rng.randrange(2), clip)
+        for i in range(8):
+            kmode = rng.randrange(3)
+            k = K_OF_MODE[kmode]
+            perm = random_perm(rng, n)
+            valid = k if rng.random() < 0.8 else rng.randrange(1, k + 1)
+            flags = (rng.randrange(2), rng.randrange(2), rng.randrange(2))
+            prior = random_prior(rng, ctx) if i % 4 else None
+            w.vector(random_list(rng, ctx, perm, k, unit, valid), perm, e_t, kmode,
+                     last=int(i == 7), flags=flags, prior=prior)
+        if rng.random() < 0.3:
+            w.gap(rng.randrange(1, 12))
+
+
+def case_prior_missing(w, rng):
+    """Strong priors where every path agrees on a bit: the bit gets the clip
+    level with the sign of the hypothesis present, whatever its prior."""
+    for case in range(8):
+        qam = [(case + j) % 4 for j in range(N_ANT)]
+        e_t, n0, unit = pick_scale(rng)
+        clip = (16, 31, 64, 127)[case % 4]
+        ctx = w.packet(N_ANT, qam, n0, case % 2, clip, kmode=case % 3)
+        for i in range(2 * N_ANT + 2):
+            kmode = (case + i) % 3
+            k = K_OF_MODE[kmode]
+            perm = random_perm(rng, N_ANT)
+            if i == 0:
+                paths = []
+            elif i == 1:
+                paths = random_list(rng, ctx, perm, k, unit, valid=1)
+            else:
+                # every path shares its levels on all but one stage
+                stage = i - 2
+                base = random_path(rng, ctx, perm, 0)
+                paths = []
+                for ped in sorted(rng.randrange(0, 160 * unit) for _ in range(k)):
+                    path = {"valid": 1, "ped": ped, "hist": list(base["hist"])}
+                    row = N_ANT - (stage // 2 + 1)
+                    path["hist"][stage] = rng.randrange(levels(ctx["qam"][perm[row]]))
+                    paths.append(path)
+            w.vector(paths, perm, e_t, kmode, last=int(i == 2 * N_ANT + 1),
+                     prior=strong_prior(rng, ctx))
+
+
+def case_prior_n0_zero(w, rng):
+    """N0_ZERO: a nonzero D clips by its sign, a tie gives clamp(-a)."""
+    for std in (0, 1):
+        for clip in (5, 64, 127):
+            ctx = w.packet(N_ANT, [rng.randrange(4) for _ in range(N_ANT)], 0, std, clip)
+            for i in range(6):
+                perm = random_perm(rng, N_ANT)
+                kmode = i % 3
+                paths = random_list(rng, ctx, perm, K_OF_MODE[kmode], 1)
+                for p in paths[1:]:
+                    if rng.random() < 0.5:
+                        p["ped"] = paths[0]["ped"]
+                paths.sort(key=lambda path: path["ped"])
+                prior = strong_prior(rng, ctx) if i % 2 else random_prior(rng, ctx)
+                w.vector(paths, perm, rng.randrange(-4, 31), kmode, last=int(i == 5), prior=prior)
+
+
+def case_prior_bounds(w, rng):
+    """One QPSK bit with a set posterior L_D, around the clip levels and past
+    +-256, where the unit saturates L_D before it subtracts the prior."""
+    e_t = 10
+    n0 = (4 << 20) >> (2 * e_t)
+    inv_mant, inv_exp, _, _ = derive(n0)
+    sh = 11 + inv_exp + 2 * e_t
+    posterior_of = {}
+    for diff in range(-2400, 2401):
+        posterior_of.setdefault(rnd(diff * inv_mant, sh), diff)
+    targets = list(range(-270, -240)) + list(range(240, 271)) + list(range(-60, 61, 7))
+    for clip in (127, 100, 31):
+        ctx = w.packet(N_ANT, [0] * N_ANT, n0, 0, clip)
+        perm = list(range(N_ANT))
+        for a in (127, -128, 100, -100, 0):
+            chosen = [t for t in targets if t in posterior_of]
+            chosen += [t for t in (clip + a - 1, clip + a, clip + a + 1, -clip + a - 1, -clip + a,
+                                   -clip + a + 1) if t in posterior_of]
+            for n, target in enumerate(chosen):
+                diff = posterior_of[target]
+                # stream 0 sits on row 0, pair N_ANT, whose I level is history slot 2 N_ANT - 2
+                zero = random_path(rng, ctx, perm, 5000)
+                one = {"valid": 1, "ped": 5000 + diff, "hist": list(zero["hist"])}
+                zero["hist"][2 * N_ANT - 2] = 0
+                one["hist"][2 * N_ANT - 2] = 1
+                paths = sorted([zero, one], key=lambda path: path["ped"])
+                prior = random_prior(rng, ctx)
+                prior[0][0][0] = a
+                llr = w.vector(paths, perm, e_t, 1, last=int(n == len(chosen) - 1), prior=prior)
+                assert llr[0][0][0] == max(-clip, min(clip, target - a))
+
+
 def main(argv=None):
     global N_ANT
     parser = argparse.ArgumentParser(description=__doc__)
@@ -635,6 +797,11 @@ def main(argv=None):
         case_k16(w, rng)
         case_reset(w, rng)
         case_mixed(w, rng, 30)
+        case_prior_zero(w, rng)
+        case_prior_random(w, rng, 30)
+        case_prior_missing(w, rng)
+        case_prior_n0_zero(w, rng)
+        case_prior_bounds(w, rng)
     else:
         case8_labels(w, rng)
         case8_permuted(w, rng)
@@ -642,13 +809,18 @@ def main(argv=None):
         case8_mmse(w, rng)
         case8_mixed(w, rng, 48)
         case8_lowest_exponent(w, rng)
+        case_prior_zero(w, rng)
+        case_prior_random(w, rng, 16)
+        case_prior_missing(w, rng)
+        case_prior_n0_zero(w, rng)
     w.lines.append("X")
 
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "llr_vectors.txt"), "w") as f:
         f.write("\n".join(w.lines) + "\n")
     s = w.stats
-    print("%d vectors, %d LLRs, %d clipped, %d zero" % (w.count, s["llr"], s["clipped"], s["zero"]))
+    print("%d vectors, %d LLRs, %d clipped, %d zero, %d extrinsic" % (
+        w.count, s["llr"], s["clipped"], s["zero"], s["prior"]))
 
 
 if __name__ == "__main__":

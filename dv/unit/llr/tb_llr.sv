@@ -15,7 +15,8 @@ module tb_llr #(
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned LLR_COUNT = N_ANT * 2 * BITS_PER_DIM_MAX;
   localparam int unsigned HIST_W = 2 * N_ANT * PAM_IDX_W;
-  localparam int unsigned FLAG_COUNT = 5;
+  // perr, llr_clip, ped_sat, zsat, rank_def and extr
+  localparam int unsigned FLAG_COUNT = 6;
   localparam int unsigned NOISE_W = 2048;
 
   logic           clk;
@@ -25,6 +26,7 @@ module tb_llr #(
   vec_sb_t        in_sb;
   list_t          in_list;
   ctx_der_t [1:0] bank_ctx;
+  llr_vec_t       in_prior;
   logic           out_valid;
   llr_vec_t       out_llr;
   llr_sb_t        out_sb;
@@ -39,6 +41,7 @@ module tb_llr #(
       .i_sb      (in_sb),
       .i_list    (in_list),
       .i_bank_ctx(bank_ctx),
+      .i_prior   (in_prior),
       .o_valid   (out_valid),
       .o_llr     (out_llr),
       .o_sb      (out_sb)
@@ -117,9 +120,9 @@ module tb_llr #(
           end
         end
         if ({out_sb.flags.perr, out_sb.flags.llr_clip, out_sb.flags.ped_sat,
-             out_sb.flags.zsat, out_sb.flags.rank_def} !=
+             out_sb.flags.zsat, out_sb.flags.rank_def, out_sb.extr} !=
             {exp.flags[0][0], exp.flags[1][0], exp.flags[2][0], exp.flags[3][0],
-             exp.flags[4][0]}) begin
+             exp.flags[4][0], exp.flags[5][0]}) begin
           ok = 1'b0;
           diffs = {diffs, " flags"};
         end
@@ -163,6 +166,7 @@ module tb_llr #(
     in_half  <= 1'b0;
     in_sb    <= $bits(vec_sb_t)'(noise());
     in_list  <= $bits(list_t)'(noise());
+    in_prior <= $bits(llr_vec_t)'(noise());
     @(posedge clk);
   endtask
 
@@ -197,16 +201,17 @@ module tb_llr #(
   endtask
 
   task automatic read_vector();
-    int tone, symbol, last, nstreams, kmode, e_t, rank, zsat, perr, lanes;
+    int tone, symbol, last, nstreams, kmode, e_t, rank, zsat, perr, lanes, apriori;
     int perm[N_ANT];
-    int valid, ped, upend;
+    int valid, ped, upend, value;
+    llr_vec_t prior;
     logic [HIST_W-1:0] hist;
     vec_sb_t sb;
     list_t halves[2];
     expect_t exp;
     void'($fscanf(fd, "%d %d %d %d %d", tone, symbol, last, nstreams, kmode));
     for (int m = 0; m < N_ANT; m++) void'($fscanf(fd, "%d", perm[m]));
-    void'($fscanf(fd, "%d %d %d %d %d", e_t, rank, zsat, perr, lanes));
+    void'($fscanf(fd, "%d %d %d %d %d %d", e_t, rank, zsat, perr, lanes, apriori));
     sb          = $bits(vec_sb_t)'(noise());
     sb.bank     = 1'(bank_now);
     sb.tone     = 10'(tone);
@@ -219,12 +224,25 @@ module tb_llr #(
     sb.meta.rank_def = 1'(rank);
     sb.zsat          = 1'(zsat);
     sb.perr          = 1'(perr);
+    sb.apriori       = 1'(apriori);
     for (int lane = 0; lane < lanes; lane++) begin
       void'($fscanf(fd, "%s %d %d %h %d", tag, valid, ped, hist, upend));
       halves[lane/LANES][lane%LANES].valid  = 1'(valid);
       halves[lane/LANES][lane%LANES].ped    = 20'(ped);
       halves[lane/LANES][lane%LANES].hist   = hist;
       halves[lane/LANES][lane%LANES].u_pend = 24'(upend);
+    end
+    // Priors of the file's streams, noise on the streams beyond the build
+    prior = $bits(llr_vec_t)'(noise());
+    void'($fscanf(fd, "%s", tag));
+    for (int j = 0; j < N_ANT; j++) begin
+      for (int d = 0; d < 2; d++) begin
+        for (int b = 0; b < BITS_PER_DIM_MAX; b++) begin
+          void'($fscanf(fd, "%d", value));
+          if (d == 0) prior.llr_i[j][b] = LLR_W'(value);
+          else prior.llr_q[j][b] = LLR_W'(value);
+        end
+      end
     end
     void'($fscanf(fd, "%s", tag));
     for (int i = 0; i < LLR_COUNT; i++) void'($fscanf(fd, "%d", exp.llr[i]));
@@ -237,6 +255,7 @@ module tb_llr #(
       in_half  <= 1'(h);
       in_sb    <= sb;
       in_list  <= halves[h];
+      in_prior <= prior;
       @(posedge clk);
     end
     exp.due = cycle + longint'(LLR_LAT);
@@ -261,6 +280,7 @@ module tb_llr #(
     in_half   = 1'b0;
     in_sb     = '0;
     in_list   = '0;
+    in_prior  = '0;
     bank_ctx  = '0;
     in_flight = '{0, 0};
     bank_now  = 0;
