@@ -348,6 +348,7 @@ module ank_core
       .i_sb      (chain_sb[LAYERS]),
       .i_list    (chain_list[LAYERS]),
       .i_bank_ctx(bank_ctx),
+      .i_prior   ('0),
       .o_valid   (llr_valid),
       .o_llr     (llr),
       .o_sb      (llr_sb)

@@ -181,6 +181,7 @@ module fv_pipeline_order
       .i_sb      (chain_sb[LAYERS]),
       .i_list    (free_list[LAYERS]),
       .i_bank_ctx(i_bank_ctx),
+      .i_prior   ('0),
       .o_valid   (llr_valid),
       .o_llr     (llr),
       .o_sb      (llr_sb)
