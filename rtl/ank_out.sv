@@ -42,7 +42,7 @@ module ank_out
   localparam int unsigned USED_BYTES = llr_bytes(QAM_MAX);
   localparam int unsigned KEPT_BYTES = N_ANT * USED_BYTES;
   localparam int unsigned FLAGS_W = $bits(vec_flags_t);
-  localparam int unsigned TUSER_USED_W = SYMBOL_W + TONE_W + FLAGS_W;
+  localparam int unsigned TUSER_USED_W = SYMBOL_W + TONE_W + FLAGS_W + 1;
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 3);
 
   typedef struct packed {
@@ -89,6 +89,10 @@ module ank_out
     return beat;
   endfunction
 
+  if (TUSER_USED_W != O_TUSER_EXTR + 1) begin : g_bad_tuser
+    $error("ank_out: the extr flag lands on tuser bit %0d", TUSER_USED_W - 1);
+  end
+
   // Byte order
   beat_t beat_in;
 
@@ -114,6 +118,7 @@ module ank_out
       end
     end
     beat_in.tuser = {
+      i_sb.extr,
       i_sb.flags.perr,
       i_sb.flags.llr_clip,
       i_sb.flags.ped_sat,
