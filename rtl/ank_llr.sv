@@ -56,8 +56,15 @@ module ank_llr
   localparam int unsigned X2_SHIFT_BASE = MMSE_SHIFT - 1 + X2_BIAS;
 
   // Metric widths
+  // Every level is odd, so s^2 = 8 t (t + 1) / 2 + 1 for |s| = 2t + 1, and a
+  // pair's sI^2 + sQ^2 is 8 m + 2 with m of six bits. Stage 3 multiplies X2 by
+  // m alone, and stage 4 adds 2 X2 once per vector, which keeps the product
+  // short enough for its clock.
   localparam int unsigned SSQ_W = 9;
   localparam int unsigned TERM_W = REG_X_W + SSQ_W;
+  localparam int unsigned TRI_W = 6;
+  localparam int unsigned PART_W = REG_X_W + TRI_W;
+  localparam int unsigned X2_SUM_W = REG_X_W + ((N_ANT > 4) ? 3 : 2);
   // Up to four pairs need two carry bits, eight need three
   localparam int unsigned MMSE_W = TERM_W + ((N_ANT > 4) ? 3 : 2);
   localparam int unsigned PEDC_SUM_W = MMSE_W + 2;
@@ -92,16 +99,19 @@ module ank_llr
     logic                         apriori;
   } vec_info_t;
 
-  typedef logic [PAIRS-1:0][SSQ_W-1:0] lane_ssq_t;
+  typedef logic [PAIRS-1:0][TRI_W-1:0] lane_tri_t;
   typedef logic [LLR_BITS-1:0] lane_label_t;
   typedef logic [LLR_BITS-1:0][LLR_W-1:0] bit_prior_t;
 
-  function automatic logic [SSQ_W-1:0] level_square(logic [PAM_IDX_W-1:0] idx, qam_e qam);
+  // (s^2 - 1) / 8 of a level
+  function automatic logic [TRI_W-1:0] level_triangle(logic [PAM_IDX_W-1:0] idx, qam_e qam);
     logic signed [PAM_IDX_W+1:0] level;
     logic [PAM_IDX_W-1:0] magnitude;
+    logic [TRI_W-1:0] half;
     level = $signed({1'b0, idx, 1'b0}) - $signed((PAM_IDX_W + 2)'(pam_levels(qam) - 1));
     magnitude = PAM_IDX_W'((level < 0) ? -level : level);
-    return SSQ_W'(magnitude * magnitude);
+    half = TRI_W'(magnitude >> 1);
+    return TRI_W'((half * (half + 1'b1)) >> 1);
   endfunction
 
   // Label bits MSB first, 38.211 as the complement of the 802.11 Gray code
@@ -129,12 +139,14 @@ module ank_llr
   logic        [     PAIRS-1:0][X2_KEEP-1:0]             x2_low_r;
   logic        [     PAIRS-1:0]                          x2_sticky_r;
   logic        [           2:0]                          x2_fine_r;
+  logic        [     PAIRS-1:0]                          x2_used_r;
   logic        [     PAIRS-1:0][REG_X_W-1:0]             x2_r;
+  logic        [  X2_SUM_W-1:0]                          x2_sum_r;
   logic        [USED_LANES-1:0]                          lane_valid_r[4:1];
   logic        [USED_LANES-1:0][  PED_W-1:0]             lane_ped_r  [3:1];
-  lane_ssq_t   [USED_LANES-1:0]                          ssq_r       [2:1];
+  lane_tri_t   [USED_LANES-1:0]                          tri_r       [2:1];
   lane_label_t [USED_LANES-1:0]                          label_r     [4:1];
-  logic        [USED_LANES-1:0][  PAIRS-1:0][TERM_W-1:0] term_r;
+  logic        [USED_LANES-1:0][  PAIRS-1:0][PART_W-1:0] term_r;
   logic        [USED_LANES-1:0][ PEDC_W-1:0]             pedc_r;
   bit_prior_t                                            prior_r     [6:1];
 
@@ -204,7 +216,7 @@ module ank_llr
   vec_info_t                                      info_nxt;
   logic        [        PAIRS-1:0][  X2_KEEP-1:0] x2_low_nxt;
   logic        [        PAIRS-1:0]                x2_sticky_nxt;
-  lane_ssq_t   [   USED_LANES-1:0]                ssq_nxt;
+  lane_tri_t   [   USED_LANES-1:0]                tri_nxt;
   lane_label_t [   USED_LANES-1:0]                label_nxt;
   bit_prior_t                                     prior_nxt;
 
@@ -282,8 +294,8 @@ module ank_llr
         logic [BITS-1:0] bits_q;
         idx_i = list_in[lane].hist[2*pair];
         idx_q = list_in[lane].hist[2*pair+1];
-        ssq_nxt[lane][pair] = pair_active[pair] ?
-            level_square(idx_i, pair_qam[pair]) + level_square(idx_q, pair_qam[pair]) : '0;
+        tri_nxt[lane][pair] = pair_active[pair] ?
+            level_triangle(idx_i, pair_qam[pair]) + level_triangle(idx_q, pair_qam[pair]) : '0;
         bits_i = label_bits(idx_i, pair_qam[pair], ctx.cfg.llr_std);
         bits_q = label_bits(idx_q, pair_qam[pair], ctx.cfg.llr_std);
         for (int b = 0; b < BITS; b++) begin
@@ -368,7 +380,8 @@ module ank_llr
     x2_low_r    <= x2_low_nxt;
     x2_sticky_r <= x2_sticky_nxt;
     x2_fine_r   <= x2_shift_clamped[2:0];
-    ssq_r[1]    <= ssq_nxt;
+    x2_used_r   <= pair_active;
+    tri_r[1]    <= tri_nxt;
     label_r[1]  <= label_nxt;
     for (int lane = 0; lane < USED_LANES; lane++) begin
       lane_valid_r[1][lane] <= list_in[lane].valid;
@@ -376,28 +389,40 @@ module ank_llr
     end
   end
 
-  // Stage 2: fine noise shift, rounding and saturation
+  // Stage 2: fine noise shift, rounding and saturation, zero for absent pairs
   always_ff @(posedge i_clk) begin
     for (int pair = 0; pair < PAIRS; pair++) begin
       logic [X2_KEEP-1:0] shifted;
       logic               saturate;
       shifted  = x2_low_r[pair] >> x2_fine_r;
       saturate = x2_sticky_r[pair] || (|shifted[X2_KEEP-1:X2_BIAS]) || (&shifted[X2_BIAS-1:0]);
-      x2_r[pair] <= saturate ? '1 : REG_X_W'(({1'b0, shifted[X2_BIAS-1:0]} + 1'b1) >> 1);
+      if (!x2_used_r[pair]) begin
+        x2_r[pair] <= '0;
+      end else if (saturate) begin
+        x2_r[pair] <= '1;
+      end else begin
+        x2_r[pair] <= REG_X_W'(({1'b0, shifted[X2_BIAS-1:0]} + 1'b1) >> 1);
+      end
     end
     lane_valid_r[2] <= lane_valid_r[1];
     lane_ped_r[2]   <= lane_ped_r[1];
-    ssq_r[2]        <= ssq_r[1];
+    tri_r[2]        <= tri_r[1];
     label_r[2]      <= label_r[1];
   end
 
-  // Stage 3: MMSE term per pair
+  // Stage 3: MMSE term per pair, X2 m per lane and the sum of X2 per vector
   always_ff @(posedge i_clk) begin
+    logic [X2_SUM_W-1:0] x2_sum;
     for (int lane = 0; lane < USED_LANES; lane++) begin
       for (int pair = 0; pair < PAIRS; pair++) begin
-        term_r[lane][pair] <= TERM_W'(x2_r[pair]) * TERM_W'(ssq_r[2][lane][pair]);
+        term_r[lane][pair] <= PART_W'(x2_r[pair]) * PART_W'(tri_r[2][lane][pair]);
       end
     end
+    x2_sum = '0;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      x2_sum = x2_sum + X2_SUM_W'(x2_r[pair]);
+    end
+    x2_sum_r        <= x2_sum;
     lane_valid_r[3] <= lane_valid_r[2];
     lane_ped_r[3]   <= lane_ped_r[2];
     label_r[3]      <= label_r[2];
@@ -411,9 +436,9 @@ module ank_llr
       logic        [    MMSE_W-1:0] mmse;
       logic signed [PEDC_SUM_W-1:0] corrected;
       logic signed [PEDC_SUM_W-9:0] scaled;
-      mmse = '0;
+      mmse = MMSE_W'(x2_sum_r) << 1;
       for (int pair = 0; pair < PAIRS; pair++) begin
-        mmse = mmse + MMSE_W'(term_r[lane][pair]);
+        mmse = mmse + (MMSE_W'(term_r[lane][pair]) << 3);
       end
       corrected = $signed(PEDC_SUM_W'({lane_ped_r[3][lane], 8'h7f})) - $signed(PEDC_SUM_W'(mmse));
       scaled = (PEDC_SUM_W - 8)'(corrected >>> 8);
