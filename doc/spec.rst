@@ -630,7 +630,20 @@ lines, indexed by the admission slot, carry the result:
   ``2 (QAM_MAX + 1)`` bytes of every stream.
 
 A K=16 vector's two slots carry the same priors. Each delay line is a 1R1W
-RAM behind the RAM wrapper, at least as deep as its offset.
+RAM behind the RAM wrapper, as deep as the least power of two at or above its
+offset, and holds only the build's ``QAM_MAX + 1`` bytes per dimension. The
+lines are written every clock out of reset at a free-running slot counter and
+read their offset earlier. Pair 1 needs no line for its I priors, because its
+first stage takes them in the clock the rotator delivers them. With
+``layer_lat(KMAX)`` clocks per stage the offsets are:
+
+=============================== ===================================
+priors                          offset from the rotator's output
+=============================== ===================================
+pair ``p``, I (stage ``2p - 1``) ``(2p - 2) layer_lat(KMAX)``
+pair ``p``, Q (stage ``2p``)     ``(2p - 1) layer_lat(KMAX)``
+LLR unit, every stream          ``2 N_ANT layer_lat(KMAX)``
+=============================== ===================================
 
 Extrinsic LLRs
 ~~~~~~~~~~~~~~
@@ -643,7 +656,9 @@ APRIORI) and both ``M0`` and ``M1`` present, ``D = M1 - M0`` and::
    L_E = clamp(L_D - a, -CLIP, CLIP)
 
 This is exact in max-log form, because the bit's own prior term is the same on
-every path with the same bit value. When ``N0_ZERO`` is set, ``L_D`` is
+every path with the same bit value. An implementation may saturate ``L_D`` to
+``-256 .. 256`` before the subtraction, which leaves ``L_E`` unchanged, because
+``|a| <= 128`` and ``CLIP <= 127``. When ``N0_ZERO`` is set, ``L_D`` is
 ``+infinity`` for ``D > 0``, ``-infinity`` for ``D < 0`` and 0 for ``D = 0``.
 A bit with no counter-hypothesis gets ``L_E = +CLIP`` when no path has the bit
 at 1 and ``-CLIP`` when none has it at 0, and a vector with no valid path gets
