@@ -4,10 +4,10 @@
 // label bit the least corrected metric with the bit at 0 and at 1, and scale
 // the difference by the packet's 1/N0 and the tone exponent. The bit's prior
 // is subtracted before the clip, which gives the extrinsic LLR of an APRIORI
-// packet and today's LLR with a zero prior. The work is done per stage pair
-// and mapped back to streams through the tone's permutation at the end. A
-// K=16 list arrives over two clocks, so its first half is held one clock and
-// the minimum runs over all sixteen paths at once.
+// packet, and a zero prior leaves the plain max-log LLR. The work is done per
+// stage pair and mapped back to streams through the tone's permutation at the
+// end. A K=16 list arrives over two clocks, so its first half is held one
+// clock and the minimum runs over all sixteen paths at once.
 module ank_llr
   import ank_pkg::*;
 #(
