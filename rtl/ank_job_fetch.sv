@@ -90,6 +90,7 @@ module ank_job_fetch
     logic [31:0]             n0;
     logic [31:0]             size;
     logic [31:0]             rank_thresh;
+    logic [ADDR_FIELD_W-1:0] prior_addr;
   } desc_raw_t;
 
   // An address must be 64-byte aligned and fit 40 bits
@@ -126,6 +127,7 @@ module ank_job_fetch
       s1_raw_r.n0          <= i_r_data[8*DESC_N0+:32];
       s1_raw_r.size        <= i_r_data[8*DESC_SIZE+:32];
       s1_raw_r.rank_thresh <= i_r_data[8*DESC_RANK_THRESH+:32];
+      s1_raw_r.prior_addr  <= i_r_data[8*DESC_PRIOR_ADDR+:ADDR_FIELD_W];
     end
   end
 
@@ -138,6 +140,7 @@ module ank_job_fetch
     s1_ctx.nstreams = STREAMS_W'(s1_raw_r.mode[2:0]);
     s1_ctx.kmode    = kmode_e'(s1_raw_r.mode[5:4]);
     s1_ctx.llr_std  = llr_std_e'(s1_raw_r.mode[8]);
+    s1_ctx.apriori  = s1_raw_r.mode[9];
     s1_ctx.clip     = s1_raw_r.mode[22:16];
     for (int j = 0; j < JOB_STREAMS; j++) begin
       s1_ctx.qam[j] = qam_e'(s1_raw_r.qam[4*j+:2]);
@@ -156,7 +159,9 @@ module ank_job_fetch
       s1_raw_r.y_addr
   ) || addr_bad(
       s1_raw_r.llr_addr
-  );
+  ) || (s1_ctx.apriori && addr_bad(
+      s1_raw_r.prior_addr
+  ));
 
   logic                   s2_valid_r;
   logic                   s2_err_r;
@@ -165,6 +170,7 @@ module ank_job_fetch
   logic [BEAT_ADDR_W-1:0] s2_h_addr_r;
   logic [BEAT_ADDR_W-1:0] s2_y_addr_r;
   logic [BEAT_ADDR_W-1:0] s2_llr_addr_r;
+  logic [BEAT_ADDR_W-1:0] s2_prior_addr_r;
   logic [VEC_COUNT_W-1:0] s2_vectors_r;
 
   always_ff @(posedge i_clk) begin
@@ -183,12 +189,14 @@ module ank_job_fetch
       s2_h_addr_r <= s1_raw_r.h_addr[BEAT_LOG2+:BEAT_ADDR_W];
       s2_y_addr_r <= s1_raw_r.y_addr[BEAT_LOG2+:BEAT_ADDR_W];
       s2_llr_addr_r <= s1_raw_r.llr_addr[BEAT_LOG2+:BEAT_ADDR_W];
+      s2_prior_addr_r <= s1_raw_r.prior_addr[BEAT_LOG2+:BEAT_ADDR_W];
       s2_vectors_r  <= VEC_COUNT_W'((TONE_W + 1)'(s1_ctx.tones_m1) + (TONE_W + 1)'(1)) *
                        VEC_COUNT_W'((SYMBOL_W + 1)'(s1_ctx.symbols_m1) + (SYMBOL_W + 1)'(1));
     end
   end
 
-  // Stage 3: beat counts into the table, in order of return
+  // Stage 3: beat counts into the table, in order of return. A job without
+  // APRIORI has no prior beats, so the prior reader passes over it.
   logic [JOB_PTR_W-1:0] desc_ptr_r;
 
   always_ff @(posedge i_clk) begin
@@ -202,18 +210,24 @@ module ank_job_fetch
   assign o_desc_write = s2_valid_r;
   assign o_desc_slot  = desc_ptr_r[SLOT_W-1:0];
 
+  logic [JOB_BEATS_W-1:0] record_beats;
+
+  assign record_beats = JOB_BEATS_W'((s2_vectors_r + VEC_COUNT_W'(1)) >> 1);
+
   always_comb begin
-    o_desc           = '0;
-    o_desc.desc_err  = s2_err_r;
-    o_desc.illegal   = s2_illegal_r;
-    o_desc.ctx       = s2_ctx_r;
-    o_desc.h_addr    = s2_h_addr_r;
-    o_desc.y_addr    = s2_y_addr_r;
-    o_desc.llr_addr  = s2_llr_addr_r;
-    o_desc.h_beats   = JOB_BEATS_W'(s2_ctx_r.tones_m1) + JOB_BEATS_W'(1);
-    o_desc.y_beats   = JOB_BEATS_W'((s2_vectors_r + VEC_COUNT_W'(3)) >> 2);
-    o_desc.llr_beats = JOB_BEATS_W'((s2_vectors_r + VEC_COUNT_W'(1)) >> 1);
-    o_desc.vectors   = s2_vectors_r;
+    o_desc             = '0;
+    o_desc.desc_err    = s2_err_r;
+    o_desc.illegal     = s2_illegal_r;
+    o_desc.ctx         = s2_ctx_r;
+    o_desc.h_addr      = s2_h_addr_r;
+    o_desc.y_addr      = s2_y_addr_r;
+    o_desc.llr_addr    = s2_llr_addr_r;
+    o_desc.prior_addr  = s2_prior_addr_r;
+    o_desc.h_beats     = JOB_BEATS_W'(s2_ctx_r.tones_m1) + JOB_BEATS_W'(1);
+    o_desc.y_beats     = JOB_BEATS_W'((s2_vectors_r + VEC_COUNT_W'(3)) >> 2);
+    o_desc.llr_beats   = record_beats;
+    o_desc.prior_beats = s2_ctx_r.apriori ? record_beats : '0;
+    o_desc.vectors     = s2_vectors_r;
   end
 
   // Context push in ring order
@@ -246,6 +260,10 @@ module ank_job_fetch
   a_push_only_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_ctx_push |-> (i_ctx_level < 2'(CTX_QUEUE_DEPTH)) && !i_soft_req);
+
+  a_prior_beats_with_apriori :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_desc_write |-> ((o_desc.prior_beats != '0) == o_desc.ctx.apriori));
 
   a_table_never_over :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(jobs) <= JOB_SLOTS);

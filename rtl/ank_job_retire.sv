@@ -18,6 +18,7 @@ module ank_job_retire
     input logic       [  JOB_SLOTS-1:0] i_h_err,
     input logic       [  JOB_SLOTS-1:0] i_y_err,
     input logic       [  JOB_SLOTS-1:0] i_llr_err,
+    input logic       [  JOB_SLOTS-1:0] i_prior_err,
     input vec_flags_t [  JOB_SLOTS-1:0] i_flags,
     input logic       [  JOB_SLOTS-1:0] i_llr_done,
     input logic       [BEAT_ADDR_W-1:0] i_base,
@@ -52,15 +53,17 @@ module ank_job_retire
   assign finished = avail && i_units_past && (no_data || i_llr_done[slot]);
 
   always_comb begin
-    status          = '0;
-    status.done     = 1'b1;
-    status.illegal  = i_jobs[slot].illegal;
-    status.desc_err = i_jobs[slot].desc_err;
-    status.h_err    = i_h_err[slot];
-    status.y_err    = i_y_err[slot];
-    status.llr_err  = i_llr_err[slot];
-    status.flags    = i_flags[slot];
-    status.vectors  = no_data ? '0 : 32'(i_jobs[slot].vectors);
+    status           = '0;
+    status.done      = 1'b1;
+    status.illegal   = i_jobs[slot].illegal;
+    status.desc_err  = i_jobs[slot].desc_err;
+    status.h_err     = i_h_err[slot];
+    status.y_err     = i_y_err[slot];
+    status.llr_err   = i_llr_err[slot];
+    status.prior_err = i_prior_err[slot];
+    status.flags     = i_flags[slot];
+    status.extr      = i_jobs[slot].ctx.apriori && !no_data;
+    status.vectors   = no_data ? '0 : 32'(i_jobs[slot].vectors);
   end
 
   always_ff @(posedge i_clk) begin

@@ -1,9 +1,10 @@
-// Job DMA of build J: descriptor ring, H and y readers, LLR writer and status write-back.
+// Job DMA of build J: descriptor ring, H, y and prior readers, LLR writer and status write-back.
 //
 // Jobs live in a table of eight slots from the descriptor read to the status
 // write's response, in ring order. Each unit walks the table with its own
 // pointer and takes the slot under it once the descriptor is in, so the k-th
-// legal job is the k-th context, H packet, y packet and LLR run of the core.
+// legal job is the k-th context, H packet, y packet and LLR run of the core,
+// and the k-th legal job with APRIORI the k-th prior packet.
 // A soft reset first drains the AXI port, then the data path reset clears the
 // table and every unit while the ring registers cancel the unretired jobs.
 module ank_jobdma
@@ -50,6 +51,13 @@ module ank_jobdma
     output logic [Y_TDATA_W-1:0] o_y_tdata,
     output logic [Y_TUSER_W-1:0] o_y_tuser,
     output logic                 o_y_tlast,
+
+    // Prior stream
+    output logic                 o_prior_tvalid,
+    input  logic                 i_prior_tready,
+    output logic [O_TDATA_W-1:0] o_prior_tdata,
+    output logic [Y_TUSER_W-1:0] o_prior_tuser,
+    output logic                 o_prior_tlast,
 
     // LLR stream
     input  logic                 i_llr_tvalid,
@@ -129,6 +137,7 @@ module ank_jobdma
   logic        [  JOB_SLOTS-1:0] h_err_r;
   logic        [  JOB_SLOTS-1:0] y_err_r;
   logic        [  JOB_SLOTS-1:0] llr_err_r;
+  logic        [  JOB_SLOTS-1:0] prior_err_r;
   vec_flags_t  [  JOB_SLOTS-1:0] flags_r;
   logic        [  JOB_SLOTS-1:0] llr_done;
   logic                          alloc;
@@ -142,6 +151,8 @@ module ank_jobdma
   logic        [  JOB_PTR_W-1:0] h_stream_ptr;
   logic        [  JOB_PTR_W-1:0] y_issue_ptr;
   logic        [  JOB_PTR_W-1:0] y_stream_ptr;
+  logic        [  JOB_PTR_W-1:0] p_issue_ptr;
+  logic        [  JOB_PTR_W-1:0] p_stream_ptr;
   logic        [  JOB_PTR_W-1:0] llr_ptr;
   logic                          units_past;
 
@@ -155,9 +166,13 @@ module ank_jobdma
   logic                          y_req;
   burst_t                        y_burst;
   logic                          y_grant;
+  logic                          p_req;
+  burst_t                        p_burst;
+  logic                          p_grant;
   logic                          r_desc_valid;
   logic                          r_h_valid;
   logic                          r_y_valid;
+  logic                          r_p_valid;
   logic        [ AXI_DATA_W-1:0] r_data;
   logic                          r_err;
   logic                          r_last;
@@ -184,6 +199,8 @@ module ank_jobdma
   logic        [     SLOT_W-1:0] h_err_slot;
   logic                          y_err_set;
   logic        [     SLOT_W-1:0] y_err_slot;
+  logic                          prior_err_set;
+  logic        [     SLOT_W-1:0] prior_err_slot;
   logic                          llr_err_set;
   logic        [     SLOT_W-1:0] llr_err_slot;
   logic                          flags_set;
@@ -232,6 +249,7 @@ module ank_jobdma
       h_err_r     <= '0;
       y_err_r     <= '0;
       llr_err_r   <= '0;
+      prior_err_r <= '0;
       flags_r     <= '0;
     end else begin
       if (alloc) begin
@@ -244,6 +262,7 @@ module ank_jobdma
           h_err_r[s]         <= 1'b0;
           y_err_r[s]         <= 1'b0;
           llr_err_r[s]       <= 1'b0;
+          prior_err_r[s]     <= 1'b0;
           flags_r[s]         <= '0;
         end else begin
           if (desc_write && (desc_slot == SLOT_W'(s))) begin
@@ -259,6 +278,9 @@ module ank_jobdma
           end
           if (llr_err_set && (llr_err_slot == SLOT_W'(s))) begin
             llr_err_r[s] <= 1'b1;
+          end
+          if (prior_err_set && (prior_err_slot == SLOT_W'(s))) begin
+            prior_err_r[s] <= 1'b1;
           end
           if (flags_set && (flags_slot == SLOT_W'(s))) begin
             flags_r[s] <= flags_r[s] | flags;
@@ -354,6 +376,32 @@ module ank_jobdma
       .o_y_tlast   (o_y_tlast)
   );
 
+  ank_job_pread u_pread (
+      .i_clk         (i_clk),
+      .i_rst_n       (dp_rst_n),
+      .i_soft_req    (i_soft_req),
+      .i_alloc_ptr   (alloc_ptr_r),
+      .i_job_ready   (ready_r),
+      .i_job_legal   (legal),
+      .i_jobs        (jobs_r),
+      .o_req         (p_req),
+      .o_burst       (p_burst),
+      .i_grant       (p_grant),
+      .i_r_valid     (r_p_valid),
+      .i_r_data      (r_data),
+      .i_r_err       (r_err),
+      .i_r_last      (r_last),
+      .o_err_set     (prior_err_set),
+      .o_err_slot    (prior_err_slot),
+      .o_issue_ptr   (p_issue_ptr),
+      .o_stream_ptr  (p_stream_ptr),
+      .o_prior_tvalid(o_prior_tvalid),
+      .i_prior_tready(i_prior_tready),
+      .o_prior_tdata (o_prior_tdata),
+      .o_prior_tuser (o_prior_tuser),
+      .o_prior_tlast (o_prior_tlast)
+  );
+
   ank_job_llrwr u_llrwr (
       .i_clk       (i_clk),
       .i_rst_n     (dp_rst_n),
@@ -393,7 +441,8 @@ module ank_jobdma
   // behind RING_TAIL
   assign units_past = (push_ptr != retire_ptr) && (h_issue_ptr != retire_ptr) &&
                       (h_stream_ptr != retire_ptr) && (y_issue_ptr != retire_ptr) &&
-                      (y_stream_ptr != retire_ptr) && (llr_ptr != retire_ptr);
+                      (y_stream_ptr != retire_ptr) && (p_issue_ptr != retire_ptr) &&
+                      (p_stream_ptr != retire_ptr) && (llr_ptr != retire_ptr);
 
   ank_job_retire u_retire (
       .i_clk       (i_clk),
@@ -404,6 +453,7 @@ module ank_jobdma
       .i_h_err     (h_err_r),
       .i_y_err     (y_err_r),
       .i_llr_err   (llr_err_r),
+      .i_prior_err (prior_err_r),
       .i_flags     (flags_r),
       .i_llr_done  (llr_done),
       .i_base      (base),
@@ -427,6 +477,9 @@ module ank_jobdma
       .i_y_req         (y_req),
       .i_y_burst       (y_burst),
       .o_y_grant       (y_grant),
+      .i_p_req         (p_req),
+      .i_p_burst       (p_burst),
+      .o_p_grant       (p_grant),
       .i_h_req         (h_req),
       .i_h_burst       (h_burst),
       .o_h_grant       (h_grant),
@@ -436,6 +489,7 @@ module ank_jobdma
       .o_r_desc_valid  (r_desc_valid),
       .o_r_h_valid     (r_h_valid),
       .o_r_y_valid     (r_y_valid),
+      .o_r_p_valid     (r_p_valid),
       .o_r_data        (r_data),
       .o_r_err         (r_err),
       .o_r_last        (r_last),

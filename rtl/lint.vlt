@@ -11,7 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/ank_pkg.sv" -match "*'ctx'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ank_job_axi.sv" -match "*i_axi_rresp*"
 lint_off -rule UNUSEDSIGNAL -file "*/ank_job_axi.sv" -match "*i_axi_bresp*"
 
-// A descriptor's last 16 bytes hold the status and a spare word, never read
+// A descriptor's spare word and status field are never read
 lint_off -rule UNUSEDSIGNAL -file "*/ank_job_fetch.sv" -match "*i_r_data*"
 
 // An LLR record's tone and symbol follow from its place in the buffer
