@@ -34,7 +34,14 @@ module jobdma_sva
     input logic [     SLOT_W-1:0] i_oldest,
     input logic [  JOB_PTR_W-1:0] i_alloc_ptr,
     input logic [  JOB_PTR_W-1:0] i_retire_ptr,
-    input logic [  JOB_PTR_W-1:0] i_unit_ptrs [6],
+    input logic [  JOB_PTR_W-1:0] i_push_ptr,
+    input logic [  JOB_PTR_W-1:0] i_h_issue_ptr,
+    input logic [  JOB_PTR_W-1:0] i_h_stream_ptr,
+    input logic [  JOB_PTR_W-1:0] i_y_issue_ptr,
+    input logic [  JOB_PTR_W-1:0] i_y_stream_ptr,
+    input logic [  JOB_PTR_W-1:0] i_p_issue_ptr,
+    input logic [  JOB_PTR_W-1:0] i_p_stream_ptr,
+    input logic [  JOB_PTR_W-1:0] i_llr_ptr,
 
     // Writes: grants, the LLR bursts' jobs and lengths, routed responses, retirement
     input logic                   i_status_grant,
@@ -54,8 +61,50 @@ module jobdma_sva
     input logic                   i_h_done,
     input logic                   i_y_grant,
     input logic [BURST_LEN_W-1:0] i_y_len,
-    input logic                   i_y_done
+    input logic                   i_y_done,
+    input logic                   i_p_grant,
+    input logic [BURST_LEN_W-1:0] i_p_len,
+    input logic                   i_p_done,
+
+    // Read requests and the ends of each reader's bursts
+    input logic i_y_req,
+    input logic i_p_req,
+    input logic i_h_req,
+    input logic i_desc_req,
+    input logic i_desc_grant,
+    input logic i_p_rlast,
+    input logic i_h_rlast,
+    input logic i_y_rlast,
+
+    // Read IDs and the read data passed to each reader
+    input logic [AXI_ID_W-1:0] i_arid,
+    input logic [AXI_ID_W-1:0] i_rid,
+    input logic                i_r_desc_valid,
+    input logic                i_r_h_valid,
+    input logic                i_r_y_valid,
+    input logic                i_r_p_valid,
+
+    // Status word of the status write and the jobs' prior errors
+    input job_status_t                 i_status_word,
+    input logic        [JOB_SLOTS-1:0] i_prior_err
 );
+
+  localparam int unsigned READER_BURSTS_MAX = 8;
+  localparam int unsigned UNITS = 8;
+
+  // Job pointers of the units that walk the table
+  logic [JOB_PTR_W-1:0] unit_ptrs[UNITS];
+
+  assign unit_ptrs = '{
+          i_push_ptr,
+          i_h_issue_ptr,
+          i_h_stream_ptr,
+          i_y_issue_ptr,
+          i_y_stream_ptr,
+          i_p_issue_ptr,
+          i_p_stream_ptr,
+          i_llr_ptr
+      };
 
   logic ar_done;
   logic r_end;
@@ -81,6 +130,10 @@ module jobdma_sva
   int unsigned                 llr_beats  [JOB_SLOTS];
   int unsigned                 h_reserved;
   int unsigned                 y_reserved;
+  int unsigned                 p_reserved;
+  int unsigned                 h_bursts;
+  int unsigned                 y_bursts;
+  int unsigned                 p_bursts;
   logic                        aw_new;
   logic        [AXI_LEN_W-1:0] w_len;
 
@@ -125,6 +178,10 @@ module jobdma_sva
     if (!i_dp_rst_n) begin
       h_reserved <= 0;
       y_reserved <= 0;
+      p_reserved <= 0;
+      h_bursts   <= 0;
+      y_bursts   <= 0;
+      p_bursts   <= 0;
       for (int s = 0; s < JOB_SLOTS; s++) begin
         llr_open[s]  <= 0;
         llr_beats[s] <= 0;
@@ -132,6 +189,10 @@ module jobdma_sva
     end else begin
       h_reserved <= h_reserved + (i_h_grant ? int'(i_h_len) : 0) - int'(i_h_done);
       y_reserved <= y_reserved + (i_y_grant ? int'(i_y_len) : 0) - int'(i_y_done);
+      p_reserved <= p_reserved + (i_p_grant ? int'(i_p_len) : 0) - int'(i_p_done);
+      h_bursts   <= h_bursts + int'(i_h_grant) - int'(i_h_rlast);
+      y_bursts   <= y_bursts + int'(i_y_grant) - int'(i_y_rlast);
+      p_bursts   <= p_bursts + int'(i_p_grant) - int'(i_p_rlast);
       for (int s = 0; s < JOB_SLOTS; s++) begin
         llr_open[s] <= llr_open[s] + int'(i_llr_grant && (i_llr_slot == SLOT_W'(s))) -
                        int'(i_b_llr_valid && (i_b_llr_slot == SLOT_W'(s)));
@@ -185,6 +246,37 @@ module jobdma_sva
 
   a_y_landing :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) y_reserved <= Y_LAND_BEATS);
+
+  a_p_landing :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) p_reserved <= P_LAND_BEATS);
+
+  // At most 8 bursts of one reader in flight, counted from the grant
+  a_reader_bursts :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+                   (h_bursts <= READER_BURSTS_MAX) && (y_bursts <= READER_BURSTS_MAX) &&
+                   (p_bursts <= READER_BURSTS_MAX));
+
+  // A new read address carries the ID of the reader granted
+  a_ar_id_of_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_arvalid && !ar_shown_r |-> (i_y_grant && (i_arid == AXI_ID_Y)) ||
+                   (i_p_grant && (i_arid == AXI_ID_PRIOR)) || (i_h_grant && (i_arid == AXI_ID_H)) ||
+                   (i_desc_grant && (i_arid == AXI_ID_DESC)));
+
+  // Each read beat reaches the reader of its ID in the next clock, none
+  // during a soft reset
+  a_read_routed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ##1 ({i_r_desc_valid, i_r_h_valid, i_r_y_valid, i_r_p_valid} ==
+                        ({4{$past(i_rvalid && i_rready && !i_soft_req) && !i_soft_req}} &
+                         {$past(i_rid) == AXI_ID_DESC, $past(i_rid) == AXI_ID_H,
+                          $past(i_rid) == AXI_ID_Y, $past(i_rid) == AXI_ID_PRIOR})));
+
+  // Fixed read priority: y, priors, H, descriptors
+  a_read_priority :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(i_p_grant && i_y_req) && !(i_h_grant && (i_y_req || i_p_req)) &&
+                   !(i_desc_grant && (i_y_req || i_p_req || i_h_req)));
 
   // W behind its address, WLAST on exactly the last beat
   a_w_after_address :
@@ -253,9 +345,10 @@ module jobdma_sva
 
   // Every unit pointer stays between the oldest job and the next free entry
   function automatic logic units_in_table(
-      logic [JOB_PTR_W-1:0] ptrs[6], logic [JOB_PTR_W-1:0] oldest, logic [JOB_PTR_W-1:0] next_free);
+      logic [JOB_PTR_W-1:0] ptrs[UNITS], logic [JOB_PTR_W-1:0] oldest,
+      logic [JOB_PTR_W-1:0] next_free);
     units_in_table = 1'b1;
-    for (int u = 0; u < 6; u++) begin
+    for (int u = 0; u < UNITS; u++) begin
       if (JOB_PTR_W'(ptrs[u] - oldest) > JOB_PTR_W'(next_free - oldest)) begin
         units_in_table = 1'b0;
       end
@@ -264,8 +357,31 @@ module jobdma_sva
 
   a_units_not_behind_tail :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) units_in_table(
-      i_unit_ptrs, i_retire_ptr, i_alloc_ptr
+      unit_ptrs, i_retire_ptr, i_alloc_ptr
   ));
+
+  // A status write only once every unit pointer is past the job, with the
+  // job's PRIOR_ERR and EXTR
+  function automatic logic units_past(logic [JOB_PTR_W-1:0] ptrs[UNITS],
+                                      logic [JOB_PTR_W-1:0] oldest);
+    units_past = 1'b1;
+    for (int u = 0; u < UNITS; u++) begin
+      if (ptrs[u] == oldest) begin
+        units_past = 1'b0;
+      end
+    end
+  endfunction
+
+  a_status_after_units :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+                   i_status_grant |-> units_past(unit_ptrs, i_retire_ptr));
+
+  a_status_prior_bits :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+                   i_status_grant |-> (i_status_word.prior_err == i_prior_err[i_oldest]) &&
+                   (i_status_word.extr == (i_jobs[i_oldest].ctx.apriori &&
+                                           !i_jobs[i_oldest].illegal &&
+                                           !i_jobs[i_oldest].desc_err)));
 
   // No new address during a soft reset, and drained in the clock after the last response
   a_no_address_in_soft_reset :

@@ -109,6 +109,11 @@ module tb_jobdma;
   logic  [ Y_TDATA_W-1:0] y_data;
   logic  [ Y_TUSER_W-1:0] y_user;
   logic                   y_last;
+  logic                   p_valid;
+  logic                   p_ready = 1'b0;
+  logic  [ O_TDATA_W-1:0] p_data;
+  logic  [ Y_TUSER_W-1:0] p_user;
+  logic                   p_last;
   logic                   llr_valid = 1'b0;
   logic                   llr_ready;
   logic  [ O_TDATA_W-1:0] llr_data = '0;
@@ -151,67 +156,72 @@ module tb_jobdma;
       .QAM_MAX(QAM_MAX),
       .KMAX   (KMAX)
   ) u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_psel       (psel),
-      .i_penable    (penable),
-      .i_pwrite     (pwrite),
-      .i_paddr      (paddr),
-      .i_pwdata     (pwdata),
-      .o_ext_rdata  (ext_rdata),
-      .o_ext_err    (ext_err),
-      .i_soft_req   (soft_req),
-      .i_soft_rst   (soft_rst),
-      .o_drained    (drained),
-      .o_job_events (job_events),
-      .o_ctx_push   (ctx_push),
-      .o_ctx        (ctx),
-      .i_ctx_level  (ctx_level),
-      .o_h_tvalid   (h_valid),
-      .i_h_tready   (h_ready),
-      .o_h_tdata    (h_data),
-      .o_h_tuser    (h_user),
-      .o_h_tlast    (h_last),
-      .o_y_tvalid   (y_valid),
-      .i_y_tready   (y_ready),
-      .o_y_tdata    (y_data),
-      .o_y_tuser    (y_user),
-      .o_y_tlast    (y_last),
-      .i_llr_tvalid (llr_valid),
-      .o_llr_tready (llr_ready),
-      .i_llr_tdata  (llr_data),
-      .i_llr_tkeep  (llr_keep),
-      .i_llr_tuser  (llr_user),
-      .i_llr_tlast  (llr_last),
-      .o_axi_arvalid(arvalid),
-      .i_axi_arready(arready),
-      .o_axi_arid   (arid),
-      .o_axi_araddr (araddr),
-      .o_axi_arlen  (arlen),
-      .o_axi_arsize (arsize),
-      .o_axi_arburst(arburst),
-      .i_axi_rvalid (rvalid),
-      .o_axi_rready (rready),
-      .i_axi_rid    (rid),
-      .i_axi_rdata  (rdata),
-      .i_axi_rresp  (rresp),
-      .i_axi_rlast  (rlast),
-      .o_axi_awvalid(awvalid),
-      .i_axi_awready(awready),
-      .o_axi_awid   (awid),
-      .o_axi_awaddr (awaddr),
-      .o_axi_awlen  (awlen),
-      .o_axi_awsize (awsize),
-      .o_axi_awburst(awburst),
-      .o_axi_wvalid (wvalid),
-      .i_axi_wready (wready),
-      .o_axi_wdata  (wdata),
-      .o_axi_wstrb  (wstrb),
-      .o_axi_wlast  (wlast),
-      .i_axi_bvalid (bvalid),
-      .o_axi_bready (bready),
-      .i_axi_bid    (bid),
-      .i_axi_bresp  (bresp)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_psel        (psel),
+      .i_penable     (penable),
+      .i_pwrite      (pwrite),
+      .i_paddr       (paddr),
+      .i_pwdata      (pwdata),
+      .o_ext_rdata   (ext_rdata),
+      .o_ext_err     (ext_err),
+      .i_soft_req    (soft_req),
+      .i_soft_rst    (soft_rst),
+      .o_drained     (drained),
+      .o_job_events  (job_events),
+      .o_ctx_push    (ctx_push),
+      .o_ctx         (ctx),
+      .i_ctx_level   (ctx_level),
+      .o_h_tvalid    (h_valid),
+      .i_h_tready    (h_ready),
+      .o_h_tdata     (h_data),
+      .o_h_tuser     (h_user),
+      .o_h_tlast     (h_last),
+      .o_y_tvalid    (y_valid),
+      .i_y_tready    (y_ready),
+      .o_y_tdata     (y_data),
+      .o_y_tuser     (y_user),
+      .o_y_tlast     (y_last),
+      .o_prior_tvalid(p_valid),
+      .i_prior_tready(p_ready),
+      .o_prior_tdata (p_data),
+      .o_prior_tuser (p_user),
+      .o_prior_tlast (p_last),
+      .i_llr_tvalid  (llr_valid),
+      .o_llr_tready  (llr_ready),
+      .i_llr_tdata   (llr_data),
+      .i_llr_tkeep   (llr_keep),
+      .i_llr_tuser   (llr_user),
+      .i_llr_tlast   (llr_last),
+      .o_axi_arvalid (arvalid),
+      .i_axi_arready (arready),
+      .o_axi_arid    (arid),
+      .o_axi_araddr  (araddr),
+      .o_axi_arlen   (arlen),
+      .o_axi_arsize  (arsize),
+      .o_axi_arburst (arburst),
+      .i_axi_rvalid  (rvalid),
+      .o_axi_rready  (rready),
+      .i_axi_rid     (rid),
+      .i_axi_rdata   (rdata),
+      .i_axi_rresp   (rresp),
+      .i_axi_rlast   (rlast),
+      .o_axi_awvalid (awvalid),
+      .i_axi_awready (awready),
+      .o_axi_awid    (awid),
+      .o_axi_awaddr  (awaddr),
+      .o_axi_awlen   (awlen),
+      .o_axi_awsize  (awsize),
+      .o_axi_awburst (awburst),
+      .o_axi_wvalid  (wvalid),
+      .i_axi_wready  (wready),
+      .o_axi_wdata   (wdata),
+      .o_axi_wstrb   (wstrb),
+      .o_axi_wlast   (wlast),
+      .i_axi_bvalid  (bvalid),
+      .o_axi_bready  (bready),
+      .i_axi_bid     (bid),
+      .i_axi_bresp   (bresp)
   );
 
   tb_axi_mem #(
@@ -284,6 +294,18 @@ module tb_jobdma;
       .i_payload({y_data, y_user, y_last})
   );
 
+  tb_axis_rules #(
+      .WIDTH(O_TDATA_W + Y_TUSER_W + 1),
+      .NAME ("prior")
+  ) u_p_rules (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_off    (soft_req || soft_rst),
+      .i_valid  (p_valid),
+      .i_ready  (p_ready),
+      .i_payload({p_data, p_user, p_last})
+  );
+
   // Jobs as software posted them
   typedef struct {
     int              slot;
@@ -291,6 +313,7 @@ module tb_jobdma;
     logic [63:0]     h_addr;
     logic [63:0]     y_addr;
     logic [63:0]     llr_addr;
+    logic [63:0]     prior_addr;
     logic [31:0]     mode;
     logic [31:0]     qam;
     logic [31:0]     n0;
@@ -302,6 +325,8 @@ module tb_jobdma;
     int              h_beats;
     int              y_beats;
     int              llr_beats;
+    int              prior_beats;
+    bit              apriori;
     bit              legal;
     bit              desc_err;
     bit              has_data;
@@ -313,6 +338,7 @@ module tb_jobdma;
     bit              h_err;
     bit              y_err;
     bit              llr_err;
+    bit              prior_err;
     bit              desc_err_seen;
     bit              status_err;
     int              llr_in;
@@ -335,6 +361,7 @@ module tb_jobdma;
     logic [63:0] h_bad;
     logic [63:0] y_bad;
     logic [63:0] llr_bad;
+    logic [63:0] prior_bad;
   } settings_t;
 
   job_t  jobs                [$];
@@ -355,9 +382,11 @@ module tb_jobdma;
   int    hread_q             [$];
   int    yread_q             [$];
   int    llrwr_q             [$];
+  int    pread_q             [$];
   int    hread_off = 0;
   int    yread_off = 0;
   int    llrwr_off = 0;
+  int    pread_off = 0;
 
   // Memory allocation
   addr_t heap_next;
@@ -405,6 +434,7 @@ module tb_jobdma;
     c.nstreams = {1'b0, mode[2:0]};
     c.kmode = kmode_e'(mode[5:4]);
     c.llr_std = llr_std_e'(mode[8]);
+    c.apriori = mode[9];
     c.clip = mode[22:16];
     // Build J has at most four streams, and the QAM bits of streams 4 to 7 are ignored
     for (int s = 0; s < 4; s++) c.qam[s] = qam_e'(qam[4*s+:2]);
@@ -430,12 +460,15 @@ module tb_jobdma;
     return keep;
   endfunction
 
-  // Core model output of one vector, a function of job, vector and y
-  function automatic logic [O_TDATA_W-1:0] llr_record(input int j, input int v,
-                                                      input logic [Y_TDATA_W-1:0] y);
+  // Core model output of one vector, a function of job, vector, y and prior
+  function automatic logic [O_TDATA_W-1:0] llr_record(
+      input int j, input int v, input logic [Y_TDATA_W-1:0] y, input logic [O_TDATA_W-1:0] prior);
     logic [O_TDATA_W-1:0] data = '0;
     for (int b = 0; b < O_TKEEP_W; b++) begin
-      if (jobs[j].keep[b]) data[8*b+:8] = 8'(hash3(jobs[j].tag, v, b)) ^ y[8*(b%16)+:8];
+      if (jobs[j].keep[b]) begin
+        data[8*b+:8] = 8'(hash3(jobs[j].tag, v, b)) ^ y[8*(b%16)+:8] ^
+            prior[8*((b+7)%O_TKEEP_W)+:8];
+      end
     end
     return data;
   endfunction
@@ -458,6 +491,15 @@ module tb_jobdma;
     if (read_err_beat.exists(longint'(addr))) return '0;
     data = u_mem.peek_beat(addr);
     return data[Y_TDATA_W*(v%4)+:Y_TDATA_W];
+  endfunction
+
+  // Prior record of a vector, zero for a job without priors
+  function automatic logic [O_TDATA_W-1:0] expected_prior(input int j, input int v);
+    addr_t addr = addr_t'(jobs[j].prior_addr) + addr_t'((v / 2) * BEAT_BYTES);
+    beat_t data;
+    if (!jobs[j].apriori || read_err_beat.exists(longint'(addr))) return '0;
+    data = u_mem.peek_beat(addr);
+    return data[O_TDATA_W*(v%2)+:O_TDATA_W];
   endfunction
 
   function automatic int ring_dist(input int from, input int to);
@@ -493,6 +535,8 @@ module tb_jobdma;
     expected.h_err = jobs[j].h_err;
     expected.y_err = jobs[j].y_err;
     expected.llr_err = jobs[j].llr_err;
+    expected.prior_err = jobs[j].prior_err;
+    expected.extr = jobs[j].apriori && jobs[j].has_data;
     if (jobs[j].has_data) begin
       for (int v = 0; v < jobs[j].vectors; v++) flags |= vector_flags(j, v);
       expected.vectors = 32'(jobs[j].vectors);
@@ -527,7 +571,7 @@ module tb_jobdma;
       if (write_err_beat.exists(longint'(beat_addr))) begin
         want = sentinel(beat_addr) >> (O_TDATA_W * (v % 2));
       end else begin
-        want = llr_record(j, v, expected_y(j, v));
+        want = llr_record(j, v, expected_y(j, v), expected_prior(j, v));
       end
       if (beat[O_TDATA_W*(v%2)+:O_TDATA_W] !== want) begin
         if (bad < 4) begin
@@ -598,6 +642,9 @@ module tb_jobdma;
   localparam int KIND_Y = 2;
   localparam int KIND_LLR = 3;
   localparam int KIND_STATUS = 4;
+  localparam int KIND_PRIOR = 5;
+  localparam int READ_IDS = 4;
+  localparam int READER_BURSTS_MAX = 8;
 
   typedef struct {
     int    kind;
@@ -608,17 +655,21 @@ module tb_jobdma;
     int    first;
   } burst_t;
 
-  burst_t          read_bursts           [3] [$];
-  burst_t          w_owed                [$];
-  burst_t          aw_shown              [$];
-  burst_t          b_wait                [$];
+  burst_t          read_bursts           [READ_IDS] [$];
+  burst_t          w_owed                [       $];
+  burst_t          aw_shown              [       $];
+  burst_t          b_wait                [       $];
   int              reads_out = 0;
   int              writes_out = 0;
   int              w_beats_owed = 0;
   int              h_out_beats = 0;
   int              y_out_beats = 0;
+  int              p_out_beats = 0;
   int              h_held = 0;
   int              y_held = 0;
+  int              p_held = 0;
+  int              contended_grants = 0;
+  int              prior_page_ends = 0;
   bit              ar_prev_valid = 1'b0;
   bit              ar_prev_taken = 1'b0;
   bit              aw_prev_valid = 1'b0;
@@ -627,8 +678,8 @@ module tb_jobdma;
   bit              enable_prev = 1'b0;
   bit              soft_rst_prev = 1'b0;
   longint unsigned last_busy = 0;
-  longint unsigned err_cycles            [$];
-  longint unsigned pulse_cycles          [$];
+  longint unsigned err_cycles            [       $];
+  longint unsigned pulse_cycles          [       $];
   int              bus_err_events = 0;
   int              error_handshakes = 0;
   int              job_done_events = 0;
@@ -640,7 +691,7 @@ module tb_jobdma;
   bit              cancel_window;
 
   function automatic void drop_monitor();
-    for (int i = 0; i < 3; i++) read_bursts[i].delete();
+    for (int i = 0; i < READ_IDS; i++) read_bursts[i].delete();
     w_owed.delete();
     aw_shown.delete();
     b_wait.delete();
@@ -649,8 +700,10 @@ module tb_jobdma;
     w_beats_owed = 0;
     h_out_beats = 0;
     y_out_beats = 0;
+    p_out_beats = 0;
     h_held = 0;
     y_held = 0;
+    p_held = 0;
     ar_prev_valid = 1'b0;
     ar_prev_taken = 1'b0;
     aw_prev_valid = 1'b0;
@@ -762,18 +815,84 @@ module tb_jobdma;
               y_held
               ));
       end
+    end else if (arid == AXI_ID_PRIOR) begin
+      data_reads++;
+      burst.kind = KIND_PRIOR;
+      if (pread_q.size() == 0) begin
+        fail($sformatf("prior read at 0x%0h with no job to read", araddr));
+      end else begin
+        j = pread_q[0];
+        burst.job = j;
+        burst.first = pread_off;
+        check(
+            araddr == addr_t'(jobs[j].prior_addr) + addr_t'(pread_off * BEAT_BYTES) &&
+                  burst.beats == burst_beats(
+            araddr, jobs[j].prior_beats - pread_off), $sformatf(
+            "job %0d: prior read at 0x%0h of %0d beats, expected 0x%0h of %0d",
+            j,
+            araddr,
+            burst.beats,
+            addr_t'(jobs[j].prior_addr) + addr_t'(pread_off * BEAT_BYTES),
+            burst_beats(
+                addr_t'(jobs[j].prior_addr) + addr_t'(pread_off * BEAT_BYTES),
+                jobs[j].prior_beats - pread_off
+            )
+            ));
+        if (burst.beats < BURST_BEATS_MAX && burst.beats == beats_to_page(
+                araddr
+            ) && pread_off + burst.beats < jobs[j].prior_beats) begin
+          prior_page_ends++;
+        end
+        pread_off += burst.beats;
+        if (pread_off >= jobs[j].prior_beats) begin
+          void'(pread_q.pop_front());
+          pread_off = 0;
+        end
+        p_out_beats += burst.beats;
+        check(p_out_beats + p_held <= P_LAND_BEATS, $sformatf(
+              "prior reader: %0d beats in flight and %0d held exceed the landing buffer",
+              p_out_beats,
+              p_held
+              ));
+      end
     end else begin
       fail($sformatf("read with ID %0d", arid));
       return;
+    end
+    if (arid != AXI_ID_DESC) begin
+      check(read_bursts[arid].size() < READER_BURSTS_MAX, $sformatf(
+            "read ID %0d: more than %0d bursts outstanding", arid, READER_BURSTS_MAX));
     end
     read_bursts[arid].push_back(burst);
     reads_out++;
   endfunction
 
+  // Fixed read priority: y, priors, H, descriptors, among the readers that
+  // ask in the clock an address is first presented
+  function automatic void read_priority();
+    int asking;
+    asking = int'(u_dut.y_req) + int'(u_dut.p_req) + int'(u_dut.h_req) + int'(u_dut.desc_req);
+    if (asking > 1) contended_grants++;
+    case (arid)
+      AXI_ID_Y: check(u_dut.y_req === 1'b1, "y read granted without its request");
+      AXI_ID_PRIOR:
+      check(u_dut.p_req === 1'b1 && u_dut.y_req === 1'b0, "prior read granted while y asks");
+      AXI_ID_H:
+      check(u_dut.h_req === 1'b1 && u_dut.y_req === 1'b0 && u_dut.p_req === 1'b0,
+            "H read granted while y or priors ask");
+      AXI_ID_DESC:
+      check(
+          u_dut.desc_req === 1'b1 && u_dut.y_req === 1'b0 &&
+                         u_dut.p_req === 1'b0 && u_dut.h_req === 1'b0,
+          "descriptor read granted while a data reader asks");
+      default: ;
+    endcase
+  endfunction
+
   function automatic void read_beat();
     burst_t burst;
     addr_t  addr;
-    if (rid > 2 || read_bursts[rid].size() == 0) begin
+    if (rid >= READ_IDS || read_bursts[rid].size() == 0) begin
       fail($sformatf("R beat with ID %0d and no burst of that ID", rid));
       return;
     end
@@ -788,6 +907,7 @@ module tb_jobdma;
           KIND_DESC: jobs[burst.job].desc_err_seen = 1'b1;
           KIND_H: jobs[burst.job].h_err = 1'b1;
           KIND_Y: jobs[burst.job].y_err = 1'b1;
+          KIND_PRIOR: jobs[burst.job].prior_err = 1'b1;
           default: ;
         endcase
       end
@@ -799,6 +919,10 @@ module tb_jobdma;
     if (burst.kind == KIND_Y) begin
       y_out_beats--;
       if (!soft_req) y_held++;
+    end
+    if (burst.kind == KIND_PRIOR) begin
+      p_out_beats--;
+      if (!soft_req) p_held++;
     end
     read_bursts[rid][0].done++;
     if (read_bursts[rid][0].done == burst.beats) begin
@@ -959,13 +1083,16 @@ module tb_jobdma;
     hread_q.delete();
     yread_q.delete();
     llrwr_q.delete();
+    pread_q.delete();
     hread_off = 0;
     yread_off = 0;
     llrwr_off = 0;
+    pread_off = 0;
     tail_model = head_reg;
     fetch_model = head_reg;
     h_held = 0;
     y_held = 0;
+    p_held = 0;
     refresh_regions();
   endfunction
 
@@ -997,7 +1124,10 @@ module tb_jobdma;
         $display("%0d: APB %s 0x%03h data 0x%08h", cycle, pwrite ? "write" : "read", paddr,
                  pwrite ? pwdata : ext_rdata);
       end
-      if (new_ar) read_address();
+      if (new_ar) begin
+        read_priority();
+        read_address();
+      end
       if (new_aw) write_address();
       if (w_beats_owed > 0) begin
         check(wvalid === 1'b1, "WVALID low while beats of a presented burst are owed");
@@ -1127,6 +1257,8 @@ module tb_jobdma;
     bit              h_done;
     longint unsigned y_at;
     int              y_got;
+    int              p_got;
+    int              admitted;
   } packet_t;
 
   typedef struct {
@@ -1142,15 +1274,29 @@ module tb_jobdma;
   int unsigned pct_h = 80;
   int unsigned pct_y = 80;
   int unsigned pct_llr = 80;
+  int unsigned pct_p = 80;
+  int unsigned prior_ahead = 4;
   int unsigned llr_delay = 30;
   int unsigned qrd_delay = 40;
   int          h_beats_total = 0;
   int          y_beats_total = 0;
+  int          p_beats_total = 0;
   int          llr_beats_total = 0;
   int          pushes_total = 0;
 
   function automatic bit chance(input int unsigned pct);
     return ($urandom % 100) < pct;
+  endfunction
+
+  // Packet whose priors come next: the first one with APRIORI and priors
+  // still to come, or -1
+  function automatic int prior_target();
+    foreach (packets[i]) begin
+      if (jobs[packets[i].job].apriori && packets[i].p_got < jobs[packets[i].job].vectors) begin
+        return i;
+      end
+    end
+    return -1;
   endfunction
 
   task automatic core_step();
@@ -1161,6 +1307,9 @@ module tb_jobdma;
     int      v;
     bit      can_h;
     bit      can_y;
+    bit      can_p;
+    int      target;
+    int      admit;
     ctx_t    want;
     packet_t packet;
 
@@ -1171,6 +1320,7 @@ module tb_jobdma;
       ctx_level <= '0;
       h_ready   <= 1'b0;
       y_ready   <= 1'b0;
+      p_ready   <= 1'b0;
       llr_valid <= 1'b0;
     end else begin
 
@@ -1197,7 +1347,15 @@ module tb_jobdma;
             fail("H beat taken with no context");
             return;
           end
-          packet = '{job: core_ctx[0].job, h_got: 0, h_done: 1'b0, y_at: 0, y_got: 0};
+          packet = '{
+              job: core_ctx[0].job,
+              h_got: 0,
+              h_done: 1'b0,
+              y_at: 0,
+              y_got: 0,
+              p_got: 0,
+              admitted: 0
+          };
           void'(core_ctx.pop_front());
           packets.push_back(packet);
         end
@@ -1243,9 +1401,41 @@ module tb_jobdma;
               "job %0d: y vector %0d: tuser 0x%0h", j, v, y_user));
         check(y_last === (v == jobs[j].vectors - 1), $sformatf(
               "job %0d: y vector %0d: tlast %b", j, v, y_last));
-        llr_pend.push_back('{job: j, v: v, due: cycle + 1 + ($urandom % (llr_delay + 1))});
         packets[0].y_got++;
-        if (packets[0].y_got == jobs[j].vectors) void'(packets.pop_front());
+      end
+
+      // Prior beat, for the first packet with priors still to come
+      if (p_valid === 1'b1 && p_ready) begin
+        p_beats_total++;
+        target = prior_target();
+        if (target < 0) begin
+          fail("prior beat taken with no packet waiting for priors");
+          return;
+        end
+        j = packets[target].job;
+        v = packets[target].p_got;
+        if ((v % 2 == 1 || v == jobs[j].vectors - 1) && p_held > 0) p_held--;
+        check(p_data === expected_prior(j, v), $sformatf(
+              "job %0d: prior vector %0d: expected %h, seen %h", j, v, expected_prior(j, v), p_data
+              ));
+        check(p_user === {SYMBOL_W'(v / jobs[j].tones), TONE_W'(v % jobs[j].tones)}, $sformatf(
+              "job %0d: prior vector %0d: tuser 0x%0h", j, v, p_user));
+        check(p_last === (v == jobs[j].vectors - 1), $sformatf(
+              "job %0d: prior vector %0d: tlast %b", j, v, p_last));
+        packets[target].p_got++;
+      end
+
+      // Admission: a vector of a packet with priors waits for both beats
+      if (packets.size() != 0 && packets[0].h_done) begin
+        j = packets[0].job;
+        admit = packets[0].y_got;
+        if (jobs[j].apriori && packets[0].p_got < admit) admit = packets[0].p_got;
+        while (packets[0].admitted < admit) begin
+          llr_pend.push_back('{job: j, v: packets[0].admitted,
+                             due: cycle + 1 + ($urandom % (llr_delay + 1))});
+          packets[0].admitted++;
+        end
+        if (packets[0].admitted == jobs[j].vectors) void'(packets.pop_front());
       end
 
       // LLR beat, held until taken
@@ -1260,10 +1450,14 @@ module tb_jobdma;
           j = llr_now.job;
           v = llr_now.v;
           llr_valid <= 1'b1;
-          llr_data <= llr_record(j, v, expected_y(j, v));
+          llr_data <= llr_record(j, v, expected_y(j, v), expected_prior(j, v));
           llr_keep <= jobs[j].keep;
           llr_user <= {
-            5'd0, vector_flags(j, v), SYMBOL_W'(v / jobs[j].tones), TONE_W'(v % jobs[j].tones)
+            4'd0,
+            jobs[j].apriori,
+            vector_flags(j, v),
+            SYMBOL_W'(v / jobs[j].tones),
+            TONE_W'(v % jobs[j].tones)
           };
           llr_last <= (v == jobs[j].vectors - 1);
         end
@@ -1278,8 +1472,16 @@ module tb_jobdma;
       end
       can_y = packets.size() != 0 && packets[0].h_done && packets[0].y_at <= cycle &&
           llr_pend.size() < CORE_LLR_DEPTH;
+      if (can_y) can_y = packets[0].y_got < jobs[packets[0].job].vectors;
+      if (can_y && jobs[packets[0].job].apriori) begin
+        can_y = packets[0].y_got < packets[0].p_got + int'(prior_ahead);
+      end
+      target = prior_target();
+      can_p  = target >= 0;
+      if (can_p) can_p = packets[target].p_got < packets[target].y_got + int'(prior_ahead);
       h_ready   <= can_h && chance(pct_h);
       y_ready   <= can_y && chance(pct_y);
+      p_ready   <= can_p && chance(pct_p);
       ctx_level <= 2'(core_ctx.size());
     end
   endtask
@@ -1389,9 +1591,11 @@ module tb_jobdma;
   endtask
 
   // Memory for the buffers, sometimes placed just below a 4 KB line
+  int unsigned pct_page_edge = 25;
+
   function automatic addr_t alloc(input int beats);
     addr_t addr;
-    if ($urandom % 4 == 0) begin
+    if (($urandom % 100) < pct_page_edge) begin
       addr = (heap_next + addr_t'(PAGE_BYTES)) & ~addr_t'(PAGE_BYTES - 1);
       addr -= addr_t'(BEAT_BYTES * (1 + $urandom % 15));
       if (addr < heap_next) addr += addr_t'(PAGE_BYTES);
@@ -1402,12 +1606,14 @@ module tb_jobdma;
     return addr;
   endfunction
 
-  // Settings helpers
+  // Settings helpers; a share of the jobs take priors
+  int unsigned pct_apriori = 40;
+
   function automatic settings_t legal_settings(input int streams, input int kcode, input int tones,
                                                input int symbols);
     settings_t s;
     s.mode = 32'(streams) | (32'(kcode) << 4) | (32'($urandom % 2) << 8) |
-        (32'(1 + $urandom % 127) << 16);
+        (32'(($urandom % 100) < pct_apriori) << 9) | (32'(1 + $urandom % 127) << 16);
     s.qam = '0;
     for (int j = 0; j < ANT_MAX; j++) s.qam |= 32'($urandom % (QAM_MAX + 1)) << (4 * j);
     s.n0 = $urandom;
@@ -1416,6 +1622,7 @@ module tb_jobdma;
     s.h_bad = '0;
     s.y_bad = '0;
     s.llr_bad = '0;
+    s.prior_bad = '0;
     return s;
   endfunction
 
@@ -1449,11 +1656,17 @@ module tb_jobdma;
     job.h_beats = job.tones;
     job.y_beats = (job.vectors + 3) / 4;
     job.llr_beats = (job.vectors + 1) / 2;
+    job.apriori = job.ctx.apriori;
+    job.prior_beats = job.apriori ? job.llr_beats : 0;
     job.h_addr = 64'(alloc(job.h_beats)) | s.h_bad;
     job.y_addr = 64'(alloc(job.y_beats)) | s.y_bad;
     job.llr_addr = 64'(alloc(job.llr_beats) + addr_t'(BEAT_BYTES)) | s.llr_bad;
-    job.legal = !ctx_illegal(job.ctx, N_ANT, QAM_MAX, KMAX) && address_ok(job.h_addr) &&
-        address_ok(job.y_addr) && address_ok(job.llr_addr);
+
+    // Without APRIORI the field holds whatever software left there
+    if (job.apriori) job.prior_addr = 64'(alloc(job.prior_beats)) | s.prior_bad;
+    else job.prior_addr = {$urandom, $urandom} | s.prior_bad;
+    job.legal = !ctx_illegal(job.ctx, N_ANT, QAM_MAX, KMAX) && address_ok(job.h_addr) && address_ok(
+        job.y_addr) && address_ok(job.llr_addr) && (!job.apriori || address_ok(job.prior_addr));
     job.desc_err = desc_err;
     job.has_data = job.legal && !desc_err;
     job.keep = keep_mask(job.ctx);
@@ -1488,6 +1701,7 @@ module tb_jobdma;
     desc[8*DESC_SIZE+:32] = job.size;
     desc[8*DESC_RANK_THRESH+:32] = job.rank;
     desc[8*DESC_STATUS+:64] = STATUS_SENTINEL | 64'(j);
+    desc[8*DESC_PRIOR_ADDR+:64] = job.prior_addr;
     u_mem.poke_beat(job.desc_addr, desc);
     if (desc_err)
       u_mem.error_range(CH_READ, job.desc_addr, job.desc_addr + BEAT_BYTES, RESP_SLVERR);
@@ -1501,6 +1715,11 @@ module tb_jobdma;
     if (address_ok(job.y_addr)) begin
       for (int b = 0; b < job.y_beats; b++) begin
         u_mem.poke_beat(addr_t'(job.y_addr) + addr_t'(b * BEAT_BYTES), random_beat());
+      end
+    end
+    if (job.apriori && address_ok(job.prior_addr)) begin
+      for (int b = 0; b < job.prior_beats; b++) begin
+        u_mem.poke_beat(addr_t'(job.prior_addr) + addr_t'(b * BEAT_BYTES), random_beat());
       end
     end
     if (address_ok(job.llr_addr)) begin
@@ -1518,6 +1737,7 @@ module tb_jobdma;
       hread_q.push_back(j);
       yread_q.push_back(j);
       llrwr_q.push_back(j);
+      if (job.apriori) pread_q.push_back(j);
     end
     refresh_regions();
     return j;
@@ -1562,15 +1782,18 @@ module tb_jobdma;
     rd_expect(A_TAIL, 32'(tail_model), {what, ": RING_TAIL at rest"});
     rd_expect(A_FETCH, 32'(head_reg), {what, ": RING_FETCH at rest"});
     rd_expect(A_JOB_STATUS, 32'h0, {what, ": JOB_STATUS at rest"});
-    check(push_q.size() == 0 && hread_q.size() == 0 && yread_q.size() == 0 && llrwr_q.size() == 0,
-          $sformatf(
-          "%s: left undone: %0d contexts, %0d H, %0d y, %0d LLR jobs",
-          what,
-          push_q.size(),
-          hread_q.size(),
-          yread_q.size(),
-          llrwr_q.size()
-          ));
+    check(
+        push_q.size() == 0 && hread_q.size() == 0 && yread_q.size() == 0 &&
+              llrwr_q.size() == 0 && pread_q.size() == 0,
+        $sformatf(
+        "%s: left undone: %0d contexts, %0d H, %0d y, %0d prior, %0d LLR jobs",
+        what,
+        push_q.size(),
+        hread_q.size(),
+        yread_q.size(),
+        pread_q.size(),
+        llrwr_q.size()
+        ));
     check(
         packets.size() == 0 && llr_pend.size() == 0 && !llr_valid, $sformatf(
         "%s: core still holds %0d packets and %0d LLR beats", what, packets.size(), llr_pend.size()
@@ -1593,9 +1816,11 @@ module tb_jobdma;
     hread_q.delete();
     yread_q.delete();
     llrwr_q.delete();
+    pread_q.delete();
     hread_off = 0;
     yread_off = 0;
     llrwr_off = 0;
+    pread_off = 0;
     read_err_beat.delete();
     write_err_beat.delete();
     ring_base = '0;
@@ -1619,6 +1844,9 @@ module tb_jobdma;
     pct_h = 80;
     pct_y = 80;
     pct_llr = 80;
+    pct_p = 80;
+    pct_apriori = 40;
+    pct_page_edge = 25;
     heap_base = addr_t'(40'h01_0000_0000) + addr_t'(PAGE_BYTES * ($urandom % 256));
     heap_next = heap_base;
     rst_n = 1'b1;

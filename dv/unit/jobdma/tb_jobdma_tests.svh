@@ -41,9 +41,11 @@ function automatic void forget_jobs();
   hread_q.delete();
   yread_q.delete();
   llrwr_q.delete();
+  pread_q.delete();
   hread_off = 0;
   yread_off = 0;
   llrwr_off = 0;
+  pread_off = 0;
   ring_base = '0;
   ring_n = 1;
   head_reg = 0;
@@ -69,6 +71,11 @@ function automatic settings_t illegal_settings(input int kind);
     5: s.y_bad = 64'h1 << (AXI_ADDR_W + $urandom % (64 - AXI_ADDR_W));
     6: s.llr_bad = 64'(1 + $urandom % 63);
     7: s.mode[5:4] = (KCODES < 3) ? 2'(KCODES) : 2'd3;
+    9: begin
+      s.mode[9] = 1'b1;
+      if ($urandom % 2 == 0) s.prior_bad = 64'(1 + $urandom % 63);
+      else s.prior_bad = 64'h1 << (AXI_ADDR_W + $urandom % (64 - AXI_ADDR_W));
+    end
     default: begin
       if (QAM_MAX < 3) s.qam[4*(s.mode[2:0]-1)+:2] = 2'(QAM_MAX + 1);
       else s.mode[2:0] = 3'd0;
@@ -689,7 +696,7 @@ task automatic test_random(input int round);
       for (int i = 0; i < batch; i++) begin
         roll = $urandom % 100;
         if (roll < 15) begin
-          j = post(illegal_settings($urandom % 9), slot);
+          j = post(illegal_settings($urandom % 10), slot);
         end else begin
           j = post(random_settings(40, 12), slot, roll < 25);
           if (jobs[j].has_data) begin
@@ -1006,7 +1013,7 @@ endfunction
 // Read beats the memory still owes
 function automatic int reads_owed();
   int beats = 0;
-  for (int id = 0; id < 3; id++) begin
+  for (int id = 0; id < READ_IDS; id++) begin
     foreach (read_bursts[id][i]) beats += read_bursts[id][i].beats - read_bursts[id][i].done;
   end
   return beats;
@@ -1333,6 +1340,7 @@ task automatic test_soft_repost();
       check(jobs[old[i]].cancelled, $sformatf("round %0d: job %0d not cancelled", round, old[i]));
       add_stale(addr_t'(jobs[old[i]].h_addr), jobs[old[i]].h_beats);
       add_stale(addr_t'(jobs[old[i]].y_addr), jobs[old[i]].y_beats);
+      if (jobs[old[i]].apriori) add_stale(addr_t'(jobs[old[i]].prior_addr), jobs[old[i]].prior_beats);
       add_stale(addr_t'(jobs[old[i]].llr_addr) - addr_t'(BEAT_BYTES), jobs[old[i]].llr_beats + 2);
       keep_beats(addr_t'(jobs[old[i]].llr_addr) - addr_t'(BEAT_BYTES), jobs[old[i]].llr_beats + 2);
     end
@@ -1476,6 +1484,266 @@ task automatic test_late_llr_b();
   finish_test();
 endtask
 
+// Jobs with and without priors side by side: prior bursts, the prior stream
+// of each APRIORI job, records made from y and priors, and EXTR
+task automatic test_priors();
+  settings_t list   [$];
+  int        ids    [$];
+  int        tones  [10] = '{1, 3, 64, 17, 5, 100, 2, 33, 7, 40};
+  int        symbols[10] = '{1, 5, 8, 3, 33, 4, 64, 3, 9, 2};
+  int        reads_before;
+  settings_t s;
+
+  begin_test("priors");
+  setup_ring(addr_t'(40'hB1_0000_0000), 16);
+  for (int n = 0; n < 10; n++) begin
+    s = sized(tones[n], symbols[n]);
+    s.mode[9] = (n % 3 != 1);
+    list.push_back(s);
+  end
+  reads_before = data_reads;
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(10, "priors");
+  foreach (ids[i]) begin
+    check(jobs[ids[i]].apriori == (i % 3 != 1) && !jobs[ids[i]].prior_err, $sformatf(
+          "job %0d: APRIORI %0b, prior error %0b", ids[i], jobs[ids[i]].apriori,
+          jobs[ids[i]].prior_err));
+  end
+
+  // A long job whose priors need more than the landing buffer, behind a
+  // short one, with the prior stream slower than y
+  pct_p = 35;
+  list.delete();
+  s = sized(2, 1);
+  s.mode[9] = 1'b1;
+  list.push_back(s);
+  s = legal_settings(N_ANT, KCODES - 1, 128, 8);
+  s.mode[9] = 1'b1;
+  list.push_back(s);
+  post_jobs(list, ids);
+  wait_for(12, "priors, long job");
+  check(data_reads > reads_before, "no data reads");
+  check(p_beats_total != 0, "no prior beat reached the core");
+  check_rest("priors");
+  finish_test();
+endtask
+
+// Prior buffers that start just below a 4 KB line, so that bursts end at the
+// line and the next burst starts on it
+task automatic test_prior_pages();
+  settings_t list[$];
+  int        ids [$];
+  settings_t s;
+  int        ends_before;
+
+  begin_test("prior_pages");
+  pct_page_edge = 100;
+  pct_apriori = 100;
+  ends_before = prior_page_ends;
+  setup_ring(addr_t'(40'hB2_0000_0000), 8);
+  for (int n = 0; n < 6; n++) begin
+    s = sized(16 + $urandom % 80, 2 + $urandom % 6);
+    list.push_back(s);
+  end
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(6, "prior_pages");
+  check(prior_page_ends - ends_before >= 6, $sformatf(
+        "only %0d prior bursts ended at a 4 KB line", prior_page_ends - ends_before));
+  check_rest("prior_pages");
+  finish_test();
+endtask
+
+// Prior read errors: zeros in place of the failed records, every vector still
+// out, and PRIOR_ERR on exactly the jobs that had one
+task automatic test_prior_err();
+  int        ids[4];
+  addr_t     p;
+  settings_t s;
+  int        bus_before;
+
+  begin_test("prior_err");
+  pct_apriori = 100;
+  setup_ring(addr_t'(40'hB3_0000_0000), 8);
+  ids[0] = post(sized(40, 8), 0);
+  ids[1] = post(sized(40, 8), 1);
+  ids[2] = post(sized(33, 5), 2);
+  s = sized(24, 4);
+  s.mode[9] = 1'b0;
+  ids[3] = post(s, 3);
+  p = addr_t'(jobs[ids[0]].prior_addr);
+  u_mem.error_range(CH_READ, p, p + BEAT_BYTES, RESP_SLVERR);
+  p = addr_t'(jobs[ids[2]].prior_addr);
+  u_mem.error_range(CH_READ, p + 20 * BEAT_BYTES, p + 37 * BEAT_BYTES, RESP_DECERR);
+  u_mem.error_range(CH_READ, p + addr_t'((jobs[ids[2]].prior_beats - 1) * BEAT_BYTES),
+                    p + addr_t'(jobs[ids[2]].prior_beats * BEAT_BYTES), RESP_SLVERR);
+  bus_before = bus_err_events;
+  set_head(4);
+  set_enable(1'b1);
+  wait_for(4, "prior read errors");
+  check(
+      jobs[ids[0]].prior_err && !jobs[ids[1]].prior_err && jobs[ids[2]].prior_err &&
+            !jobs[ids[3]].prior_err && !jobs[ids[0]].y_err && !jobs[ids[2]].h_err,
+      "prior read errors not returned where injected");
+  check(bus_err_events > bus_before, "no bus-error event for the prior read errors");
+  check_rest("prior_err");
+  finish_test();
+endtask
+
+// An illegal PRIOR_ADDR behind a legal job with priors, and a bad PRIOR_ADDR
+// that a job without APRIORI ignores
+task automatic test_prior_illegal();
+  int        ids[5];
+  settings_t s;
+
+  begin_test("prior_illegal");
+  setup_ring(addr_t'(40'hB4_0000_0000), 8);
+  s = legal_settings(N_ANT, KCODES - 1, 96, 8);
+  s.mode[9] = 1'b1;
+  ids[0] = post(s, 0);
+  s = sized(8, 4);
+  s.mode[9] = 1'b1;
+  s.prior_bad = 64'h20;
+  ids[1] = post(s, 1);
+  s = sized(8, 4);
+  s.mode[9] = 1'b1;
+  s.prior_bad = 64'h1 << AXI_ADDR_W;
+  ids[2] = post(s, 2);
+  s = sized(6, 3);
+  s.mode[9] = 1'b0;
+  s.prior_bad = 64'h1 << 63 | 64'h3;
+  ids[3] = post(s, 3);
+  s = sized(5, 3);
+  s.mode[9] = 1'b1;
+  ids[4] = post(s, 4);
+  check(!jobs[ids[1]].legal && !jobs[ids[2]].legal && jobs[ids[3]].legal && jobs[ids[4]].legal,
+        "legality of the PRIOR_ADDR cases");
+  set_head(5);
+  set_enable(1'b1);
+  wait_for(5, "prior_illegal");
+  check_llr_untouched(ids[1], "illegal PRIOR_ADDR");
+  check_llr_untouched(ids[2], "PRIOR_ADDR above bit 39");
+  check(jobs[ids[1]].status_b_cycle > jobs[ids[0]].status_b_cycle &&
+        jobs[ids[2]].status_b_cycle > jobs[ids[1]].status_b_cycle,
+        "illegal jobs answered ahead of the legal job before them");
+  check_rest("prior_illegal");
+  finish_test();
+endtask
+
+// A soft reset with prior reads outstanding: the drain waits for them, the
+// jobs are cancelled, and jobs posted again in the same slots read their own
+// priors and nothing of the cancelled ones
+task automatic test_prior_soft();
+  settings_t list  [$];
+  int        old   [$];
+  int        fresh [$];
+  int        slot;
+  int        guard = 0;
+  settings_t s;
+
+  begin_test("prior_soft");
+  pct_apriori = 100;
+  setup_ring(addr_t'(40'hB5_0000_0000), 8);
+  u_mem.extra_latency = 300;
+  u_mem.extra_fixed = 1'b1;
+  list.push_back(legal_settings(N_ANT, KCODES - 1, 64, 8));
+  list.push_back(sized(32, 4));
+  list.push_back(sized(12, 3));
+  post_jobs(list, old);
+  set_enable(1'b1);
+  while (read_bursts[AXI_ID_PRIOR].size() < 2 && guard < 20000) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(read_bursts[AXI_ID_PRIOR].size() >= 2, $sformatf(
+        "%0d prior reads outstanding at the soft reset", read_bursts[AXI_ID_PRIOR].size()));
+  soft_reset();
+  check(soft_req && read_bursts[AXI_ID_PRIOR].size() != 0, "drain ended before the prior reads");
+  wait_soft_end();
+  foreach (old[i]) begin
+    check(jobs[old[i]].cancelled, $sformatf("job %0d not cancelled", old[i]));
+    add_stale(addr_t'(jobs[old[i]].h_addr), jobs[old[i]].h_beats);
+    add_stale(addr_t'(jobs[old[i]].y_addr), jobs[old[i]].y_beats);
+    add_stale(addr_t'(jobs[old[i]].prior_addr), jobs[old[i]].prior_beats);
+  end
+  stale_watch = 1'b1;
+  u_mem.extra_fixed = 1'b0;
+  u_mem.extra_latency = 40;
+  slot = head_reg;
+  for (int n = 0; n < 4; n++) begin
+    s = sized(4 + $urandom % 30, 1 + $urandom % 5);
+    s.mode[9] = (n != 2);
+    fresh.push_back(post(s, slot));
+    slot = (slot + 1) % ring_n;
+  end
+  set_enable(1'b1);
+  set_head(slot);
+  wait_for(retired_count + fresh.size(), "prior_soft, jobs after the soft reset");
+  stale_watch = 1'b0;
+  stale_spans.delete();
+  check_rest("prior_soft");
+  finish_test();
+endtask
+
+// Read priority under a slow read address channel, so that the readers ask
+// together: y before priors before H before descriptors
+task automatic test_read_priority();
+  settings_t list[$];
+  int        ids [$];
+  int        contended_before;
+
+  begin_test("read_priority");
+  pct_apriori = 100;
+  u_mem.pct_ar = 15;
+  pct_y = 95;
+  pct_p = 95;
+  contended_before = contended_grants;
+  setup_ring(addr_t'(40'hB6_0000_0000), 8);
+  repeat (5) list.push_back(sized(48 + $urandom % 48, 4 + $urandom % 5));
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(5, "read_priority");
+  check(contended_grants - contended_before >= 20, $sformatf(
+        "only %0d read grants with more than one reader asking",
+        contended_grants - contended_before));
+  check_rest("read_priority");
+  finish_test();
+endtask
+
+// The ring model's counterexample: a legal job without APRIORI must not retire
+// while the prior reader's pointers rest on it. Jobs without priors, illegal
+// jobs and descriptor errors sit between jobs with priors whose prior stream
+// is held back, so the prior reader walks past them late and the retire unit
+// must wait for it (the pointer property of the bound assertions checks it).
+task automatic test_prior_skip();
+  int        ids [8];
+  settings_t s;
+  bit        with_priors[8] = '{1, 0, 0, 1, 0, 1, 0, 0};
+
+  begin_test("prior_skip");
+  setup_ring(addr_t'(40'hB7_0000_0000), 12);
+  pct_p = 10;
+  for (int n = 0; n < 8; n++) begin
+    if (n == 2) begin
+      s = illegal_settings($urandom % 4);
+    end else begin
+      s = sized(2 + $urandom % 6, 1 + $urandom % 3);
+    end
+    s.mode[9] = with_priors[n];
+    ids[n] = post(s, n, n == 6);
+  end
+  set_head(8);
+  set_enable(1'b1);
+  wait_for(8, "prior_skip");
+  for (int n = 1; n < 8; n++) begin
+    check(jobs[ids[n]].status_b_cycle > jobs[ids[n-1]].status_b_cycle, $sformatf(
+          "job %0d answered before job %0d", ids[n], ids[n-1]));
+  end
+  check_rest("prior_skip");
+  finish_test();
+endtask
+
 function automatic bit selected(input string name);
   string item = "";
   if (test_list == "") return 1'b1;
@@ -1522,11 +1790,19 @@ initial begin
   if (selected("status_in_drain")) test_status_in_drain();
   if (selected("soft_repost")) test_soft_repost();
   if (selected("late_llr_b")) test_late_llr_b();
+  if (selected("priors")) test_priors();
+  if (selected("prior_pages")) test_prior_pages();
+  if (selected("prior_err")) test_prior_err();
+  if (selected("prior_illegal")) test_prior_illegal();
+  if (selected("prior_soft")) test_prior_soft();
+  if (selected("read_priority")) test_read_priority();
+  if (selected("prior_skip")) test_prior_skip();
   if (selected("random")) begin
     for (int r = 0; r < int'(random_rounds); r++) test_random(r);
   end
 
-  check(u_h_rules.failures == 0 && u_y_rules.failures == 0, "stream rule assertions failed");
+  check(u_h_rules.failures == 0 && u_y_rules.failures == 0 && u_p_rules.failures == 0,
+        "stream rule assertions failed");
   $display("RESULT: %0d passed, %0d failed", passed, failed);
   $finish;
 end
