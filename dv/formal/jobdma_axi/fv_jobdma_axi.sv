@@ -1,4 +1,4 @@
-// Proof harness of the DMA's AXI port: outstanding limits, WLAST, response routing, drain
+// Proof harness of the DMA's AXI port: outstanding limits, read priority, WLAST, routing, drain
 /* verilator lint_off PROCASSINIT */
 // The harness starts from its declared values, the design under proof does not
 /* verilator lint_off UNUSEDSIGNAL */
@@ -13,6 +13,8 @@ module fv_jobdma_axi
 
     input logic                          i_y_req,
     input burst_t                        i_y_burst,
+    input logic                          i_p_req,
+    input burst_t                        i_p_burst,
     input logic                          i_h_req,
     input burst_t                        i_h_burst,
     input logic                          i_desc_req,
@@ -47,11 +49,13 @@ module fv_jobdma_axi
   localparam int unsigned COUNT_W = 6;
 
   logic                  y_grant;
+  logic                  p_grant;
   logic                  h_grant;
   logic                  desc_grant;
   logic                  r_desc_valid;
   logic                  r_h_valid;
   logic                  r_y_valid;
+  logic                  r_p_valid;
   logic [AXI_DATA_W-1:0] r_data;
   logic                  r_err;
   logic                  r_last;
@@ -92,6 +96,9 @@ module fv_jobdma_axi
       .i_y_req         (i_y_req),
       .i_y_burst       (i_y_burst),
       .o_y_grant       (y_grant),
+      .i_p_req         (i_p_req),
+      .i_p_burst       (i_p_burst),
+      .o_p_grant       (p_grant),
       .i_h_req         (i_h_req),
       .i_h_burst       (i_h_burst),
       .o_h_grant       (h_grant),
@@ -101,6 +108,7 @@ module fv_jobdma_axi
       .o_r_desc_valid  (r_desc_valid),
       .o_r_h_valid     (r_h_valid),
       .o_r_y_valid     (r_y_valid),
+      .o_r_p_valid     (r_p_valid),
       .o_r_data        (r_data),
       .o_r_err         (r_err),
       .o_r_last        (r_last),
@@ -277,6 +285,21 @@ module fv_jobdma_axi
     end
   end
 
+  // Read beats as the port took them, one clock back
+  logic                r_seen_r = 1'b0;
+  logic [AXI_ID_W-1:0] r_seen_id_r = '0;
+  logic                r_seen_last_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_seen_r <= 1'b0;
+    end else begin
+      r_seen_r      <= i_axi_rvalid && rready && !i_soft_req;
+      r_seen_id_r   <= i_axi_rid;
+      r_seen_last_r <= i_axi_rlast;
+    end
+  end
+
   // The ring registers stop issue during a soft reset. The slave answers only
   // what it was given, with the block's IDs, and the units ask for bursts of
   // 1 to 16 beats.
@@ -289,7 +312,8 @@ module fv_jobdma_axi
     end
     if (i_axi_rvalid) begin
       assume (reads_r != '0);
-      assume ((i_axi_rid == AXI_ID_DESC) || (i_axi_rid == AXI_ID_H) || (i_axi_rid == AXI_ID_Y));
+      assume ((i_axi_rid == AXI_ID_DESC) || (i_axi_rid == AXI_ID_H) || (i_axi_rid == AXI_ID_Y) ||
+              (i_axi_rid == AXI_ID_PRIOR));
     end
     if (i_axi_bvalid) begin
       assume ((writes_r != '0) && (answerable_r != '0));
@@ -297,6 +321,7 @@ module fv_jobdma_axi
     end
     assume ((i_y_burst.len != '0) && (32'(i_y_burst.len) <= BURST_BEATS_MAX));
     assume ((i_h_burst.len != '0) && (32'(i_h_burst.len) <= BURST_BEATS_MAX));
+    assume ((i_p_burst.len != '0) && (32'(i_p_burst.len) <= BURST_BEATS_MAX));
     assume ((i_llr_burst.len != '0) && (32'(i_llr_burst.len) <= BURST_BEATS_MAX));
   end
 
@@ -307,6 +332,16 @@ module fv_jobdma_axi
       // at most 16 read bursts and 16 write bursts outstanding, the presented one included
       assert (32'(reads_r) + 32'(arvalid) <= READS_OUT_MAX);
       assert (32'(writes_r) + 32'(awvalid) <= WRITES_OUT_MAX);
+
+      // fixed read priority, y, priors, H, descriptors, one grant a clock, and
+      // a new read address carries the ID of the reader granted
+      assert (!(p_grant && i_y_req));
+      assert (!(h_grant && (i_y_req || i_p_req)));
+      assert (!(desc_grant && (i_y_req || i_p_req || i_h_req)));
+      assert (32'(y_grant) + 32'(p_grant) + 32'(h_grant) + 32'(desc_grant) <= 1);
+      assert (!(arvalid && !ar_shown_r) || (y_grant && (arid == AXI_ID_Y)) ||
+              (p_grant && (arid == AXI_ID_PRIOR)) || (h_grant && (arid == AXI_ID_H)) ||
+              (desc_grant && (arid == AXI_ID_DESC)));
 
       // no new address while a soft reset is pending
       assert (!(i_soft_req && arvalid && !ar_shown_r));
@@ -355,12 +390,21 @@ module fv_jobdma_axi
       assert (!answer || (b_llr_valid == !pick_kind_status));
       assert (!(answer && b_llr_valid) || (b_llr_slot == pick_kind_slot));
       assert (!(b_status_valid || b_llr_valid) || b_done);
+
+      // each read beat reaches the reader of its ID in the next clock, and
+      // none is passed on during a soft reset
+      assert (r_desc_valid == (r_seen_r && !i_soft_req && (r_seen_id_r == AXI_ID_DESC)));
+      assert (r_h_valid == (r_seen_r && !i_soft_req && (r_seen_id_r == AXI_ID_H)));
+      assert (r_y_valid == (r_seen_r && !i_soft_req && (r_seen_id_r == AXI_ID_Y)));
+      assert (r_p_valid == (r_seen_r && !i_soft_req && (r_seen_id_r == AXI_ID_PRIOR)));
+      assert (!(r_desc_valid || r_h_valid || r_y_valid || r_p_valid) || (r_last == r_seen_last_r));
 `endif
     end
   end
 
   // Reached: 16 reads and 16 writes in flight, a status response during a
-  // soft reset and a drained soft reset after traffic
+  // soft reset, a drained soft reset after traffic, a prior read granted over
+  // H and a descriptor, and the last beat of a prior burst
   logic traffic_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
@@ -375,6 +419,8 @@ module fv_jobdma_axi
       cover (32'(writes_r) == WRITES_OUT_MAX);
       cover (i_soft_req && b_status_valid);
       cover (i_soft_req && drained && traffic_r);
+      cover (p_grant && i_h_req && i_desc_req);
+      cover (r_p_valid && r_last);
     end
   end
 

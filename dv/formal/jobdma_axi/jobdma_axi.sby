@@ -1,11 +1,14 @@
 # AXI port of the DMA, unbounded, in three tasks (wlast and route by
 # k-induction of depth 12 on the lemmas of the harness). limits: at most 16 read and
-# 16 write bursts outstanding, no new address during a soft reset, and the
-# drained report. wlast: W behind its address and WLAST on exactly the last
-# beat of every burst, followed on one freely picked burst. route: every write
-# response reaches the unit of its kind, followed on one freely picked write.
+# 16 write bursts outstanding, the fixed read priority (y, priors, H,
+# descriptors), no new address during a soft reset, and the drained report.
+# wlast: W behind its address and WLAST on exactly the last beat of every
+# burst, followed on one freely picked burst. route: every write response
+# reaches the unit of its kind, followed on one freely picked write, and
+# every read beat reaches the reader of its ID.
 # The cover task shows 16 reads and 16 writes in flight, a status response
-# during a soft reset and a drained soft reset after traffic.
+# during a soft reset, a drained soft reset after traffic, a prior read
+# granted over H and a descriptor, and the last beat of a prior burst.
 [tasks]
 limits
 wlast

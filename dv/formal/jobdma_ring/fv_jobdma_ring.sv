@@ -5,7 +5,12 @@
 // Outputs outside the properties are left open
 module fv_jobdma_ring
   import ank_pkg::*;
-(
+#(
+    // The prior reader's pointers, issue side and stream side. The other
+    // units' pointers stand behind a free input.
+    parameter int unsigned UNITS = 2,
+    parameter int unsigned PRIOR_STREAM = 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -17,14 +22,18 @@ module fv_jobdma_ring
     input logic [APB_DATA_W-1:0] i_pwdata,
     input logic                  i_soft_start,
 
-    // Fetcher, descriptor data and LLR writer
+    // Fetcher, descriptor data, unit pointers, prior errors and LLR writer
     input logic              i_fetch_try,
     input logic              i_desc_in,
     input logic              i_desc_illegal,
     input logic              i_desc_err,
+    input logic              i_desc_apriori,
+    input logic [ UNITS-1:0] i_unit_step,
+    input logic              i_units_past,
+    input logic              i_prior_err_set,
+    input logic [SLOT_W-1:0] i_prior_err_slot,
     input logic              i_llr_finish,
     input logic [SLOT_W-1:0] i_llr_slot,
-    input logic              i_units_past,
 
     // Memory
     input logic i_aw_grant,
@@ -156,10 +165,65 @@ module fv_jobdma_ring
         ready_r[desc_slot] <= 1'b1;
         jobs_r[desc_slot].illegal <= i_desc_illegal;
         jobs_r[desc_slot].desc_err <= i_desc_err;
+        jobs_r[desc_slot].ctx.apriori <= i_desc_apriori;
       end
       if (i_llr_finish && (32'(SLOT_W'(i_llr_slot - retire_ptr[SLOT_W-1:0])) < 32'(jobs)) &&
           ready_r[i_llr_slot] && !jobs_r[i_llr_slot].illegal && !jobs_r[i_llr_slot].desc_err) begin
         llr_done_r[i_llr_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // The prior reader's pointers, each walking the jobs whose descriptors are
+  // in, as the DMA's units do. A job retires only once these and the other
+  // units' pointers are past it.
+  logic [JOB_PTR_W-1:0] unit_ptr_r [UNITS];
+  logic                 prior_past;
+  logic                 units_past;
+
+  always_ff @(posedge i_clk) begin
+    for (int u = 0; u < UNITS; u++) begin
+      if (!dp_rst_n) begin
+        unit_ptr_r[u] <= '0;
+      end else if (i_unit_step[u] && job_waiting(unit_ptr_r[u], alloc_ptr_r, ready_r)) begin
+        unit_ptr_r[u] <= unit_ptr_r[u] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    prior_past = 1'b1;
+    for (int u = 0; u < UNITS; u++) begin
+      if (unit_ptr_r[u] == retire_ptr) begin
+        prior_past = 1'b0;
+      end
+    end
+  end
+
+  assign units_past = i_units_past && prior_past;
+
+  // Prior read errors mark a job of the table that the prior stream has not
+  // passed, because a job's records leave the landing buffer only after its
+  // last read has returned
+  logic [JOB_SLOTS-1:0] prior_err_r;
+  logic                 prior_err_set;
+
+  assign prior_err_set = i_prior_err_set &&
+                         (JOB_PTR_W'(SLOT_W'(i_prior_err_slot - retire_ptr[SLOT_W-1:0])) < jobs) &&
+                         (SLOT_W'(unit_ptr_r[PRIOR_STREAM] - retire_ptr) <=
+                          SLOT_W'(i_prior_err_slot - retire_ptr[SLOT_W-1:0])) &&
+                         (JOB_PTR_W'(unit_ptr_r[PRIOR_STREAM] - retire_ptr) < jobs);
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      prior_err_r <= '0;
+    end else begin
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (alloc && (alloc_ptr_r[SLOT_W-1:0] == SLOT_W'(s))) begin
+          prior_err_r[s] <= 1'b0;
+        end else if (prior_err_set && (i_prior_err_slot == SLOT_W'(s))) begin
+          prior_err_r[s] <= 1'b1;
+        end
       end
     end
   end
@@ -180,10 +244,11 @@ module fv_jobdma_ring
       .i_h_err     ('0),
       .i_y_err     ('0),
       .i_llr_err   ('0),
+      .i_prior_err (prior_err_r),
       .i_flags     ('0),
       .i_llr_done  (llr_done_r),
       .i_base      (base),
-      .i_units_past(i_units_past),
+      .i_units_past(units_past),
       .o_req       (status_req),
       .o_addr      (status_addr),
       .o_status    (status_word),
@@ -294,6 +359,18 @@ module fv_jobdma_ring
       assert (!grant || ready_r[retire_ptr[SLOT_W-1:0]] && (jobs != '0));
       assert (!grant || jobs_r[retire_ptr[SLOT_W-1:0]].illegal ||
               jobs_r[retire_ptr[SLOT_W-1:0]].desc_err || llr_done_r[retire_ptr[SLOT_W-1:0]]);
+
+      // a status write only once the prior reader's pointers are past the
+      // job, so neither is left behind RING_TAIL, and it carries the job's
+      // PRIOR_ERR and EXTR
+      assert (!grant || prior_past);
+      assert (!grant || (status_word.prior_err == prior_err_r[retire_ptr[SLOT_W-1:0]]));
+      assert (!grant || (status_word.extr == (jobs_r[retire_ptr[SLOT_W-1:0]].ctx.apriori &&
+                                              !jobs_r[retire_ptr[SLOT_W-1:0]].illegal &&
+                                              !jobs_r[retire_ptr[SLOT_W-1:0]].desc_err)));
+      for (int u = 0; u < UNITS; u++) begin
+        assert (JOB_PTR_W'(unit_ptr_r[u] - retire_ptr) <= jobs);
+      end
     end
   end
 
@@ -347,6 +424,15 @@ module fv_jobdma_ring
               (jobs_r[oldest].illegal || jobs_r[oldest].desc_err || llr_done_r[oldest])));
       assert (!retire_unit.req_r || (ready_r[oldest] && (jobs_r[oldest].illegal ||
               jobs_r[oldest].desc_err || llr_done_r[oldest])));
+      for (int u = 0; u < UNITS; u++) begin
+        assert (JOB_PTR_W'(unit_ptr_r[u] - retire_ptr) <= JOB_PTR_W'(desc_ptr_r - retire_ptr));
+      end
+      assert (!(retire_unit.req_r || pending_r) || prior_past);
+      assert (!(retire_unit.req_r || pending_r) ||
+              ((retire_unit.status_r.prior_err == prior_err_r[oldest]) &&
+               (retire_unit.status_r.extr == (jobs_r[oldest].ctx.apriori &&
+                                              !jobs_r[oldest].illegal &&
+                                              !jobs_r[oldest].desc_err))));
     end
   end
 
@@ -370,21 +456,28 @@ module fv_jobdma_ring
       end
       if ((reset_count_r != '0) && (reset_count_r < RESET_W'(SOFT_RESET_CYCLES))) begin
         assert ((alloc_ptr_r == '0) && (desc_ptr_r == '0) && (retire_ptr == '0));
-        assert ((ready_r == '0) && (llr_done_r == '0));
+        assert ((ready_r == '0) && (llr_done_r == '0) && (prior_err_r == '0));
         assert (!retire_unit.req_r);
+        for (int u = 0; u < UNITS; u++) begin
+          assert (unit_ptr_r[u] == '0);
+        end
       end
       if ((reset_count_r == '0) && !dp_rst_n_r) begin
         assert (!soft_pending_r && !pending_r && !enable && !regs.cancelled_r);
         assert ((size_r == '0) && (tail_r == '0) && (head == '0) && (regs.tail_r == '0));
         assert (fetch == '0);
         assert ((alloc_ptr_r == '0) && (desc_ptr_r == '0) && (retire_ptr == '0));
-        assert ((ready_r == '0) && (llr_done_r == '0));
+        assert ((ready_r == '0) && (llr_done_r == '0) && (prior_err_r == '0));
         assert (!retire_unit.req_r && !retire_unit.wait_b_r);
+        for (int u = 0; u < UNITS; u++) begin
+          assert (unit_ptr_r[u] == '0);
+        end
       end
     end
   end
 
-  // Reached: a wrap of a three-slot ring, and a retire during the drain
+  // Reached: a wrap of a three-slot ring, a retire during the drain, and a
+  // status write with PRIOR_ERR and EXTR
   logic wrapped_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
@@ -397,6 +490,7 @@ module fv_jobdma_ring
     if (started_r && i_rst_n) begin
       cover (wrapped_r && retire);
       cover (soft_req && retire);
+      cover (grant && status_word.prior_err && status_word.extr);
     end
   end
 
