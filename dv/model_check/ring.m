@@ -3,9 +3,10 @@
 -- Software posts descriptors, moves RING_HEAD, sets and clears ENABLE and
 -- starts soft resets. The memory accepts addresses, returns read data per ID
 -- in order but across IDs in any order, answers OKAY or an error, and
--- returns B in write-address order. Each job has one H burst, one y burst and
--- LLR_BURSTS LLR bursts of LLR_BEATS beats. Data is a tag: the buffer's
--- generation as software wrote it, or zeros after an error response.
+-- returns B in write-address order. Each job has one H burst, one y burst,
+-- one prior burst when software sets APRIORI, and LLR_BURSTS LLR bursts of
+-- LLR_BEATS beats. Data is a tag: the buffer's generation as software wrote
+-- it, or zeros after an error response.
 
 const
   SLOTS        : 3;    -- ring slots, so at most two jobs are posted
@@ -13,16 +14,19 @@ const
   READS_MAX    : 2;    -- read bursts outstanding in all
   H_ROOM       : 1;    -- H landing buffer, in bursts
   Y_ROOM       : 1;    -- y landing buffer, in bursts
+  P_ROOM       : 1;    -- prior landing buffer, in bursts
   CORE_JOBS    : 2;    -- jobs inside the core, one per bank
   WRITES_MAX   : 2;    -- write bursts waiting for B
   LLR_BURSTS   : 2;
   LLR_BEATS    : 2;
   WBUF_BEATS   : 2;    -- LLR write buffer
   SOFT_RESET_ON : true;
+  PRIORS_ON    : true;   -- software sets APRIORI on some jobs
   FAULT        : 0;      -- planted fault, 0 for none (see run_model.py)
   DESC_ERRORS  : false;  -- error responses, per channel
   H_ERRORS     : false;
   Y_ERRORS     : false;
+  P_ERRORS     : false;
   B_ERRORS     : false;
 
   LLR_TOTAL    : LLR_BURSTS * LLR_BEATS;
@@ -34,15 +38,17 @@ type
   data_t    : 0..2;    -- generation 0, generation 1 or ZEROS
   owner_t   : enum { SOFTWARE, BLOCK };
   kind_t    : enum { PENDING, LEGAL, ILLEGAL, DESC_ERROR };
-  read_id_t : enum { READ_DESC, READ_H, READ_Y };
+  read_id_t : enum { READ_DESC, READ_H, READ_Y, READ_P };
   write_kind_t : enum { WRITE_LLR, WRITE_STATUS };
   reset_t   : enum { RUNNING, DRAINING };
 
   job_t : record
     kind          : kind_t;
     gen           : gen_t;
+    priors        : boolean;
     h_err         : boolean;
     y_err         : boolean;
+    p_err         : boolean;
     llr_err       : boolean;
     llr_issued    : 0..LLR_BURSTS;
     llr_done      : 0..LLR_BURSTS;
@@ -57,8 +63,10 @@ type
 
   core_t : record
     slot      : slot_t;
+    priors    : boolean;
     h_in      : boolean;
     y_in      : boolean;
+    p_in      : boolean;
     h_data    : data_t;
     y_data    : data_t;
     beats_out : 0..LLR_TOTAL;
@@ -75,6 +83,7 @@ type
     desc_err   : boolean;
     h_err      : boolean;
     y_err      : boolean;
+    p_err      : boolean;
     llr_err    : boolean;
   end;
 
@@ -102,6 +111,7 @@ var
   ctx_ptr     : slot_t;
   h_ptr       : slot_t;
   y_ptr       : slot_t;
+  p_ptr       : slot_t;
   llr_ptr     : slot_t;
 
   -- read address channel, one address presented at a time
@@ -118,6 +128,8 @@ var
   h_land_count : 0..H_ROOM;
   y_land       : array [0..Y_ROOM - 1] of land_t;
   y_land_count : 0..Y_ROOM;
+  p_land       : array [0..P_ROOM - 1] of land_t;
+  p_land_count : 0..P_ROOM;
 
   -- core, jobs in context order
   core        : array [0..CORE_JOBS - 1] of core_t;
@@ -135,9 +147,11 @@ var
   owner          : array [slot_t] of owner_t;
   buf_gen        : array [slot_t] of gen_t;
   desc_kind      : array [slot_t] of kind_t;
+  desc_priors    : array [slot_t] of boolean;
   mem_desc_err   : array [slot_t] of boolean;
   mem_h_err      : array [slot_t] of boolean;
   mem_y_err      : array [slot_t] of boolean;
+  mem_p_err      : array [slot_t] of boolean;
   mem_llr_err    : array [slot_t] of boolean;
   mem_llr_b      : array [slot_t] of 0..LLR_BURSTS;
   status_written : array [slot_t] of boolean;
@@ -157,7 +171,8 @@ end;
 
 function reads_out () : 0..READS_MAX + 1;
 begin
-  return (ar_valid ? 1 : 0) + read_count[READ_DESC] + read_count[READ_H] + read_count[READ_Y];
+  return (ar_valid ? 1 : 0) + read_count[READ_DESC] + read_count[READ_H] + read_count[READ_Y]
+         + read_count[READ_P];
 end;
 
 function aw_pending () : boolean;
@@ -305,6 +320,37 @@ begin
   y_land_count := y_land_count - 1;
 end;
 
+procedure pop_p_land ();
+var i : 0..P_ROOM;
+begin
+  i := 0;
+  while i + 1 < p_land_count do
+    p_land[i] := p_land[i + 1];
+    i := i + 1;
+  end;
+  undefine p_land[p_land_count - 1];
+  p_land_count := p_land_count - 1;
+end;
+
+-- first core job with priors still waiting for them, or core_count
+function p_next () : 0..CORE_JOBS;
+begin
+  for i : 0..CORE_JOBS - 1 do
+    if i < core_count then
+      if core[i].priors & !core[i].p_in then
+        return i;
+      end;
+    end;
+  end;
+  return core_count;
+end;
+
+-- a job the prior reader passes over: no data, or legal without APRIORI
+function no_priors (s : slot_t) : boolean;
+begin
+  return job[s].kind != PENDING & (job[s].kind != LEGAL | !job[s].priors);
+end;
+
 procedure pop_read (id : read_id_t);
 var i : 0..READS_MAX;
 begin
@@ -330,6 +376,7 @@ begin
   ctx_ptr := 0;
   h_ptr := 0;
   y_ptr := 0;
+  p_ptr := 0;
   llr_ptr := 0;
   ar_valid := false;
   undefine ar_id;
@@ -342,6 +389,8 @@ begin
   h_land_count := 0;
   undefine y_land;
   y_land_count := 0;
+  undefine p_land;
+  p_land_count := 0;
   undefine core;
   core_count := 0;
   undefine wbuf;
@@ -352,9 +401,11 @@ begin
     owner[s] := SOFTWARE;
     buf_gen[s] := 0;
     undefine desc_kind[s];
+    desc_priors[s] := false;
     mem_desc_err[s] := false;
     mem_h_err[s] := false;
     mem_y_err[s] := false;
+    mem_p_err[s] := false;
     mem_llr_err[s] := false;
     mem_llr_b[s] := 0;
     status_written[s] := false;
@@ -363,6 +414,9 @@ end;
 
 -- Software
 
+-- APRIORI is set on every other job posted into a slot, so that jobs with and
+-- without priors follow each other in all four orders without doubling the
+-- choices of software
 ruleset legal : boolean do
   rule "software posts a descriptor"
     next(head) != tail
@@ -371,9 +425,11 @@ ruleset legal : boolean do
     assert owner[head] = SOFTWARE "software posts into a slot the block owns";
     buf_gen[head] := 1 - buf_gen[head];
     desc_kind[head] := legal ? LEGAL : ILLEGAL;
+    desc_priors[head] := PRIORS_ON & buf_gen[head] = 1;
     mem_desc_err[head] := false;
     mem_h_err[head] := false;
     mem_y_err[head] := false;
+    mem_p_err[head] := false;
     mem_llr_err[head] := false;
     mem_llr_b[head] := 0;
     status_written[head] := false;
@@ -416,8 +472,10 @@ begin
   ar_slot := fetch;
   job[fetch].kind := PENDING;
   undefine job[fetch].gen;
+  job[fetch].priors := false;
   job[fetch].h_err := false;
   job[fetch].y_err := false;
+  job[fetch].p_err := false;
   job[fetch].llr_err := false;
   job[fetch].llr_issued := 0;
   job[fetch].llr_done := 0;
@@ -431,8 +489,10 @@ rule "context push"
 ==>
 begin
   core[core_count].slot := ctx_ptr;
+  core[core_count].priors := job[ctx_ptr].priors;
   core[core_count].h_in := false;
   core[core_count].y_in := false;
+  core[core_count].p_in := false;
   undefine core[core_count].h_data;
   undefine core[core_count].y_data;
   core[core_count].beats_out := 0;
@@ -446,6 +506,7 @@ rule "pointers skip a job without data"
   & ((fetched(ctx_ptr) & job[ctx_ptr].kind != PENDING & job[ctx_ptr].kind != LEGAL)
    | (fetched(h_ptr) & job[h_ptr].kind != PENDING & job[h_ptr].kind != LEGAL)
    | (fetched(y_ptr) & job[y_ptr].kind != PENDING & job[y_ptr].kind != LEGAL)
+   | (fetched(p_ptr) & no_priors(p_ptr))
    | (fetched(llr_ptr) & job[llr_ptr].kind != PENDING & job[llr_ptr].kind != LEGAL))
 ==>
 begin
@@ -462,6 +523,11 @@ begin
   if fetched(y_ptr) then
     if job[y_ptr].kind != PENDING & job[y_ptr].kind != LEGAL then
       y_ptr := next(y_ptr);
+    end;
+  end;
+  if fetched(p_ptr) then
+    if no_priors(p_ptr) then
+      p_ptr := next(p_ptr);
     end;
   end;
   if fetched(llr_ptr) then
@@ -503,6 +569,22 @@ begin
   y_ptr := next(y_ptr);
 end;
 
+-- The prior reader reads only for legal jobs with APRIORI
+rule "prior read address"
+  reset_state = RUNNING & fetched(p_ptr) & job[p_ptr].kind = LEGAL & job[p_ptr].priors
+  & !ar_valid & reads_out() < READS_MAX & p_land_count < P_ROOM
+==>
+begin
+  ar_valid := true;
+  ar_id := READ_P;
+  ar_slot := p_ptr;
+  p_land[p_land_count].slot := p_ptr;
+  p_land[p_land_count].filled := false;
+  undefine p_land[p_land_count].data;
+  p_land_count := p_land_count + 1;
+  p_ptr := next(p_ptr);
+end;
+
 -- Memory, read side
 
 rule "memory takes the read address"
@@ -521,7 +603,8 @@ begin
   switch id
     case READ_DESC: return DESC_ERRORS;
     case READ_H:    return H_ERRORS;
-    else            return Y_ERRORS;
+    case READ_Y:    return Y_ERRORS;
+    else            return P_ERRORS;
   end;
 end;
 
@@ -536,6 +619,18 @@ begin
     end;
   end;
   return h_land_count;
+end;
+
+function p_waiting () : 0..P_ROOM;
+begin
+  for i : 0..P_ROOM - 1 do
+    if i < p_land_count then
+      if !p_land[i].filled then
+        return i;
+      end;
+    end;
+  end;
+  return p_land_count;
 end;
 
 function y_waiting () : 0..Y_ROOM;
@@ -575,6 +670,7 @@ ruleset id : read_id_t; err : boolean do
           assert job[s].kind = PENDING "descriptor data for a job that is not waiting";
           job[s].kind := err ? DESC_ERROR : desc_kind[s];
           job[s].gen := buf_gen[s];
+          job[s].priors := !err & desc_priors[s];
         end;
       case READ_H:
         if err then
@@ -599,6 +695,18 @@ ruleset id : read_id_t; err : boolean do
         y_land[i].data := data;
         if err & reset_state = RUNNING then
           job[s].y_err := true;
+        end;
+      case READ_P:
+        if err then
+          mem_p_err[s] := true;
+        end;
+        i := p_waiting();
+        assert i < p_land_count "prior data that no burst waits for";
+        assert p_land[i].slot = s "prior data taken for another job";
+        p_land[i].filled := true;
+        p_land[i].data := data;
+        if err & reset_state = RUNNING then
+          job[s].p_err := true;
         end;
     end;
   end;
@@ -635,8 +743,27 @@ begin
   pop_y_land();
 end;
 
+-- The prior stream is framed on its own, so a job's priors may come before
+-- its H. Software owns the buffers until the job retires, so the prior data
+-- is checked where the core takes it.
+rule "core takes a prior packet"
+  reset_state = RUNNING & p_land_count > 0 & p_land[0].filled & p_next() < core_count
+==>
+var i : 0..CORE_JOBS - 1;
+var s : slot_t;
+begin
+  i := p_next();
+  s := core[i].slot;
+  assert p_land[0].slot = s "prior packet of another job than the context";
+  assert desc_kind[s] = LEGAL & desc_priors[s] "priors taken for a job without APRIORI";
+  assert data_ok(p_land[0].data, s, mem_p_err[s]) "priors of a wrong buffer or generation";
+  core[i].p_in := true;
+  pop_p_land();
+end;
+
 rule "core writes an LLR beat"
-  reset_state = RUNNING & core_count > 0 & core[0].y_in & wbuf_count < WBUF_BEATS
+  reset_state = RUNNING & core_count > 0 & core[0].y_in & (!core[0].priors | core[0].p_in)
+  & wbuf_count < WBUF_BEATS
 ==>
 begin
   wbuf[wbuf_count].slot := core[0].slot;
@@ -675,7 +802,11 @@ end;
 
 -- Retire unit: status write of the oldest job
 
+-- A job's status goes only once every unit pointer is past it. The prior
+-- reader passes over a legal job without APRIORI, so the LLR responses alone
+-- do not put its pointer past the job.
 -- Fault 1 lets a job without data go ahead of older jobs (the case of DR5).
+-- Fault 5 lets a job retire while the prior reader's pointer rests on it.
 ruleset s : slot_t do
   rule "status write address"
     reset_state = RUNNING & !aw_pending() & write_count < WRITES_MAX
@@ -683,8 +814,7 @@ ruleset s : slot_t do
     & fetched(s) & job[s].kind != PENDING & !job[s].status_issued
     & (job[s].kind != LEGAL
        | (job[s].llr_issued = LLR_BURSTS & job[s].llr_done = LLR_BURSTS))
-    & (job[s].kind = LEGAL
-       | (ctx_ptr != s & h_ptr != s & y_ptr != s & llr_ptr != s))
+    & ctx_ptr != s & h_ptr != s & y_ptr != s & llr_ptr != s & (FAULT = 5 | p_ptr != s)
   ==>
   begin
     assert !status_pending() "status write while the previous one waits for B";
@@ -699,6 +829,7 @@ ruleset s : slot_t do
     writes[write_count].status.desc_err := job[s].kind = DESC_ERROR;
     writes[write_count].status.h_err := job[s].h_err;
     writes[write_count].status.y_err := job[s].y_err;
+    writes[write_count].status.p_err := job[s].p_err;
     writes[write_count].status.llr_err := job[s].llr_err;
     write_count := write_count + 1;
     job[s].status_issued := true;
@@ -746,6 +877,7 @@ begin
     assert writes[i].status.desc_err = mem_desc_err[s] "status DESC_ERR wrong";
     assert writes[i].status.h_err = mem_h_err[s] "status H_ERR wrong";
     assert writes[i].status.y_err = mem_y_err[s] "status Y_ERR wrong";
+    assert writes[i].status.p_err = mem_p_err[s] "status PRIOR_ERR wrong";
     assert writes[i].status.llr_err = mem_llr_err[s] "status LLR_ERR wrong";
     status_written[s] := true;
   end;
@@ -805,11 +937,14 @@ begin
   ctx_ptr := head;
   h_ptr := head;
   y_ptr := head;
+  p_ptr := head;
   llr_ptr := head;
   undefine h_land;
   h_land_count := 0;
   undefine y_land;
   y_land_count := 0;
+  undefine p_land;
+  p_land_count := 0;
   undefine core;
   core_count := 0;
   undefine wbuf;
@@ -832,7 +967,7 @@ invariant "job table holds at most TABLE jobs"
 
 invariant "unit pointers stay between RING_TAIL and RING_FETCH"
   dist(ctx_ptr) <= dist(fetch) & dist(h_ptr) <= dist(fetch)
-  & dist(y_ptr) <= dist(fetch) & dist(llr_ptr) <= dist(fetch);
+  & dist(y_ptr) <= dist(fetch) & dist(p_ptr) <= dist(fetch) & dist(llr_ptr) <= dist(fetch);
 
 invariant "outstanding reads within the limit"
   reads_out() <= READS_MAX;
