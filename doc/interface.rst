@@ -485,7 +485,8 @@ bits   field        meaning
 10     PEDSAT       OR of the vectors' pedsat flags
 11     CLIP         OR of the vectors' clip flags
 12     PERR         OR of the vectors' perr flags
-13     EXTR         APRIORI was set, and the records hold extrinsic LLRs
+13     EXTR         APRIORI was set on a job that is not illegal and had no
+                    descriptor error, so its records hold extrinsic LLRs
 31:14  -            zero
 63:32  VECTORS      LLR records written, ``V`` for every job that is not
                     illegal and had no descriptor error

@@ -851,29 +851,36 @@ ank_job_regs      ring registers on APB, enable, head, tail and fetch pointers
 ank_job_fetch     descriptor reads, the legality check and the context push
 ank_job_hread     H bursts, H landing buffer, two stream beats per tone
 ank_job_yread     y bursts, y landing buffer, one stream beat per vector
-ank_job_rdissue   burst cutting and landing room of one reader, used by both
-ank_job_land      RAM FIFO with a two-beat head queue, for the three buffers
+ank_job_pread     prior bursts of APRIORI jobs, prior landing buffer, one
+                  stream beat per vector
+ank_job_rdissue   burst cutting and landing room of one reader, used by all
+                  three readers
+ank_job_land      RAM FIFO with a two-beat head queue, for the four buffers
 ank_job_llrwr     LLR records into beats, write buffer, LLR bursts
 ank_job_retire    status writes in ring order, tail advance, events
 ank_job_axi       read and write address arbitration, response routing, counts
 ================= ==============================================================
 
 A job is a slot of the job table, which holds up to ``JOB_SLOTS`` (8) jobs
-from fetch to retirement in ring order. The H reader, the y reader and the LLR
-writer each walk the legal jobs of the table in order with their own pointer,
-and the retire unit walks every job. The core handles packets strictly in the
-order of their contexts, so a pointer per unit is all the bookkeeping that the
-data needs: the k-th context pushed, the k-th H packet, the k-th y packet and
-the k-th run of ``V`` LLR beats all belong to the k-th legal job. Every
+from fetch to retirement in ring order. The H reader, the y reader, the prior
+reader and the LLR writer each walk the legal jobs of the table in order with
+their own pointer, and the retire unit walks every job. The prior reader also
+passes over the legal jobs without APRIORI, whose prior beat count is 0. The
+core handles packets strictly in the order of their contexts, so a pointer per
+unit is all the bookkeeping that the data needs: the k-th context pushed, the
+k-th H packet, the k-th y packet and the k-th run of ``V`` LLR beats all belong
+to the k-th legal job, and the k-th prior packet to the k-th legal job with
+APRIORI. Every
 pointer carries one bit more than the slot number, so a unit that has caught
 up with the allocation pointer is told apart from one a whole table behind,
 and a slot holds the unit's next job when the pointers differ and the
 descriptor has returned.
 
 A descriptor is checked with the same function as a build S commit
-(``ctx_illegal`` in the package), plus the address rule of the interface. A
-legal job's context is pushed when the queue has room. An illegal job or a
-descriptor error only takes a table slot.
+(``ctx_illegal`` in the package), plus the address rule of the interface, which
+covers PRIOR_ADDR only when MODE bit 9 is set. A legal job's context is pushed
+when the queue has room. An illegal job or a descriptor error only takes a
+table slot.
 
 Read sizing
 ~~~~~~~~~~~
@@ -883,12 +890,29 @@ a clock while its QRD runs (one tone every two clocks), so the peak, when the
 next job's H overlaps the current job's y, is 48 bytes a clock against the
 64 of the bus. A 1 KB burst against the 200-clock memory takes about 216
 clocks from address to last beat, so about 3.5 KB of y and 7 KB of H are in
-flight at the peak. Landing buffers of ``Y_LAND_BEATS`` and ``H_LAND_BEATS``
+flight at the peak.
+
+A job with APRIORI also reads one 32-byte prior record per vector. Per vector
+it then reads 48 + 64/S bytes with S symbols a packet (16 of y, 32 of priors
+and a tone's 64 bytes of H shared by its S vectors), so at 8 symbols the reads
+average 56 bytes a clock (y 16, priors 32, H 8), and the bus carries such jobs
+at one vector a clock only from 5 symbols a packet up (60.8 bytes a clock; at
+4 symbols the reads alone would fill the 64). While the next job's H streams,
+y and priors take 48 bytes a clock and H gets the remaining 16, because reads
+are granted in a fixed priority: y, then priors, then H, then descriptors. The
+next job's 64 KB of H then takes about 4,100 clocks, well inside the 8,192 of
+the current job, so its QRD still ends before the job changes. Were the bus
+shared evenly after y, the priors would arrive at about 0.75 vectors a clock
+for some 2,700 clocks at every job change, and throughput would fall to about
+91%. In flight at the 200-clock memory that is about 3.4 bursts of y, 6.8 of
+priors and 3.4 of H, 14 of the 16 allowed.
+
+Landing buffers of ``Y_LAND_BEATS``, ``H_LAND_BEATS`` and ``P_LAND_BEATS``
 (128 beats, 8 KB each) cover this with room for the memory's extra latency,
 and a burst is issued only when its beats fit beside the beats held and the
 beats of the reader's outstanding bursts. Up to 8 bursts of each reader and
 ``READS_OUT_MAX`` (16) in all can be outstanding, which is above the 11 that
-the peak needs.
+the peak needs without priors and the 14 with them.
 
 The LLR writer packs two records a beat, 32 bytes a clock at full rate. A
 beat leaves the write buffer when it is sent on W, not when its response
@@ -934,8 +958,13 @@ Rules the design keeps
   every LLR write of the job and the previous job's status write have their
   responses. RING_TAIL and the job interrupt move only after that.
 * RING_TAIL never passes RING_HEAD or RING_FETCH.
-* Outstanding reads never exceed 16 in all, and a reader's outstanding beats
-  plus the beats it holds never exceed its landing buffer.
+* Outstanding reads never exceed 16 in all, nor 8 of one reader, and a
+  reader's outstanding beats plus the beats it holds never exceed its landing
+  buffer.
+* Read addresses are granted in a fixed priority, y, priors, H, descriptors.
+* Nothing is read from the prior buffer of a job without APRIORI, and an error
+  response to a prior read replaces the failed records with zeros and sets the
+  job's PRIOR_ERR.
 * A write burst is issued only when all its beats are buffered, so a started
   burst always completes, with WLAST on its last beat.
 * A soft reset stops issuing, completes the write bursts already started,
@@ -960,14 +989,17 @@ Protocol models
 Two Murphi models check the ring and the AXI rules at the smallest sizes where
 requests meet (``make model``, outside CI). ``dv/model_check/ring.m`` works on
 messages. Software posts descriptors, moves RING_HEAD, sets and clears ENABLE
-and starts soft resets at any time. The memory takes one address at a time,
-returns each read ID in order and the three IDs in any order, may take W beats
+and starts soft resets at any time. It sets APRIORI on every other job that
+it posts into a slot, so jobs with and without priors follow each other in all
+four orders. The memory takes one address at a time,
+returns each read ID in order and the four IDs in any order, may take W beats
 before their address, returns B in address order and may answer any read or
 write with an error. A response that no outstanding request of the block
 expects is an error of the model. Data is modelled as a tag, the generation
 of the buffer that software last wrote, or zeros after an error, so a beat
 made from another job's H or y, or written into a buffer that software has
-taken back, is caught where the memory takes it.
+taken back, is caught where the memory takes it, and priors of another job or
+of an old generation are caught where the core takes them.
 ``dv/model_check/retire.m`` runs the retire path clock by clock. Every
 register takes its next value from the current ones and the clock's inputs
 (AWREADY, BVALID, LLR beats ready, descriptor data, one APB write), and no
@@ -984,25 +1016,36 @@ empty and a soft reset can end once the memory answers.
 model              slots   table reads writes LLR bursts other
 ================== ======= ===== ===== ====== ========== =====================
 ring.m             3       2     2     2      2 of 2     one H and one y burst
-                                                         per job, landing
+                                                         per job, one prior
+                                                         burst per job with
+                                                         APRIORI, landing
                                                          buffers of one burst
 retire.m           4       3     --    3      2          data path reset of 2
                                                          clocks
 ================== ======= ===== ===== ====== ========== =====================
 
 The ring model checks error responses one channel at a time (descriptor, H,
-y, B), and each model also runs without soft reset, so that the progress check
-cannot lean on the reset's cancel. The models leave out RING_BASE and
-RING_SIZE changes, the 4 KB split of bursts, beat interleaving inside a read
-burst, the VECTORS field and the interrupts. Five planted faults must each be
-reported: a job without data retiring ahead of an older job (DR5), a status
-response dropped by the drain, a drain that ends before its read data, a
-burst address issued before its beats are buffered (DR4, found as a hang) and,
-in the retire model, a status write asked for before the job's last LLR
-response.
+y, priors, B), and each model also runs without soft reset, so that the
+progress check cannot lean on the reset's cancel. The models leave out
+RING_BASE and RING_SIZE changes, the 4 KB split of bursts, beat interleaving
+inside a read burst, the read priority, the VECTORS field, EXTR and the
+interrupts. Six planted faults must each be reported: a job without data
+retiring ahead of an older job (DR5), a status response dropped by the drain,
+a drain that ends before its read data, a burst address issued before its
+beats are buffered (DR4, found as a hang), a job retiring while the prior
+reader's pointer rests on it and, in the retire model, a status write asked
+for before the job's last LLR response.
 
 The first ring model found that the LLR writer could give the beats of the
 next legal job the LLR address of an illegal job that its pointer had not yet
 passed. Writing the model also settled two outcomes that the transfer rules
 had left open: a status response during the drain retires its job, and a
 presented read address counts as outstanding.
+
+Adding the prior reader to the ring model showed that the model's retire rule
+leaned on the LLR responses to put every unit pointer past a legal job. That
+no longer holds, because the prior reader's pointer passes over a legal job
+without APRIORI on its own. ``ank_job_retire`` waits for every unit pointer
+on every job, and the model now does the same. The DMA testbench's prior_skip
+test places jobs without priors, an illegal job and a descriptor error between
+jobs whose prior stream is held back.
