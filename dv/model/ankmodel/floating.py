@@ -1,4 +1,9 @@
-"""Floating-point model of the same detector, and exact max-log references."""
+"""Floating-point model of the same detector, and the exact max-log reference without priors.
+
+A priori LLRs enter in natural units: a label bit that disagrees with the sign of its prior
+L_A costs |L_A| N0 in the metric ||y - H s||^2. The exact soft-in soft-out reference is kept
+apart, in exact_siso.extrinsic (see siso below).
+"""
 
 import itertools
 
@@ -37,10 +42,11 @@ def sqrd(h, qam, nstreams, n0):
     return q[:h.shape[0]].conj().T, r, perm
 
 
-def kbest(z, r, row_qam, nstreams, k, full=False):
+def kbest(z, r, row_qam, nstreams, k, full=False, penalties=None):
     """Real-valued K-best with the bit-true model's order tables, branch counts and tie rule.
 
     Returns paths as (ped, symbols by detection row). full=True expands every level.
+    penalties[m][dim][idx] is the prior penalty of level index idx of row m, I (0) or Q (1).
     """
     paths = [(0.0, [0j] * nstreams, 0.0)]
     for m in range(nstreams - 1, -1, -1):
@@ -63,7 +69,8 @@ def kbest(z, r, row_qam, nstreams, k, full=False):
                 for n, s in enumerate(branch_order(u, rmm, L)[:count]):
                     new = list(symbols)
                     new[m] = complex(s, 0) if half == 0 else complex(symbols[m].real, s)
-                    cands.append((ped + (u - rmm * s) ** 2, a, n, new, pend_next))
+                    extra = penalties[m][half][(s + L - 1) // 2] if penalties else 0.0
+                    cands.append((ped + (u - rmm * s) ** 2 + extra, a, n, new, pend_next))
             cands.sort(key=lambda c: (c[0], c[1], c[2]))
             paths = [(c[0], c[3], c[4]) for c in cands[:k]]
     return paths
@@ -96,6 +103,26 @@ def maxlog(candidates, metrics, qam, nstreams, n0, std, clip=CLIP_FLOAT):
     return out
 
 
+def level_penalties(priors, qam, std, n0):
+    """Penalty of every level index of one stream and dimension, from its priors in LLR units."""
+    table = []
+    for idx in range(pam_levels(qam)):
+        bits = label_bits(idx, qam, std)
+        table.append(n0 * sum(abs(a) for a, bit in zip(priors, bits) if (a > 0) == bool(bit) and a != 0))
+    return table
+
+
+def prior_penalty(symbols, tables, qam, nstreams):
+    """Prior penalty of a candidate vector (stream order), from level_penalties of every stream
+    and dimension."""
+    total = 0.0
+    for j in range(nstreams):
+        L = pam_levels(qam[j])
+        for dim, level in enumerate((symbols[j].real, symbols[j].imag)):
+            total += tables[j][dim][int(round((level + L - 1) / 2))]
+    return total
+
+
 def metric(y, h, qam, nstreams, symbols):
     hn = h[:, :nstreams] * column_scale(qam)[:nstreams]
     return float(np.sum(np.abs(y - hn @ np.asarray(symbols)) ** 2))
@@ -115,6 +142,50 @@ def detect(y, h, qam, nstreams, n0, k, std, full=False):
         candidates.append(s)
     metrics = [metric(y, h, qam, nstreams, s) for s in candidates]
     return maxlog(candidates, metrics, qam, nstreams, n0, std), candidates[0]
+
+
+def extrinsic(posterior, priors, qam, nstreams, clip=CLIP_FLOAT):
+    """L_E = L_D - L_A from unclamped posteriors, where a missing counter-hypothesis (an
+    infinite L_D) gives +-clip with its own sign."""
+    out = []
+    for j in range(nstreams):
+        per_dim = []
+        for dim in (0, 1):
+            values = []
+            for b in range(bits_per_dim(qam[j])):
+                value = posterior[j][dim][b]
+                if np.isinf(value):
+                    values.append(clip if value > 0 else -clip)
+                else:
+                    values.append(float(np.clip(value - priors[j][dim][b], -clip, clip)))
+            per_dim.append(values)
+        out.append(per_dim)
+    return out
+
+
+def siso(y, h, qam, nstreams, n0, k, std, priors, clip=CLIP_FLOAT, full=False, decomposition=None):
+    """Float K-best extrinsic LLRs [stream][dim][bit], with priors [stream][dim][bit] in LLR units.
+
+    The list is searched with prior-augmented metrics and the LLRs are taken over
+    ||y - H s||^2 + N0 sum |L_A| of the final list. decomposition is sqrd's result for h, when
+    the caller keeps it per tone. The exact reference without a list,
+    exact_siso.extrinsic(y, h, qam, nstreams, n0, std, priors, clip), takes the same
+    arguments but k and returns the same shape.
+    """
+    qh, r, perm = decomposition or sqrd(h, qam, nstreams, n0)
+    z = qh[:nstreams] @ y
+    row_qam = [qam[p] for p in perm]
+    tables = [[level_penalties(priors[j][dim], qam[j], std, n0) for dim in (0, 1)] for j in range(nstreams)]
+    paths = kbest(z, r, row_qam, nstreams, k, full, [tables[perm[m]] for m in range(nstreams)])
+    candidates = []
+    for _, symbols, _ in paths:
+        s = [0j] * nstreams
+        for m in range(nstreams):
+            s[perm[m]] = symbols[m]
+        candidates.append(s)
+    metrics = [metric(y, h, qam, nstreams, s) + prior_penalty(s, tables, qam, nstreams) for s in candidates]
+    posterior = maxlog(candidates, metrics, qam, nstreams, n0, std, clip=np.inf)
+    return extrinsic(posterior, priors, qam, nstreams, clip)
 
 
 def exact(y, h, qam, nstreams, n0, std):

@@ -83,6 +83,14 @@ def frame(beats, counts, tones, index):
     return packets
 
 
+def frame_prior(beats, packets):
+    """The prior stream framed against the APRIORI packets of a packet sequence, by the rules
+    and counts of y. Returns one Framed per packet, None for a packet without APRIORI."""
+    taking = [p for p in packets if p.apriori]
+    framed = iter(frame(beats, [p.tones * p.symbols for p in taking], [p.tones for p in taking], y_index))
+    return [next(framed) if p.apriori else None for p in packets]
+
+
 def h_matrix(*words):
     """H of one tone from its ANT_W / 2 beats, row = antenna, column = stream.
 

@@ -1,5 +1,6 @@
 """Real-valued K-best search over the 2 N_ANT layer stages of a build."""
 
+import heapq
 from dataclasses import dataclass, field
 
 from .consts import (BRANCHES, E_W, N_ANT_FULL, PED_MAX, PED_SHIFT, U_W, ant_w, check_antennas, index_of,
@@ -71,10 +72,11 @@ class Candidate:
     level: int
 
 
-def stage_candidates(parents, stage, z_re, z_im, slices, row_qam, nstreams, k):
+def stage_candidates(parents, stage, z_re, z_im, slices, row_qam, nstreams, k, penalty=None):
     """Branches of every parent in table order, one list per parent rank.
 
-    The root stage gives one list whose branch n carries the candidate index (n, 0).
+    The root stage gives one list whose branch n carries the candidate index (n, 0). penalty is
+    the stage's table of prior penalties by level index, or None for none.
     """
     pair = (stage + 1) // 2
     first = stage % 2 == 1
@@ -101,43 +103,60 @@ def stage_candidates(parents, stage, z_re, z_im, slices, row_qam, nstreams, k):
         for n, (s, e) in enumerate(expand(u, R, L, count)):
             if not -(1 << (E_W - 1)) <= e < (1 << (E_W - 1)):
                 raise OverflowError(f"e={e} exceeds {E_W} bits at stage {stage}")
-            ped = min(parent.ped + ((e * e) >> PED_SHIFT), PED_MAX)
+            extra = penalty[index_of(s, qam)] if penalty else 0
+            ped = min(parent.ped + ((e * e) >> PED_SHIFT) + extra, PED_MAX)
             parent_rank, branch = (n, 0) if root else (a, n)
             branches.append(Candidate(ped, parent_rank, branch, index_of(s, qam), pend, s))
         lists.append(branches)
     return lists
 
 
-def _stage(parents, stage, z_re, z_im, slices, row_qam, nstreams, k):
-    lists = stage_candidates(parents, stage, z_re, z_im, slices, row_qam, nstreams, k)
+def sort_network(branches):
+    """A path's branches by (PED, branch rank), as the per-path network orders them."""
+    return sorted(branches, key=lambda c: (c.ped, c.branch))
+
+
+def lanes(lists, stage):
+    """Sorted lists that enter the merge tree: each path's branches after its network, or each
+    root branch in a lane of its own."""
+    if stage == 1:
+        return [[c] for branches in lists for c in branches]
+    return [sort_network(branches) for branches in lists]
+
+
+def select(lanes_in, k):
+    """K smallest candidates by (PED, candidate index) of lists that are each in that order."""
+    return list(heapq.merge(*lanes_in, key=lambda c: (c.ped, c.parent, c.branch)))[:k]
+
+
+def _stage(parents, stage, z_re, z_im, slices, row_qam, nstreams, k, penalty=None):
+    lists = stage_candidates(parents, stage, z_re, z_im, slices, row_qam, nstreams, k, penalty)
     owner = {}
-    cands = []
     for a, branches in enumerate(lists):
         for c in branches:
             owner[(c.parent, c.branch)] = parents[a]
-            cands.append(c)
 
-    # K smallest by (PED, candidate index)
-    cands.sort(key=lambda c: (c.ped, c.parent, c.branch))
     out = []
-    for c in cands[:k]:
+    for c in select(lanes(lists, stage), k):
         hist = list(owner[(c.parent, c.branch)].hist)
         hist[stage - 1] = c.idx
         out.append(Path(ped=c.ped, hist=hist, u_pend=c.u_pend, parent=c.parent, branch=c.branch, level=c.level))
     return out
 
 
-def detect(z_re, z_im, slices, perm, row_qam, nstreams, k, n_ant=N_ANT_FULL):
+def detect(z_re, z_im, slices, perm, row_qam, nstreams, k, n_ant=N_ANT_FULL, penalties=None):
     """Returns the final list and the list after every stage (ranks in order, valid paths only).
 
     A build of n_ant antennas has 2 n_ant stages, and a path 2 ANT_W history slots. Slots
-    from 2 n_ant up stay zero.
+    from 2 n_ant up stay zero. penalties holds the prior penalty table of every stage
+    (prior.stage_tables), or is None for a packet without APRIORI.
     """
     check_antennas(nstreams, n_ant)
     paths = [Path(ped=0, hist=[0] * 2 * ant_w(n_ant))]
     stages = []
     for stage in range(1, 2 * n_ant + 1):
-        paths = _stage(paths, stage, z_re, z_im, slices, row_qam, nstreams, k)
+        penalty = penalties[stage - 1] if penalties else None
+        paths = _stage(paths, stage, z_re, z_im, slices, row_qam, nstreams, k, penalty)
         stages.append(paths)
     return paths, stages
 

@@ -58,8 +58,32 @@ class LlrResult:
     pedc: list = field(default_factory=list)
 
 
-def llr_vector(paths, perm, qam, nstreams, e_t, n0reg, inv_mant, inv_exp, n0_zero, clip, std, n_ant=None):
-    """n_ant is the build's, by default the one that the length of perm gives."""
+def extrinsic(m0, m1, a, inv_mant, sh, n0_zero, clip):
+    """L_E of one bit from its least PEDC at 0 and at 1 (None where no path has that value) and
+    its prior a. With a = 0 this is the LLR of a packet without APRIORI."""
+    if m1 is None:
+        return clip
+    if m0 is None:
+        return -clip
+
+    # L_D stays unclamped until the prior is taken off
+    d = m1 - m0
+    if n0_zero:
+        if d:
+            return clip if d > 0 else -clip
+        posterior = 0
+    else:
+        posterior = rnd(d * inv_mant, sh)
+    return clamp(posterior - a, -clip, clip)
+
+
+def llr_vector(paths, perm, qam, nstreams, e_t, n0reg, inv_mant, inv_exp, n0_zero, clip, std, n_ant=None,
+               priors=None):
+    """n_ant is the build's, by default the one that the length of perm gives.
+
+    priors is (prior_i, prior_q) in stream order, [stream][bit], for a vector of an APRIORI
+    packet, and the result then holds extrinsic LLRs.
+    """
     width = ant_w(n_ant if n_ant is not None else len(perm))
     if nstreams > width:
         raise ValueError(f"{nstreams} streams on {width} antennas")
@@ -80,16 +104,8 @@ def llr_vector(paths, perm, qam, nstreams, e_t, n0reg, inv_mant, inv_exp, n0_zer
                         best[bit][b] = pedc
 
             for b in range(q):
-                m0, m1 = best[0][b], best[1][b]
-                if m1 is None:
-                    value = clip
-                elif m0 is None:
-                    value = -clip
-                elif n0_zero:
-                    d = m1 - m0
-                    value = clip if d > 0 else -clip if d < 0 else 0
-                else:
-                    value = clamp(rnd((m1 - m0) * inv_mant, sh), -clip, clip)
+                a = priors[dim][j][b] if priors else 0
+                value = extrinsic(best[0][b], best[1][b], a, inv_mant, sh, n0_zero, clip)
                 out[j][b] = value
                 if abs(value) == clip:
                     res.llr_clip = True

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, field
 
-from . import framing, ingest, kbest, llr, out, qrd, rotate
+from . import framing, ingest, kbest, llr, out, prior, qrd, rotate
 from .consts import K_CODES, N_ANT_FULL, ant_w, h_beats
 
 
@@ -17,10 +17,11 @@ class Settings:
     tones: int = 1024
     symbols: int = 8
     rank_thresh: int = 0
+    apriori: bool = False
 
     def registers(self):
         k_code = {4: 0, 8: 1, 16: 2}[self.k]
-        mode = self.nstreams | (k_code << 4) | (self.std << 8) | (self.clip << 16)
+        mode = self.nstreams | (k_code << 4) | (self.std << 8) | (int(self.apriori) << 9) | (self.clip << 16)
         qam = sum(code << (4 * j) for j, code in enumerate(self.qam))
         size = (self.tones - 1) | ((self.symbols - 1) << 16)
         return mode, qam, self.n0reg, size, self.rank_thresh
@@ -43,6 +44,7 @@ class Settings:
             tones=(size & 0x3FF) + 1,
             symbols=((size >> 16) & 0xFFF) + 1,
             rank_thresh=rank_thresh & 0xFFFF,
+            apriori=bool((mode >> 9) & 1),
         )
 
     def check(self, antennas=N_ANT_FULL, qam_max=3, k_max=16):
@@ -69,6 +71,8 @@ class Vector:
     paths: list = None
     llr: object = None
     notes: dict = None
+    priors: tuple = None
+    penalties: list = None
 
 
 @dataclass
@@ -79,9 +83,11 @@ class PacketResult:
     vectors: list
     h_errors: int
     y_errors: int
+    prior_errors: int = 0
 
-    def counts(self):
-        return {
+    def counts(self, priors=False):
+        """Counts of the packet, with those of the prior stream when priors is set."""
+        counts = {
             "tones": self.settings.tones,
             "symbols": self.settings.symbols,
             "vectors": len(self.vectors),
@@ -93,6 +99,10 @@ class PacketResult:
             "llr_clip": sum(1 for v in self.vectors if v.flags["llr_clip"]),
             "perr": sum(1 for v in self.vectors if v.flags["perr"]),
         }
+        if priors:
+            counts["prior_proto_err"] = self.prior_errors
+            counts["extr"] = sum(1 for v in self.vectors if v.flags["extr"])
+        return counts
 
 
 @dataclass
@@ -105,8 +115,11 @@ class Tone:
         return self.qrd.rank_def
 
 
-def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL):
+def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL, prior_framed=None):
+    """prior_framed holds the framed prior beats of an APRIORI packet."""
     cfg = settings
+    if cfg.apriori and prior_framed is None:
+        raise ValueError("an APRIORI packet needs its framed prior beats")
     derived = ingest.derive(cfg.n0reg)
     sqrt_n0, inv_mant, inv_exp, n0_zero = derived
     width = ant_w(n_ant)
@@ -129,16 +142,22 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL)
         y_re, y_im = framing.y_vector(y_framed.data[n], width)
         z_re, z_im, zsat = rotate.rotate(t.qrd.QH_re, t.qrd.QH_im, y_re, y_im, t.e_t, n_ant)
         row_qam = [qam[p] for p in t.qrd.perm]
+        priors, tables, prior_perr = None, None, False
+        if cfg.apriori:
+            priors, tables = prior.vector_tables(prior_framed.data[n], qam, cfg.nstreams, cfg.std, t.qrd.perm,
+                                                 cfg.n0reg, inv_exp, t.e_t, n_ant)
+            prior_perr = prior_framed.perr[n]
         paths, stages = kbest.detect(z_re, z_im, t.qrd.slices, t.qrd.perm, row_qam, cfg.nstreams,
-                                     cfg.k, n_ant)
+                                     cfg.k, n_ant, tables)
         result = llr.llr_vector(paths, t.qrd.perm, qam, cfg.nstreams, t.e_t, cfg.n0reg,
-                                inv_mant, inv_exp, n0_zero, cfg.clip, cfg.std, n_ant)
+                                inv_mant, inv_exp, n0_zero, cfg.clip, cfg.std, n_ant, priors)
         flags = {
             "rank_def": t.qrd.rank_def,
             "zsat": zsat,
             "ped_sat": result.ped_sat,
             "llr_clip": result.llr_clip,
-            "perr": y_framed.perr[n],
+            "perr": y_framed.perr[n] or prior_perr,
+            "extr": cfg.apriori,
         }
         beat = out.beat(result, qam, cfg.nstreams, cfg.std, tone, symbol, flags, n == count - 1)
         vector = Vector(tone, symbol, *beat, flags)
@@ -147,19 +166,24 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL)
             vector.z = (z_re, z_im)
             vector.paths = paths
             vector.llr = result
+            vector.priors = priors
+            vector.penalties = tables
         vectors.append(vector)
 
-    return PacketResult(cfg, derived, tones, vectors, h_framed.errors, y_framed.errors)
+    prior_errors = prior_framed.errors if cfg.apriori else 0
+    return PacketResult(cfg, derived, tones, vectors, h_framed.errors, y_framed.errors, prior_errors)
 
 
-def run(packets, h_stream, y_stream, keep_debug=False, n_ant=N_ANT_FULL):
-    """packets: Settings in commit order; h_stream, y_stream: framing.Beat lists as sent.
+def run(packets, h_stream, y_stream, keep_debug=False, n_ant=N_ANT_FULL, prior_stream=()):
+    """packets: Settings in commit order; h_stream, y_stream, prior_stream: framing.Beat lists as sent.
 
     n_ant is the build's antenna count. H rows and y antennas from n_ant up are not read,
-    and a tone takes ANT_W / 2 H beats.
+    and a tone takes ANT_W / 2 H beats. The prior stream carries beats for the APRIORI
+    packets only.
     """
     h = framing.frame(h_stream, [h_beats(n_ant) * p.tones for p in packets], [p.tones for p in packets],
                       framing.h_index_of(n_ant))
     y = framing.frame(y_stream, [p.tones * p.symbols for p in packets], [p.tones for p in packets],
                       framing.y_index)
-    return [run_packet(p, hf, yf, keep_debug, n_ant) for p, hf, yf in zip(packets, h, y)]
+    p = framing.frame_prior(prior_stream, packets)
+    return [run_packet(s, hf, yf, keep_debug, n_ant, pf) for s, hf, yf, pf in zip(packets, h, y, p)]
