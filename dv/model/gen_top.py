@@ -13,7 +13,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import random_case  # noqa: E402
-from ankmodel import framing, ingest, kbest, qrd, top  # noqa: E402
+from ankmodel import framing, ingest, kbest, llr, prior, qrd, top  # noqa: E402
 from ankmodel.consts import COL_SCALE, pam_levels  # noqa: E402
 
 QAM_CODES = {"qpsk": 0, "16qam": 1, "64qam": 2, "256qam": 3}
@@ -30,10 +30,23 @@ CASE_KEYS = {
 PACKET_KEYS = {
     "streams", "qam", "k", "std", "clip", "rank_thresh", "tones", "symbols", "snr_db", "n0reg",
     "noise", "h_scale", "y_gain", "channel", "zero_tone", "singular_cols", "singular_eps", "perm",
-    "faults", "comment", "spare_rows", "rows", "rank_tones",
+    "faults", "comment", "spare_rows", "rows", "rank_tones", "apriori", "prior", "repeat_of",
 }
 CASE_NOTES = {"u_boundary"}
 FAULT_KEYS = {"stream", "kind", "beat", "count", "tuser", "tdata"}
+FAULT_STREAMS = ("h", "y", "prior")
+PRIOR_KEYS = {"kind", "sigma", "magnitude", "fill_unused"}
+PRIOR_KINDS = ("zero", "gauss", "strong_correct", "strong_wrong", "random")
+
+# Keys a repeated packet does not take from the packet it repeats
+NOT_REPEATED = {"faults", "apriori", "prior", "comment", "repeat_of"}
+
+# Shape of a packet, which a repeat must keep
+SHAPE_KEYS = ("streams", "qam", "tones", "symbols")
+
+# The priors of packet n are drawn from a generator of their own, seeded with the case's
+# seed, this tag and n, so that they never move the channels and symbols of the case
+PRIOR_SEED_TAG = 0x9A
 SEGMENT_KEYS = {
     "packets", "end", "at", "packet", "beat", "h_gap", "y_gap", "ready", "poll", "stall_at",
     "stall_len", "stall_every", "release", "commits",
@@ -87,8 +100,13 @@ def check_keys(case):
     unknown |= set(case.get("notes", [])) - CASE_NOTES
     for spec in case.get("packets", []):
         unknown |= set(spec) - PACKET_KEYS
+        unknown |= set(spec.get("prior", {})) - PRIOR_KEYS
         for fault in spec.get("faults", []):
             unknown |= set(fault) - FAULT_KEYS
+            if fault.get("stream") not in FAULT_STREAMS:
+                raise ValueError(f"unknown fault stream {fault.get('stream')}")
+        if spec.get("prior", {}).get("kind", "zero") not in PRIOR_KINDS:
+            raise ValueError(f"unknown prior kind {spec['prior']['kind']}")
     for segment in case.get("schedule", []):
         unknown |= set(segment) - SEGMENT_KEYS
     if unknown:
@@ -133,7 +151,73 @@ def settings_of(spec, width=4):
         tones=spec.get("tones", 8),
         symbols=spec.get("symbols", 1),
         rank_thresh=spec.get("rank_thresh", 0),
+        apriori=bool(spec.get("apriori", False)),
     )
+
+
+def repeated(specs):
+    """Packet specs with every repeat_of resolved: a repeat takes the keys of the packet it
+    repeats, except NOT_REPEATED, unless it gives its own."""
+    out = []
+    for n, spec in enumerate(specs):
+        if "repeat_of" in spec:
+            first = spec["repeat_of"]
+            if not isinstance(first, int) or not 0 <= first < n or "repeat_of" in specs[first]:
+                raise ValueError(f"packet {n} repeats packet {first}, which is not an earlier original")
+            merged = {key: value for key, value in specs[first].items() if key not in NOT_REPEATED}
+            merged.update(spec)
+            if any(merged.get(key) != specs[first].get(key) for key in SHAPE_KEYS):
+                raise ValueError(f"packet {n} changes the shape of packet {first}, which it repeats")
+            spec = merged
+        if spec.get("prior") and not spec.get("apriori"):
+            raise ValueError(f"packet {n} has priors but no APRIORI")
+        if any(f["stream"] == "prior" for f in spec.get("faults", [])) and not spec.get("apriori"):
+            raise ValueError(f"packet {n} has faults on a prior stream it does not take")
+        out.append(spec)
+    return out
+
+
+def quantize(values):
+    """LLRs in LLR units to prior bytes: times 4, rounded, saturated to 8 bits."""
+    return np.clip(np.floor(4 * np.asarray(values, dtype=float) + 0.5), -128, 127).astype(np.int64)
+
+
+def prior_values(rng, spec, bits):
+    """Prior bytes [stream][dim][bit] of one vector from the bits sent, by the spec's kind."""
+    kind = spec.get("kind", "zero")
+    values = []
+    for per_dim in bits:
+        values.append([])
+        for labels in per_dim:
+            sign = 1 - 2 * np.asarray(labels, dtype=float)
+            if kind == "zero":
+                chosen = np.zeros(len(labels), dtype=np.int64)
+            elif kind == "gauss":
+                sigma = spec.get("sigma", 2.0)
+                chosen = quantize(sign * sigma * sigma / 2 + sigma * rng.standard_normal(len(labels)))
+            elif kind in ("strong_correct", "strong_wrong"):
+                magnitude = spec.get("magnitude", 24.0)
+                chosen = quantize(sign * magnitude * (1 if kind == "strong_correct" else -1))
+            else:
+                chosen = rng.integers(-128, 128, len(labels))
+            values[-1].append([int(v) for v in chosen])
+    return values
+
+
+def prior_beat(values_rng, fill_rng, spec, settings, indices, width):
+    """tdata of the prior beat of one vector from the level indices sent (I and Q per stream)."""
+    bits = [[llr.label_bits(indices[2 * j + d], settings.qam[j], settings.std) for d in (0, 1)]
+            for j in range(settings.nstreams)]
+    values = prior_values(values_rng, spec, bits)
+    prior_i = [v[0] + [0] * (4 - len(v[0])) for v in values]
+    prior_q = [v[1] + [0] * (4 - len(v[1])) for v in values]
+    tdata = prior.encode(prior_i, prior_q, settings.qam, settings.nstreams, settings.std)
+    if spec.get("fill_unused"):
+        kept = prior.kept_bytes(settings.qam, settings.nstreams, width)
+        for byte in range(8 * width):
+            if not (kept >> byte) & 1:
+                tdata |= int(fill_rng.integers(0, 256)) << (8 * byte)
+    return tdata
 
 
 def rayleigh(rng, scale, shape):
@@ -238,17 +322,29 @@ def apply_faults(beats, faults, count, index, tones, mask):
 
 
 def build_packet(spec, rng, antennas_qam_k):
+    """Settings, H and y beats of one packet without priors, its tone marks and the level indices sent."""
+    return draw_packet(spec, rng, antennas_qam_k)[:5]
+
+
+def draw_packet(spec, rng, antennas_qam_k, prior_rngs=None, original=None):
+    """Settings, H and y beats of one packet, its tone marks, the level indices sent, its prior
+    beats and what a packet that repeats it takes.
+
+    The last value holds the packet's H matrices, clean y beats and indices. A repeat
+    (original set) takes them from there and draws nothing from rng. prior_rngs are the
+    generators of the packet's prior values and of its unused bytes.
+    """
     n_ant = antennas_qam_k[0]
     width = ant_w(n_ant)
     beats = h_beats_per_tone(n_ant)
     settings = settings_of(spec, width)
     n0, settings.n0reg = noise_power(spec, settings)
     settings.check(*antennas_qam_k)
-    hs = channels(spec, rng, settings, n_ant)
+    hs = original["hs"] if original else channels(spec, rng, settings, n_ant)
     faults = spec.get("faults", [])
 
     # Directed pivot order must come out of the QRD as asked
-    if spec.get("channel") == "directed_perm":
+    if spec.get("channel") == "directed_perm" and not original:
         sqrt_n0 = ingest.derive(settings.n0reg)[0]
         for h in hs:
             a_re, a_im, x, _ = ingest.ingest_tone(h.real.astype(np.int64), h.imag.astype(np.int64),
@@ -268,6 +364,44 @@ def build_packet(spec, rng, antennas_qam_k):
                            H_TUSER_MASK)
 
     # y beats, all tones of a symbol together
+    if original:
+        y_beats = [framing.Beat(b.tdata, b.tuser, b.tlast) for b in original["y"]]
+        sent = original["sent"]
+    else:
+        y_beats, sent = draw_y(spec, rng, settings, hs, n0, n_ant)
+    drawn = {"hs": hs, "y": [framing.Beat(b.tdata, b.tuser, b.tlast) for b in y_beats], "sent": sent}
+    y_faults = [f for f in faults if f["stream"] == "y"]
+    y_beats = apply_faults(y_beats, y_faults, settings.tones * settings.symbols, framing.y_index,
+                           settings.tones, Y_TUSER_MASK)
+
+    # Prior beats in y's order, for an APRIORI packet only
+    prior_beats = []
+    if settings.apriori and prior_rngs is None:
+        raise ValueError("an APRIORI packet needs the generators of its priors")
+    if settings.apriori:
+        values_rng, fill_rng = prior_rngs
+        for n, indices in enumerate(sent):
+            tdata = prior_beat(values_rng, fill_rng, spec.get("prior", {}), settings, indices, width)
+            prior_beats.append(framing.Beat(tdata, framing.y_index(settings.tones, n), 0))
+        prior_beats[-1].tlast = 1
+        prior_faults = [f for f in faults if f["stream"] == "prior"]
+        prior_beats = apply_faults(prior_beats, prior_faults, settings.tones * settings.symbols,
+                                   framing.y_index, settings.tones, Y_TUSER_MASK)
+
+    # What the testbench counts as reached for every tone
+    marks = [0] * settings.tones
+    kind = spec.get("channel", "rayleigh")
+    for t in range(settings.tones):
+        if kind == "singular" or (kind == "zero_tone" and t == spec.get("zero_tone", 0)):
+            marks[t] |= 1 << NOTE_SINGULAR
+        elif kind == "near_singular":
+            marks[t] |= 1 << NOTE_NEAR_SINGULAR
+    return settings, h_beats, y_beats, marks, sent, prior_beats, drawn
+
+
+def draw_y(spec, rng, settings, hs, n0, n_ant):
+    """Clean y beats of a packet and the level indices sent, I then Q of every stream."""
+    width = ant_w(n_ant)
     y_beats = []
     sent = []
     gain = spec.get("y_gain", 1.0)
@@ -294,19 +428,13 @@ def build_packet(spec, rng, antennas_qam_k):
             y_beats.append(framing.Beat(y_word(y_re, y_im), tuser, 0))
             sent.append(indices)
     y_beats[-1].tlast = 1
-    y_faults = [f for f in faults if f["stream"] == "y"]
-    y_beats = apply_faults(y_beats, y_faults, settings.tones * settings.symbols, framing.y_index,
-                           settings.tones, Y_TUSER_MASK)
+    return y_beats, sent
 
-    # What the testbench counts as reached for every tone
-    marks = [0] * settings.tones
-    kind = spec.get("channel", "rayleigh")
-    for t in range(settings.tones):
-        if kind == "singular" or (kind == "zero_tone" and t == spec.get("zero_tone", 0)):
-            marks[t] |= 1 << NOTE_SINGULAR
-        elif kind == "near_singular":
-            marks[t] |= 1 << NOTE_NEAR_SINGULAR
-    return settings, h_beats, y_beats, marks, sent
+
+def prior_rngs(seed, number):
+    """Generators of packet number's prior values and of its unused bytes."""
+    base = [int(seed) % (1 << 64), PRIOR_SEED_TAG, number]
+    return np.random.default_rng(base + [0]), np.random.default_rng(base + [1])
 
 
 def u_boundary(vector, result, n_ant):
@@ -317,7 +445,7 @@ def u_boundary(vector, result, n_ant):
     z_re, z_im = vector.z
     row_qam = [settings.qam[p] for p in tone.perm]
     _, stages = kbest.detect(z_re, z_im, tone.slices, tone.perm, row_qam, settings.nstreams, settings.k,
-                             n_ant)
+                             n_ant, vector.penalties)
     parents = [kbest.Path(ped=0)]
     for stage in range(1, 2 * settings.nstreams + 1):
         pair = (stage + 1) // 2
@@ -399,20 +527,24 @@ def write_schedule(path, case):
             first = last + 1
 
 
-def run_packets(part, h_part, y_part, sent, keep_debug, n_ant, jobs):
+def run_packets(part, h_part, y_part, prior_part, sent, keep_debug, n_ant, jobs):
     """The model's results of a run of packets. Packets without stream faults frame alone, so
     with several jobs each is run in a process of its own, with the same results."""
     if jobs <= 1 or len(part) == 1:
-        return top.run(part, h_part, y_part, keep_debug=keep_debug, n_ant=n_ant)
+        return top.run(part, h_part, y_part, keep_debug=keep_debug, n_ant=n_ant, prior_stream=prior_part)
     pieces = []
     h_pos = 0
     y_pos = 0
-    for settings, (h_count, y_count) in zip(part, sent):
-        pieces.append(([settings], h_part[h_pos:h_pos + h_count], y_part[y_pos:y_pos + y_count]))
+    prior_pos = 0
+    for settings, (h_count, y_count, prior_count) in zip(part, sent):
+        pieces.append(([settings], h_part[h_pos:h_pos + h_count], y_part[y_pos:y_pos + y_count],
+                       prior_part[prior_pos:prior_pos + prior_count]))
         h_pos += h_count
         y_pos += y_count
+        prior_pos += prior_count
     with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(top.run, *piece, keep_debug=keep_debug, n_ant=n_ant) for piece in pieces]
+        futures = [pool.submit(top.run, *piece[:3], keep_debug=keep_debug, n_ant=n_ant, prior_stream=piece[3])
+                   for piece in pieces]
         return [future.result()[0] for future in futures]
 
 
@@ -431,25 +563,32 @@ def generate(case, out_dir, jobs=1):
             json.dump(case, f, indent=1)
             f.write("\n")
 
-    rng = np.random.default_rng(seed_of(case.get("seed", case.get("name", 1))))
+    seed = seed_of(case.get("seed", case.get("name", 1)))
+    rng = np.random.default_rng(seed)
+    specs = repeated(case["packets"])
     packets = []
     sent = []
     h_beats = []
     y_beats = []
+    prior_beats = []
     tone_marks = []
     symbols = []
-    for spec in case["packets"]:
-        settings, h, y, marks, indices = build_packet(spec, rng, limits)
+    drawn = []
+    for n, spec in enumerate(specs):
+        original = drawn[case["packets"][n]["repeat_of"]] if "repeat_of" in case["packets"][n] else None
+        settings, h, y, marks, indices, p, data = draw_packet(spec, rng, limits, prior_rngs(seed, n), original)
         packets.append(settings)
-        sent.append((len(h), len(y)))
+        sent.append((len(h), len(y), len(p)))
         h_beats += h
         y_beats += y
+        prior_beats += p
         tone_marks.append(marks)
         symbols += indices
-    if case.get("accuracy") and any(spec.get("faults") for spec in case["packets"]):
+        drawn.append(data)
+    if case.get("accuracy") and any(spec.get("faults") for spec in specs):
         raise ValueError("an accuracy case sends every y beat as drawn, so it takes no faults")
 
-    # A reset between segments restarts the framing of both streams
+    # A reset between segments restarts the framing of every stream
     segments = [len(packets)]
     if "schedule" in case:
         check_schedule(case)
@@ -457,36 +596,44 @@ def generate(case, out_dir, jobs=1):
     results = []
     h_errors = []
     y_errors = []
+    prior_errors = []
     first = 0
     h_pos = 0
     y_pos = 0
+    prior_pos = 0
     n_ant = limits[0]
     boundary = "u_boundary" in case.get("notes", [])
     for count in segments:
         part = packets[first:first + count]
-        h_count = sum(sent[n][0] for n in range(first, first + count))
-        y_count = sum(sent[n][1] for n in range(first, first + count))
+        taking = [p for p in part if p.apriori]
+        h_count, y_count, prior_count = (sum(sent[n][s] for n in range(first, first + count)) for s in range(3))
         h_part = h_beats[h_pos:h_pos + h_count]
         y_part = y_beats[y_pos:y_pos + y_count]
-        clean = not any(spec.get("faults") for spec in case["packets"][first:first + count])
-        part_results = run_packets(part, h_part, y_part, sent[first:first + count], boundary, n_ant,
+        prior_part = prior_beats[prior_pos:prior_pos + prior_count]
+        clean = not any(spec.get("faults") for spec in specs[first:first + count])
+        part_results = run_packets(part, h_part, y_part, prior_part, sent[first:first + count], boundary, n_ant,
                                    jobs if clean else 1)
         h_places = error_beats(h_part, [h_beats_per_tone(n_ant) * p.tones for p in part],
                                [p.tones for p in part], h_index_of(n_ant))
         y_places = error_beats(y_part, [p.tones * p.symbols for p in part], [p.tones for p in part],
                                framing.y_index)
+        prior_places = error_beats(prior_part, [p.tones * p.symbols for p in taking], [p.tones for p in taking],
+                                   framing.y_index)
         if len(h_places) != sum(r.h_errors for r in part_results) or \
-                len(y_places) != sum(r.y_errors for r in part_results):
+                len(y_places) != sum(r.y_errors for r in part_results) or \
+                len(prior_places) != sum(r.prior_errors for r in part_results):
             raise ValueError("faulty beats do not add up to the model's protocol errors")
         results += part_results
         h_errors += [h_pos + p for p in h_places]
         y_errors += [y_pos + p for p in y_places]
+        prior_errors += [prior_pos + p for p in prior_places]
         first += count
         h_pos += h_count
         y_pos += y_count
+        prior_pos += prior_count
 
     # Rank flags that a case expects, such as the same channel on two builds
-    for n, (spec, res) in enumerate(zip(case["packets"], results)):
+    for n, (spec, res) in enumerate(zip(specs, results)):
         if "rank_tones" in spec:
             flagged = [t for t, tone in enumerate(res.tones) if tone.rank_def]
             if flagged != spec["rank_tones"]:
@@ -494,6 +641,7 @@ def generate(case, out_dir, jobs=1):
                                  f"{spec['rank_tones']}")
 
     width = ant_w(n_ant)
+    priors = any(p.apriori for p in packets)
     with open(os.path.join(out_dir, "build.txt"), "w") as f:
         f.write(" ".join(str(v) for v in limits) + "\n")
     with open(os.path.join(out_dir, "packets.txt"), "w") as f:
@@ -505,16 +653,24 @@ def generate(case, out_dir, jobs=1):
     with open(os.path.join(out_dir, "y.hex"), "w") as f:
         for b in y_beats:
             f.write(f"{b.tdata:0{8 * width}x} {b.tuser:06x} {b.tlast:x}\n")
+    with open(os.path.join(out_dir, "prior.hex"), "w") as f:
+        for b in prior_beats:
+            f.write(f"{b.tdata:0{16 * width}x} {b.tuser:06x} {b.tlast:x}\n")
     with open(os.path.join(out_dir, "llr.hex"), "w") as f:
         for res in results:
             for v in res.vectors:
                 f.write(f"{v.tdata:0{16 * width}x} {v.tkeep:0{2 * width}x} {v.tuser:08x} {v.tlast:x}\n")
+
+    # The prior stream's columns appear only in a case that has priors, so the summaries of
+    # other cases keep their layout
     with open(os.path.join(out_dir, "summary.txt"), "w") as f:
-        names = list(results[0].counts()) if results else []
-        f.write("packet h_beats y_beats " + " ".join(names) + "\n")
+        names = list(results[0].counts(priors)) if results else []
+        beats = ["h_beats", "y_beats"] + (["prior_beats"] if priors else [])
+        f.write("packet " + " ".join(beats + names) + "\n")
         for n, res in enumerate(results):
-            counts = res.counts()
-            f.write(f"{n} {sent[n][0]} {sent[n][1]} " + " ".join(str(counts[k]) for k in names) + "\n")
+            counts = res.counts(priors)
+            row = [str(v) for v in sent[n][:len(beats)]] + [str(counts[k]) for k in names]
+            f.write(f"{n} " + " ".join(row) + "\n")
     with open(os.path.join(out_dir, "notes.txt"), "w") as f:
         for n, res in enumerate(results):
             for v in res.vectors:
@@ -529,6 +685,8 @@ def generate(case, out_dir, jobs=1):
             f.write(f"h {place}\n")
         for place in y_errors:
             f.write(f"y {place}\n")
+        for place in prior_errors:
+            f.write(f"prior {place}\n")
     if "schedule" in case:
         write_schedule(os.path.join(out_dir, "schedule.txt"), case)
     if case.get("accuracy"):

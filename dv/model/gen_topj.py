@@ -30,6 +30,7 @@ DESC_N0 = 32
 DESC_SIZE = 36
 DESC_RANK_THRESH = 40
 DESC_STATUS = 48
+DESC_PRIOR_ADDR = 56
 
 # Job status bits
 STATUS_DONE = 1 << 0
@@ -38,6 +39,8 @@ STATUS_DESC_ERR = 1 << 2
 STATUS_H_ERR = 1 << 3
 STATUS_Y_ERR = 1 << 4
 STATUS_LLR_ERR = 1 << 5
+STATUS_PRIOR_ERR = 1 << 6
+STATUS_EXTR = 1 << 13
 FLAG_BITS = {"rank_def": 8, "zsat": 9, "ped_sat": 10, "llr_clip": 11, "perr": 12}
 
 # Job kinds for the bench
@@ -49,10 +52,14 @@ CASE_KEYS = {"name", "seed", "build", "comment", "ring", "layout", "jobs", "rand
 RING_KEYS = {"base", "slots", "start"}
 LAYOUT_KEYS = {"data", "llr", "idle", "spread"}
 JOB_KEYS = (gen_top.PACKET_KEYS - {"faults"}) | {"descriptor", "errors", "place", "repeat"}
-DESCRIPTOR_KEYS = {"h_addr", "y_addr", "llr_addr", "mode", "qam", "n0", "size", "rank_thresh"}
+DESCRIPTOR_KEYS = {"h_addr", "y_addr", "llr_addr", "prior_addr", "mode", "qam", "n0", "size", "rank_thresh"}
 ERROR_KEYS = {"on", "beat", "count"}
-ERROR_PLACES = {"desc", "h", "y", "llr", "status"}
-RANDOM_KEYS = {"jobs", "tones", "symbols", "illegal_pct", "error_pct"}
+ERROR_PLACES = {"desc", "h", "y", "llr", "status", "prior"}
+RANDOM_KEYS = {"jobs", "tones", "symbols", "illegal_pct", "error_pct", "apriori_pct"}
+
+# Bus errors that random jobs draw from, without priors
+RANDOM_ERROR_PLACES = ("desc", "h", "llr", "status", "y")
+APRIORI = 1 << 9
 
 
 def number(value):
@@ -67,6 +74,7 @@ def check_keys(case):
     unknown |= set(case.get("random", {})) - RANDOM_KEYS
     for spec in case.get("jobs", []):
         unknown |= set(spec) - JOB_KEYS
+        unknown |= set(spec.get("prior", {})) - gen_top.PRIOR_KEYS
         unknown |= set(spec.get("descriptor", {})) - DESCRIPTOR_KEYS
         for error in spec.get("errors", []):
             unknown |= set(error) - ERROR_KEYS
@@ -89,7 +97,13 @@ def bursts(addr, beats):
 
 
 def illegal(regs, addrs, limits):
-    """The interface's legality rule for a descriptor: the commit check and the address rule."""
+    """The interface's legality rule for a descriptor: the commit check and the address rule.
+
+    addrs holds the H, y and LLR addresses and, for a job with APRIORI in its mode, PRIOR_ADDR,
+    which is checked only then.
+    """
+    if not (regs[0] & APRIORI):
+        addrs = addrs[:3]
     antennas, qam_max, k_max = limits
     mode, qam = regs[0], regs[1]
     nstreams = mode & 7
@@ -155,8 +169,15 @@ def random_jobs(rules, rng, limits):
                 field = str(rng.choice(["h_addr", "y_addr", "llr_addr"]))
                 spec["descriptor"] = {field: "misaligned" if rng.integers(0, 2) else "high"}
         elif rng.integers(0, 100) < rules.get("error_pct", 0):
-            place = str(rng.choice(sorted(ERROR_PLACES)))
+            place = str(rng.choice(RANDOM_ERROR_PLACES))
             spec["errors"] = [{"on": place, "beat": 0}] if place in ("h", "y", "llr") else [{"on": place}]
+
+        # Drawn last and only when asked for, so cases without priors keep their jobs
+        if "apriori_pct" in rules and rng.integers(0, 100) < rules["apriori_pct"]:
+            spec["apriori"] = True
+            spec["prior"] = {"kind": str(rng.choice(gen_top.PRIOR_KINDS)), "fill_unused": True}
+            if "errors" not in spec and "descriptor" not in spec and rng.integers(0, 100) < rules.get("error_pct", 0):
+                spec["errors"] = [{"on": "prior", "beat": 0}]
         jobs.append(spec)
     return jobs
 
@@ -204,7 +225,11 @@ def ranges(addr, beats):
     return out
 
 
-def job_of(spec, index, rng, junk, alloc, idle, limits):
+def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
+    """One job: its descriptor, memory image, expected records and status word.
+
+    original holds what draw_packet drew for the job that this one repeats.
+    """
     settings = gen_top.settings_of(spec)
     settings.n0reg = gen_top.noise_power(spec, settings)[1]
     regs = list(settings.registers())
@@ -213,6 +238,7 @@ def job_of(spec, index, rng, junk, alloc, idle, limits):
     h_beats = tones
     y_beats = (vectors + 3) // 4
     llr_beats = (vectors + 1) // 2
+    prior_beats = (vectors + 1) // 2
 
     place = spec.get("place", {})
     desc_err = bool(errors_of(spec, "desc"))
@@ -226,13 +252,18 @@ def job_of(spec, index, rng, junk, alloc, idle, limits):
         (alloc["llr"] if not desc_err else idle).take(RECORD * vectors, place.get("llr")),
     ]
 
-    # Descriptor overrides, settings first and then addresses
+    # A prior buffer only for a job that names one, so that other jobs keep their layout
     overrides = spec.get("descriptor", {})
+    has_prior = settings.apriori or "prior_addr" in overrides
+    if has_prior:
+        addrs.append(data_area.take(BEAT * prior_beats, place.get("prior")))
+
+    # Descriptor overrides, settings first and then addresses
     names = ["mode", "qam", "n0", "size", "rank_thresh"]
     for n, name in enumerate(names):
         if name in overrides:
             regs[n] = number(overrides[name]) & 0xFFFFFFFF
-    for n, name in enumerate(["h_addr", "y_addr", "llr_addr"]):
+    for n, name in enumerate(["h_addr", "y_addr", "llr_addr", "prior_addr"][:len(addrs)]):
         if name in overrides:
             value = overrides[name]
             if value == "misaligned":
@@ -244,7 +275,7 @@ def job_of(spec, index, rng, junk, alloc, idle, limits):
     bad = illegal(regs, addrs, limits)
 
     desc = bytearray(junk.bytes(64))
-    for offset, value in zip((DESC_H_ADDR, DESC_Y_ADDR, DESC_LLR_ADDR), addrs):
+    for offset, value in zip((DESC_H_ADDR, DESC_Y_ADDR, DESC_LLR_ADDR, DESC_PRIOR_ADDR), addrs):
         put(desc, offset, value, 8)
     for offset, value in zip((DESC_MODE, DESC_QAM, DESC_N0, DESC_SIZE, DESC_RANK_THRESH), regs):
         put(desc, offset, value, 4)
@@ -252,8 +283,9 @@ def job_of(spec, index, rng, junk, alloc, idle, limits):
     job = {
         "index": index, "desc": desc, "kind": 0, "status": STATUS_DONE, "records": [],
         "h": (addrs[0], h_beats), "y": (addrs[1], y_beats), "llr": addrs[2],
+        "prior": (0, 0),
         "memory": [], "errors": [], "counts": None, "legal": not bad,
-        "tones": tones, "symbols": symbols,
+        "tones": tones, "symbols": symbols, "drawn": None,
     }
     if desc_err:
         job["kind"] |= KIND_DESC_ERR
@@ -268,9 +300,13 @@ def job_of(spec, index, rng, junk, alloc, idle, limits):
     if top.Settings.from_registers(*regs) != settings:
         raise ValueError(f"job {index}: descriptor overrides change the settings of a legal job")
 
-    # Channels and received vectors of a legal job, drawn as build S draws them
-    settings, h_stream, y_stream = gen_top.build_packet(spec, rng, limits)[:3]
+    # Channels, received vectors and priors of a legal job, drawn as build S draws them
+    drawn = gen_top.draw_packet(spec, rng, limits, gen_top.prior_rngs(seed, index), original)
+    settings, h_stream, y_stream = drawn[:3]
+    job["drawn"] = drawn[6]
     job["kind"] |= KIND_DATA
+    if settings.apriori:
+        job["prior"] = (addrs[3], prior_beats)
 
     h_mem = [h_stream[2 * t].tdata | (h_stream[2 * t + 1].tdata << 256) for t in range(tones)]
     y_vec = [b.tdata for b in y_stream]
@@ -293,6 +329,27 @@ def job_of(spec, index, rng, junk, alloc, idle, limits):
     if y_failed:
         job["status"] |= STATUS_Y_ERR
 
+    # Prior records, two a beat, and the ignored high half of an odd job's last beat
+    prior_in = []
+    if settings.apriori:
+        records = [b.tdata for b in drawn[5]]
+        records += [int.from_bytes(junk.bytes(RECORD), "little") for _ in range(2 * prior_beats - vectors)]
+        prior_mem = [records[2 * b] | (records[2 * b + 1] << 256) for b in range(prior_beats)]
+        job["memory"] += [(addrs[3] + BEAT * b, prior_mem[b]) for b in range(prior_beats)]
+        prior_failed = beat_errors(spec, "prior", prior_beats)
+        for b in prior_failed:
+            prior_mem[b] = 0
+        for lo, hi in ranges(addrs[3], prior_failed):
+            job["errors"].append(("r", lo, hi))
+        if prior_failed:
+            job["status"] |= STATUS_PRIOR_ERR
+        job["status"] |= STATUS_EXTR
+        for v in range(vectors):
+            word = (prior_mem[v // 2] >> (256 * (v % 2))) & ((1 << 256) - 1)
+            prior_in.append(framing.Beat(word, framing.y_index(tones, v), int(v == vectors - 1)))
+    elif errors_of(spec, "prior"):
+        raise ValueError(f"job {index}: prior read errors on a job without APRIORI")
+
     mask256 = (1 << 256) - 1
     mask128 = (1 << 128) - 1
     h_in = []
@@ -303,7 +360,7 @@ def job_of(spec, index, rng, junk, alloc, idle, limits):
     for v in range(vectors):
         word = (y_mem[v // 4] >> (128 * (v % 4))) & mask128
         y_in.append(framing.Beat(word, framing.y_index(tones, v), int(v == vectors - 1)))
-    result = top.run([settings], h_in, y_in)[0]
+    result = top.run([settings], h_in, y_in, prior_stream=prior_in)[0]
 
     # A failed LLR burst leaves its records unwritten
     llr_failed = set()
@@ -350,8 +407,16 @@ def generate(case, out_dir):
     }
     idle = Allocator(number(layout.get("idle", "0x9900000000")), junk, 0)
 
-    jobs = [job_of(spec, n, rng, junk, alloc, idle, limits)
-            for n, spec in enumerate(expand_jobs(case, junk, limits))]
+    listed = expand_jobs(case, junk, limits)
+    specs = gen_top.repeated(listed)
+    jobs = []
+    for n, spec in enumerate(specs):
+        original = None
+        if "repeat_of" in listed[n]:
+            original = jobs[listed[n]["repeat_of"]]["drawn"]
+            if original is None:
+                raise ValueError(f"job {n} repeats job {listed[n]['repeat_of']}, which moves no data")
+        jobs.append(job_of(spec, n, rng, junk, alloc, idle, limits, seed, original))
 
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "ring.txt"), "w") as f:
@@ -363,6 +428,9 @@ def generate(case, out_dir):
                     f" {job['h'][0] % ADDR_LIMIT:010x} {job['h'][1]:08x}"
                     f" {job['y'][0] % ADDR_LIMIT:010x} {job['y'][1]:08x}"
                     f" {job['llr'] % ADDR_LIMIT:010x}\n")
+    with open(os.path.join(out_dir, "priors.txt"), "w") as f:
+        for job in jobs:
+            f.write(f"{job['index']:x} {job['prior'][0] % ADDR_LIMIT:010x} {job['prior'][1]:08x}\n")
     with open(os.path.join(out_dir, "errors.txt"), "w") as f:
         for job in jobs:
             for channel, lo, hi in job["errors"]:
