@@ -57,8 +57,10 @@ long:
 		--build $(BUILD)/long --seed $(SEED) --no-units \
 		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200 --gen-jobs $(JOBS)
 
-# Error-rate and LLR agreement targets on the RTL, outside CI, on the full build
-# and then on the eight-stream build. SNR=dB skips the search of the full build,
+# Error-rate and LLR agreement targets on the RTL, outside CI, on the full build,
+# on the eight-stream build and on the full build with priors, whose run takes the
+# full build's SNR. Then the float model with priors against the exact soft-in
+# soft-out detector, reported. SNR=dB skips the search of the full build,
 # SNR_EIGHT=dB that of the eight-stream build.
 accuracy:
 	SIM="$(SIM)" python3 dv/model/accuracy.py --vectors 200000 --jobs $(JOBS) \
@@ -66,6 +68,10 @@ accuracy:
 	SIM="$(SIM)" SIM_EIGHT="$(EIGHT_PARAMS)" python3 dv/model/accuracy.py --n-ant 8 \
 		--vectors 200000 --jobs $(JOBS) --build $(BUILD)/accuracy_eight \
 		$(if $(SNR_EIGHT),--snr $(SNR_EIGHT))
+	SIM="$(SIM)" python3 dv/model/accuracy.py --apriori --vectors 200000 --jobs $(JOBS) \
+		--build $(BUILD)/accuracy_apriori \
+		$(if $(SNR),--snr $(SNR),--snr-from $(BUILD)/accuracy/summary.json)
+	python3 dv/model/accuracy.py --siso --vectors 20000 --jobs $(JOBS) --build $(BUILD)/accuracy_siso
 
 # Synthesis reads the whole design: no latch, loop, undriven or multiply driven net
 elab:

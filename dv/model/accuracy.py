@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""BER and LLR sign agreement of the RTL, or of the bit-true model, against the floating-point model."""
+"""BER and LLR sign agreement of the RTL, or of the bit-true model, against the floating-point model,
+without and with a priori LLRs."""
 
 import argparse
 import concurrent.futures
@@ -16,7 +17,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from ankmodel import floating, framing, ingest, kbest, llr, out, qrd, rotate  # noqa: E402
+import gen_top  # noqa: E402
+from ankmodel import floating, framing, ingest, kbest, llr, out, prior, qrd, rotate  # noqa: E402
 from ankmodel.consts import K_CODES, ant_w, bits_per_dim, h_beats, pam_levels  # noqa: E402
 from ankmodel.fixed import to_signed  # noqa: E402
 
@@ -38,12 +40,24 @@ TARGETS = {
     4: dict(limits=(4, 3, 16), build="full", test="top_accuracy", options=None),
     8: dict(limits=(8, 3, 16), build="eight", test="top_eight_accuracy", options="SIM_EIGHT"),
 }
+
+# The APRIORI target runs on the full build's accuracy test with consistent Gaussian priors.
+# Its packets carry priors of PRIOR_SIGMA at the clip level's reset value.
+PRIOR_SIGMA = 2.0
+PRIOR_SPEC = {"kind": "gauss", "sigma": PRIOR_SIGMA}
+
+# The float K-best against the exact soft-in soft-out detector, a reported figure: 2x2 16-QAM
+# with the same priors, at the SNR where the float K=8 model without priors reaches BER_TARGET
+SISO_QAM = 1
+SISO_STREAMS = 2
+SISO_KS = (4, 16)
 TONES = 1024
 SYMBOLS = 8
 DUMP = "llr_seen.hex"
 RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
 COUNTS = ("vectors", "bits", "float_errors", "rtl_errors", "model_errors", "confident", "agree",
-          "mismatches", "missing", "misplaced", "keep_errors", "clip", "zsat", "ped_sat")
+          "mismatches", "missing", "misplaced", "keep_errors", "clip", "zsat", "ped_sat",
+          "apriori_vectors", "float_plain_errors")
 
 
 def port(values):
@@ -58,6 +72,32 @@ def n0reg_of(snr_db, nstreams):
 
 def tx_bits(idx, qam, nstreams, std):
     return [[llr.label_bits(int(idx[j][d]), qam[j], std) for d in (0, 1)] for j in range(nstreams)]
+
+
+def plus(first, second):
+    """Sum of two LLR sets [stream][dim][bit], such as L_E + L_A."""
+    return [[[a + b for a, b in zip(x, y)] for x, y in zip(fj, sj)] for fj, sj in zip(first, second)]
+
+
+def draw_priors(rng, bits):
+    """Consistent Gaussian priors of the target in LLR units, quantized as the prior port holds them."""
+    return [[[v / 4 for v in dim] for dim in stream] for stream in gen_top.prior_values(rng, PRIOR_SPEC, bits)]
+
+
+def prior_tdata(priors, qam, nstreams, std):
+    """The prior beat of priors [stream][dim][bit] in LLR units."""
+    prior_i = [[int(round(4 * v)) for v in stream[0]] + [0] * (4 - len(stream[0])) for stream in priors]
+    prior_q = [[int(round(4 * v)) for v in stream[1]] + [0] * (4 - len(stream[1])) for stream in priors]
+    return prior.encode(prior_i, prior_q, qam, nstreams, std)
+
+
+def exact_siso():
+    """The exact soft-in soft-out reference, exact_siso.extrinsic, or None where it is missing."""
+    try:
+        from ankmodel import exact_siso as module
+    except ImportError:
+        return None
+    return getattr(module, "extrinsic", None)
 
 
 def errors(values, bits):
@@ -103,16 +143,25 @@ def float_llr(h_port, y_port, decomposition, qam, nstreams, n0, k, std):
 # Bit-true model against the float model, without the RTL
 
 def run(vectors, snr_db, qam, nstreams, k, std=0, symbols=8, seed=1, bit_true=True, reference="kbest",
-        n_ant=4):
-    """Float model, and the bit-true model of an n_ant build, on n_ant x n_ant Rayleigh channels."""
+        n_ant=4, apriori=False):
+    """Float model, and the bit-true model of an n_ant build, on n_ant x n_ant Rayleigh channels.
+
+    With apriori each vector takes the target's Gaussian priors. The error counts are then of
+    the posterior (the sign of L_E + L_A), float_plain_errors counts the float model without
+    priors, and the agreement is of the extrinsic LLRs.
+    """
     rng = np.random.default_rng(seed)
+    prior_rng = np.random.default_rng([*np.atleast_1d(seed).tolist(), 0x9A]) if apriori else None
     n0reg = n0reg_of(snr_db, nstreams)
     n0 = n0reg / 16
     derived = ingest.derive(n0reg)
     width = ant_w(n_ant)
     qam = list(qam) + [0] * (width - len(qam))
     stats = dict(vectors=0, bits=0, float_errors=0, model_errors=0, confident=0, agree=0,
-                 zsat=0, ped_sat=0, llr_clip=0, rank_def=0)
+                 zsat=0, ped_sat=0, llr_clip=0, rank_def=0, float_plain_errors=0)
+    siso_reference = exact_siso() if apriori and reference == "exact" else None
+    if apriori and reference == "exact" and siso_reference is None:
+        raise ValueError("the exact soft-in soft-out reference, ankmodel/exact_siso.py, is missing")
 
     while stats["vectors"] < vectors:
         h = (rng.standard_normal((width, width)) + 1j * rng.standard_normal((width, width))) * H_SCALE / np.sqrt(2)
@@ -143,11 +192,22 @@ def run(vectors, snr_db, qam, nstreams, k, std=0, symbols=8, seed=1, bit_true=Tr
             bits = tx_bits(idx, qam, nstreams, std)
 
             # Floating-point model
-            reference_llr = float_llr(h_port[:n_ant], y_port[:n_ant], decomposition, qam, nstreams, n0, k,
-                                      std)
-            count, total = errors(reference_llr, bits)
-            if reference == "exact":
-                reference_llr = floating.exact(y_port[:n_ant], h_port[:n_ant], qam, nstreams, n0, std)
+            plain = float_llr(h_port[:n_ant], y_port[:n_ant], decomposition, qam, nstreams, n0, k, std)
+            if apriori:
+                priors = draw_priors(prior_rng, bits)
+                reference_llr = floating.siso(y_port[:n_ant], h_port[:n_ant], qam, nstreams, n0, k, std, priors,
+                                              decomposition=decomposition)
+                count, total = errors(plus(reference_llr, priors), bits)
+                stats["float_plain_errors"] += errors(plain, bits)[0]
+                if siso_reference is not None:
+                    reference_llr = siso_reference(y_port[:n_ant], h_port[:n_ant], qam, nstreams, n0, std, priors,
+                                                   floating.CLIP_FLOAT)
+            else:
+                reference_llr = plain
+                count, total = errors(plain, bits)
+                stats["float_plain_errors"] += count
+                if reference == "exact":
+                    reference_llr = floating.exact(y_port[:n_ant], h_port[:n_ant], qam, nstreams, n0, std)
             stats["float_errors"] += count
             stats["bits"] += total
             stats["vectors"] += 1
@@ -156,13 +216,18 @@ def run(vectors, snr_db, qam, nstreams, k, std=0, symbols=8, seed=1, bit_true=Tr
 
             # Bit-true model
             z_re, z_im, zsat = rotate.rotate(tone.QH_re, tone.QH_im, y_re, y_im, e_t, n_ant)
+            vector_priors, tables = None, None
+            if apriori:
+                vector_priors, tables = prior.vector_tables(prior_tdata(priors, qam, nstreams, std), qam, nstreams,
+                                                            std, tone.perm, n0reg, derived[2], e_t, n_ant)
             final, _ = kbest.detect(z_re, z_im, tone.slices, tone.perm, [qam[p] for p in tone.perm],
-                                    nstreams, k, n_ant)
+                                    nstreams, k, n_ant, tables)
             result = llr.llr_vector(final, tone.perm, qam, nstreams, e_t, n0reg, *derived[1:], 127, std,
-                                    n_ant)
+                                    n_ant, vector_priors)
             model_llr = [[[v / 4 for v in result.llr_i[j][:bits_per_dim(qam[j])]],
                           [v / 4 for v in result.llr_q[j][:bits_per_dim(qam[j])]]] for j in range(nstreams)]
-            count, _ = errors(model_llr, bits)
+            decided = plus(model_llr, priors) if apriori else model_llr
+            count, _ = errors(decided, bits)
             stats["model_errors"] += count
             stats["zsat"] += zsat
             stats["ped_sat"] += result.ped_sat
@@ -170,6 +235,52 @@ def run(vectors, snr_db, qam, nstreams, k, std=0, symbols=8, seed=1, bit_true=Tr
             confident, agree = agreement(reference_llr, model_llr, qam, nstreams)
             stats["confident"] += confident
             stats["agree"] += agree
+    return stats
+
+
+def siso_figures(vectors, snr_db, seed=1, ks=SISO_KS, std=0):
+    """The float K-best with priors against the exact soft-in soft-out detector on 2x2 16-QAM.
+
+    Returns per K the extrinsic sign agreement where the exact extrinsic exceeds CONFIDENT,
+    and the bit errors of both extrinsics (the sign of L_E alone) and of both posteriors.
+    """
+    reference = exact_siso()
+    if reference is None:
+        raise ValueError("the exact soft-in soft-out reference, ankmodel/exact_siso.py, is missing")
+    rng = np.random.default_rng(seed)
+    prior_rng = np.random.default_rng([*np.atleast_1d(seed).tolist(), 0x9A])
+    nstreams = SISO_STREAMS
+    qam = [SISO_QAM] * nstreams
+    n0 = n0reg_of(snr_db, nstreams) / 16
+    figures_of = {k: dict(confident=0, agree=0, errors=0, posterior_errors=0) for k in ks}
+    stats = dict(vectors=0, bits=0, exact_errors=0, exact_posterior_errors=0, per_k=figures_of)
+    while stats["vectors"] < vectors:
+        h = (rng.standard_normal((nstreams, nstreams)) + 1j * rng.standard_normal((nstreams, nstreams))) \
+            * H_SCALE / np.sqrt(2)
+        h_port = port(h.real) + 1j * port(h.imag)
+        decomposition = floating.sqrd(h_port, qam, nstreams, n0)
+        for _ in range(min(8, vectors - stats["vectors"])):
+            idx = rng.integers(0, pam_levels(SISO_QAM), (nstreams, 2))
+            s = np.array([complex(*(2 * idx[j] - (pam_levels(SISO_QAM) - 1))) for j in range(nstreams)])
+            noise = (rng.standard_normal(nstreams) + 1j * rng.standard_normal(nstreams)) * np.sqrt(n0 / 2)
+            y = h_port @ (s * floating.column_scale(qam)) + noise
+            y_port = port(y.real) + 1j * port(y.imag)
+            bits = tx_bits(idx, qam, nstreams, std)
+            priors = draw_priors(prior_rng, bits)
+            exact = reference(y_port, h_port, qam, nstreams, n0, std, priors, floating.CLIP_FLOAT)
+            count, total = errors(exact, bits)
+            stats["exact_errors"] += count
+            stats["exact_posterior_errors"] += errors(plus(exact, priors), bits)[0]
+            stats["bits"] += total
+            stats["vectors"] += 1
+            for k in ks:
+                listed = floating.siso(y_port, h_port, qam, nstreams, n0, k, std, priors,
+                                       decomposition=decomposition)
+                confident, agree = agreement(exact, listed, qam, nstreams)
+                figures_of[k]["confident"] += confident
+                figures_of[k]["agree"] += agree
+                figures_of[k]["errors"] += errors(listed, bits)[0]
+                figures_of[k]["posterior_errors"] += errors(plus(listed, priors), bits)[0]
     return stats
 
 
@@ -223,6 +334,7 @@ def packet_settings(words, n_ant=4):
         nstreams=nstreams,
         k=K_CODES[(mode >> 4) & 0x3],
         std=(mode >> 8) & 0x1,
+        apriori=bool((mode >> 9) & 0x1),
         clip=(mode >> 16) & 0x7F,
         qam=[(qam_word >> (4 * j)) & 0x3 for j in range(width)],
         n0reg=n0reg,
@@ -271,14 +383,18 @@ def score(folder):
     sent = read_lines(folder / "sent.txt")
     expected = read_lines(folder / "llr.hex")
     seen = read_lines(folder / DUMP)
+    prior_lines = read_lines(folder / "prior.hex") if (folder / "prior.hex").exists() else []
     vectors_total = sum(p["tones"] * p["symbols"] for p in packets)
     if len(y_lines) != vectors_total or len(sent) != vectors_total or len(expected) != vectors_total:
         raise ValueError(f"{folder}: y beats, sent symbols and expected beats do not match the packets")
+    if len(prior_lines) != sum(p["tones"] * p["symbols"] for p in packets if p["apriori"]):
+        raise ValueError(f"{folder}: prior beats do not match the APRIORI packets")
 
     stats = dict.fromkeys(COUNTS, 0)
     stats["missing"] = max(0, vectors_total - len(seen))
     h_pos = 0
     y_pos = 0
+    prior_pos = 0
     for p in packets:
         qam, nstreams, k, std = p["qam"], p["nstreams"], p["k"], p["std"]
         n0 = p["n0reg"] / 16
@@ -299,14 +415,31 @@ def score(folder):
             y_port = (np.array(y_re) + 1j * np.array(y_im))[:n_ant]
             indices = [int(v) for v in sent[y_pos]]
             bits = tx_bits([indices[2 * j:2 * j + 2] for j in range(nstreams)], qam, nstreams, std)
-            reference = float_llr(h_ports[tone], y_port, decompositions[tone], qam, nstreams, n0, k, std)
-            count, total = errors(reference, bits)
+            plain = float_llr(h_ports[tone], y_port, decompositions[tone], qam, nstreams, n0, k, std)
+
+            # An APRIORI vector is decided on L_E + L_A and agrees on L_E
+            priors = None
+            if p["apriori"]:
+                priors = beat_llrs(int(prior_lines[prior_pos][0], 16), qam, nstreams, std)
+                prior_pos += 1
+                reference = floating.siso(y_port, h_ports[tone], qam, nstreams, n0, k, std, priors,
+                                          decomposition=decompositions[tone])
+                count, total = errors(plus(reference, priors), bits)
+                stats["float_plain_errors"] += errors(plain, bits)[0]
+                stats["apriori_vectors"] += 1
+            else:
+                reference = plain
+                count, total = errors(plain, bits)
+                stats["float_plain_errors"] += count
             stats["float_errors"] += count
             stats["bits"] += total
             stats["vectors"] += 1
 
+            def decided(values):
+                return plus(values, priors) if priors else values
+
             model = parse_beat(expected[y_pos])
-            stats["model_errors"] += errors(beat_llrs(model[0], qam, nstreams, std), bits)[0]
+            stats["model_errors"] += errors(decided(beat_llrs(model[0], qam, nstreams, std)), bits)[0]
 
             # A missing or unreadable beat counts every bit as an error
             beat = parse_beat(seen[y_pos]) if y_pos < len(seen) else None
@@ -317,7 +450,7 @@ def score(folder):
                 continue
             tdata, tkeep, tuser, _ = beat
             values = beat_llrs(tdata, qam, nstreams, std)
-            stats["rtl_errors"] += errors(values, bits)[0]
+            stats["rtl_errors"] += errors(decided(values), bits)[0]
             confident, agree = agreement(reference, values, qam, nstreams)
             stats["confident"] += confident
             stats["agree"] += agree
@@ -350,8 +483,13 @@ def figures(stats):
 
 
 def verdict(stats, sim_failures=0):
-    """Printed lines and the failures, from the summed counts of a run."""
+    """Printed lines and the failures, from the summed counts of a run.
+
+    The BERs of APRIORI vectors are of the posterior, the sign of L_E + L_A, and their sign
+    agreement is of L_E. The operating point is checked on the float model without priors.
+    """
     float_rate, rtl_rate, model_rate, ratio, agree = figures(stats)
+    plain_rate = stats.get("float_plain_errors", stats["float_errors"]) / stats["bits"] if stats["bits"] else 0.0
     lines = [
         f"{stats['vectors']} vectors, {stats['bits']} bits",
         f"float BER {float_rate:.4g}, RTL BER {rtl_rate:.4g}, bit-true model BER {model_rate:.4g}",
@@ -363,6 +501,9 @@ def verdict(stats, sim_failures=0):
         f"{stats['keep_errors']}; flags seen: clip {stats['clip']}, zsat {stats['zsat']}, "
         f"ped_sat {stats['ped_sat']}",
     ]
+    if stats.get("apriori_vectors"):
+        lines.insert(1, f"{stats['apriori_vectors']} vectors with priors, whose BERs are of sign(L_E + L_A) "
+                        f"and whose agreement is of L_E; float BER without priors {plain_rate:.4g}")
     failures = []
     if stats["vectors"] == 0 or stats["confident"] == 0:
         failures.append("no vector scored")
@@ -370,8 +511,9 @@ def verdict(stats, sim_failures=0):
         failures.append(f"BER ratio {ratio:.4f} above {BER_RATIO}")
     if agree < AGREEMENT:
         failures.append(f"sign agreement {agree:.5f} below {AGREEMENT}")
-    if not BER_TARGET / OPERATING_SPAN <= float_rate <= BER_TARGET * OPERATING_SPAN:
-        failures.append(f"float BER {float_rate:.4g} is not within a factor {OPERATING_SPAN} "
+    if not BER_TARGET / OPERATING_SPAN <= plain_rate <= BER_TARGET * OPERATING_SPAN:
+        name = "float BER without priors" if stats.get("apriori_vectors") else "float BER"
+        failures.append(f"{name} {plain_rate:.4g} is not within a factor {OPERATING_SPAN} "
                         f"of the operating point {BER_TARGET}")
     for name in ("mismatches", "missing", "extra", "misplaced", "keep_errors"):
         if stats[name]:
@@ -401,14 +543,17 @@ def build_options(target):
     return options
 
 
-def run_chunk(chunk, folder, packets, n0reg, seed, sim, n_ant=4):
+def run_chunk(chunk, folder, packets, n0reg, seed, sim, n_ant=4, apriori=False):
     """Generates, simulates and scores one simulation's packets. Returns (counts, failure notes)."""
     target = TARGETS[n_ant]
     folder.mkdir(parents=True, exist_ok=True)
     for stale in (DUMP, "score.json"):
         (folder / stale).unlink(missing_ok=True)
     spec = {"streams": n_ant, "qam": "64qam", "k": 8, "tones": TONES, "symbols": SYMBOLS, "n0reg": n0reg}
-    if target["build"] == "full":
+    if apriori:
+        spec.update(apriori=True, prior=PRIOR_SPEC)
+        case = {"seed": f"accuracy_apriori_{seed}_{chunk}", "accuracy": True, "packets": [spec] * packets}
+    elif target["build"] == "full":
         case = {"seed": f"accuracy_{seed}_{chunk}", "accuracy": True, "packets": [spec] * packets}
     else:
         case = {"seed": f"accuracy_{target['build']}_{seed}_{chunk}", "build": target["build"],
@@ -461,6 +606,9 @@ def rtl_run(args, qam):
 
     n_ant = args.n_ant
     snr = args.snr
+    if snr is None and args.snr_from and Path(args.snr_from).exists():
+        snr = json.loads(Path(args.snr_from).read_text())["snr_db"]
+        print(f"SNR {snr:.2f} dB from {args.snr_from}", flush=True)
     if snr is None:
         print(f"Searching the SNR of float BER {BER_TARGET} at {n_ant}x{n_ant} over {args.search_vectors} "
               f"vectors", flush=True)
@@ -474,13 +622,15 @@ def rtl_run(args, qam):
     count = -(-packets // args.packets_per_sim)
     count = min(packets, -(-count // args.jobs) * args.jobs)
     chunks = [packets // count + (1 if c < packets % count else 0) for c in range(count)]
-    print(f"{n_ant}x{n_ant}, SNR {snr:.2f} dB (CFG_N0 {n0reg}), {packets} packets of {TONES} tones by "
+    kind = f", priors of sigma {PRIOR_SIGMA}" if args.apriori else ""
+    print(f"{n_ant}x{n_ant}{kind}, SNR {snr:.2f} dB (CFG_N0 {n0reg}), {packets} packets of {TONES} tones by "
           f"{SYMBOLS} symbols in {len(chunks)} simulations, {args.jobs} at a time", flush=True)
 
     total = dict.fromkeys(COUNTS + ("extra",), 0)
     failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_chunk, c, build / f"sim_{c:03d}", count, n0reg, args.seed + 1, sim, n_ant): c
+        futures = {pool.submit(run_chunk, c, build / f"sim_{c:03d}", count, n0reg, args.seed + 1, sim, n_ant,
+                               args.apriori): c
                    for c, count in enumerate(chunks)}
         for future in concurrent.futures.as_completed(futures):
             chunk = futures[future]
@@ -500,8 +650,8 @@ def rtl_run(args, qam):
           f"(SNR search {search_time:.0f} s), CPU {cpu_seconds() - cpu_start:.0f} s")
     for line in lines:
         print(line)
-    (build / "summary.json").write_text(json.dumps(dict(total, n_ant=n_ant, snr_db=snr, n0reg=n0reg), indent=1)
-                                        + "\n")
+    (build / "summary.json").write_text(json.dumps(dict(total, n_ant=n_ant, snr_db=snr, n0reg=n0reg,
+                                                        apriori=args.apriori), indent=1) + "\n")
     for failure in failures:
         print(f"FAIL: {failure}")
     print("accuracy: " + ("FAIL" if failures else "PASS"))
@@ -529,6 +679,30 @@ def score_folder(folder):
     return 1 if failures else 0
 
 
+def split_runs(function, vectors, jobs, seed, *args, **kwargs):
+    """function(count, *args, seed=[seed, p], **kwargs) over jobs processes, as a list of results.
+
+    One job runs function(vectors, *args, seed=seed, **kwargs) in this process."""
+    if jobs <= 1:
+        return [function(vectors, *args, seed=seed, **kwargs)]
+    parts = [vectors // jobs + (1 if p < vectors % jobs else 0) for p in range(jobs)]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(function, count, *args, seed=[seed, p], **kwargs)
+                   for p, count in enumerate(parts) if count]
+        return [f.result() for f in futures]
+
+
+def summed(results):
+    total = {}
+    for result in results:
+        for name, value in result.items():
+            if isinstance(value, dict):
+                total[name] = summed([total.get(name, {}), value])
+            else:
+                total[name] = total.get(name, 0) + value
+    return total
+
+
 def model_run(args, qam):
     start = time.time()
     streams = args.streams or args.n_ant
@@ -537,26 +711,61 @@ def model_run(args, qam):
         print(f"Searching the SNR of float BER {BER_TARGET} at {args.n_ant} antennas over "
               f"{args.search_vectors} vectors", flush=True)
         snr = find_snr(args.search_vectors, qam, streams, args.k, args.seed, args.jobs, args.n_ant)
-    stats = run(args.vectors, snr, qam, streams, args.k, args.std, seed=args.seed + 1,
-                reference=args.reference, n_ant=args.n_ant)
+    stats = summed(split_runs(run, args.vectors, args.jobs, args.seed + 1, snr, qam, streams, args.k, args.std,
+                              reference=args.reference, n_ant=args.n_ant, apriori=args.apriori))
 
     float_rate = stats["float_errors"] / stats["bits"]
+    plain_rate = stats["float_plain_errors"] / stats["bits"]
     model_rate = stats["model_errors"] / stats["bits"]
     ratio = model_rate / float_rate if float_rate else float("inf")
     agree = stats["agree"] / stats["confident"] if stats["confident"] else 1.0
+    decided = "posterior (sign of L_E + L_A) " if args.apriori else ""
     print(f"SNR {snr:.2f} dB, {stats['vectors']} vectors, {stats['bits']} bits, {time.time() - start:.0f} s")
-    print(f"float BER {float_rate:.4g}, bit-true BER {model_rate:.4g}, ratio {ratio:.3f} (target {BER_RATIO})")
-    print(f"sign agreement {agree:.5f} on {stats['confident']} bits over |LLR| {CONFIDENT} "
-          f"(target {AGREEMENT})")
+    if args.apriori:
+        print(f"priors of sigma {PRIOR_SIGMA}; float BER without priors {plain_rate:.4g}")
+    print(f"float {decided}BER {float_rate:.4g}, bit-true BER {model_rate:.4g}, ratio {ratio:.3f} "
+          f"(target {BER_RATIO})")
+    print(f"{'extrinsic ' if args.apriori else ''}sign agreement {agree:.5f} on {stats['confident']} bits over "
+          f"|LLR| {CONFIDENT} (target {AGREEMENT})")
     print(f"vectors with zsat {stats['zsat']}, PED saturation {stats['ped_sat']}, "
           f"clipped LLR {stats['llr_clip']}; rank-deficient tones {stats['rank_def']}")
     return 0 if ratio <= BER_RATIO and agree >= AGREEMENT else 1
+
+
+def siso_run(args):
+    """Reported figures of the float K-best with priors against the exact soft-in soft-out detector."""
+    start = time.time()
+    qam = [SISO_QAM] * SISO_STREAMS
+    if exact_siso() is None:
+        print("FAIL: the exact soft-in soft-out reference, ankmodel/exact_siso.py, is missing")
+        return 1
+    snr = args.snr
+    if snr is None:
+        print(f"Searching the SNR of float BER {BER_TARGET} at {SISO_STREAMS}x{SISO_STREAMS} 16-QAM over "
+              f"{args.search_vectors} vectors", flush=True)
+        snr = find_snr(args.search_vectors, qam, SISO_STREAMS, 8, args.seed, args.jobs, SISO_STREAMS)
+    stats = summed(split_runs(siso_figures, args.vectors, args.jobs, args.seed + 1, snr))
+    bits = stats["bits"]
+    print(f"{SISO_STREAMS}x{SISO_STREAMS} 16-QAM, priors of sigma {PRIOR_SIGMA}, SNR {snr:.2f} dB, "
+          f"{stats['vectors']} vectors, {bits} bits, {time.time() - start:.0f} s")
+    print(f"exact extrinsic BER {stats['exact_errors'] / bits:.4g}, "
+          f"exact posterior BER {stats['exact_posterior_errors'] / bits:.4g}")
+    for k, figures_k in sorted(stats["per_k"].items()):
+        agree = figures_k["agree"] / figures_k["confident"] if figures_k["confident"] else 0.0
+        print(f"float K={k}: extrinsic sign agreement {agree:.5f} on {figures_k['confident']} bits over "
+              f"|L_E| {CONFIDENT} of the exact detector, extrinsic BER {figures_k['errors'] / bits:.4g}, "
+              f"posterior BER {figures_k['posterior_errors'] / bits:.4g}")
+    (Path(args.build) / "siso.json").parent.mkdir(parents=True, exist_ok=True)
+    (Path(args.build) / "siso.json").write_text(json.dumps(dict(stats, snr_db=snr), indent=1) + "\n")
+    return 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--vectors", type=int, default=200000)
     parser.add_argument("--snr", type=float, help="SNR in dB, received power per antenna over N0")
+    parser.add_argument("--snr-from", metavar="FILE",
+                        help="summary.json of a run whose SNR this one takes, when there is no --snr")
     parser.add_argument("--search-vectors", type=int, default=20000)
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--jobs", type=int, default=1, help="simulations or model processes at once")
@@ -565,6 +774,10 @@ def main():
     parser.add_argument("--score", metavar="FOLDER", help="score one simulated folder and stop")
     parser.add_argument("--model-only", action="store_true",
                         help="bit-true model against the float model, without the RTL")
+    parser.add_argument("--apriori", action="store_true",
+                        help=f"packets with Gaussian priors of sigma {PRIOR_SIGMA} (4x4 target or model only)")
+    parser.add_argument("--siso", action="store_true",
+                        help="float K-best with priors against the exact soft-in soft-out detector, reported")
     parser.add_argument("--n-ant", type=int, choices=sorted(TARGETS), default=4,
                         help="antennas of the target: 4 for the 4x4 target, 8 for the eight-stream one")
     parser.add_argument("--qam", type=int, default=2, help="QAM code of every stream (model only)")
@@ -576,9 +789,13 @@ def main():
 
     if args.score:
         return score_folder(args.score)
+    if args.siso:
+        return siso_run(args)
     width = ant_w(args.n_ant)
     if args.model_only:
         return model_run(args, [args.qam] * width)
+    if args.apriori and args.n_ant != 4:
+        parser.error("the APRIORI target is measured on the 4x4 build")
     return rtl_run(args, [2] * width)
 
 
