@@ -1,13 +1,18 @@
 """Small runs of the accuracy runner and its scoring of a simulated folder."""
 
 import os
+import sys
 import tempfile
+import types
 import unittest
+from unittest import mock
 
 import numpy as np
 
 import accuracy
-from ankmodel import framing, out, top
+import ankmodel
+import gen_top
+from ankmodel import floating, framing, out, top
 from ankmodel.consts import ant_w
 
 from . import common
@@ -94,6 +99,58 @@ class Scoring(unittest.TestCase):
                     f.write("".join(line + "\n" for line in changed))
                 stats = accuracy.score(folder)
                 self.assertEqual((stats["mismatches"], stats["missing"]), (1, 1))
+
+    def test_apriori_folder(self):
+        # A folder of the APRIORI target as gen_top writes it, with the model's beats as seen
+        case = {"seed": "score_apriori", "accuracy": True, "packets": [
+            {"streams": 4, "qam": "64qam", "k": 8, "tones": 2, "symbols": 2, "n0reg": accuracy.n0reg_of(24.0, 4),
+             "apriori": True, "prior": accuracy.PRIOR_SPEC},
+            {"streams": 4, "qam": "64qam", "k": 8, "tones": 2, "symbols": 1, "n0reg": accuracy.n0reg_of(24.0, 4)},
+        ]}
+        with tempfile.TemporaryDirectory() as folder:
+            gen_top.generate(case, folder)
+            with open(os.path.join(folder, "llr.hex")) as f:
+                beats = [line.strip() for line in f]
+            with open(os.path.join(folder, accuracy.DUMP), "w") as f:
+                f.write("".join(line + "\n" for line in beats))
+            stats = accuracy.score(folder)
+            self.assertEqual((stats["vectors"], stats["apriori_vectors"]), (6, 4))
+            self.assertEqual(stats["rtl_errors"], stats["model_errors"])
+            self.assertGreater(stats["confident"], 100)
+            for name in ("mismatches", "missing", "extra", "misplaced", "keep_errors"):
+                self.assertEqual(stats[name], 0, name)
+
+            # A beat without its extr flag is unlike the model
+            fields = beats[1].split()
+            fields[2] = f"{int(fields[2], 16) ^ (1 << 27):08x}"
+            with open(os.path.join(folder, accuracy.DUMP), "w") as f:
+                f.write("".join(line + "\n" for line in [beats[0], " ".join(fields)] + beats[2:]))
+            self.assertEqual(accuracy.score(folder)["mismatches"], 1)
+
+    def test_exact_siso_hook(self):
+        # The reported figures reach the reference through ankmodel.exact_siso.extrinsic; here a
+        # stand-in list detector of K=16 takes its place, so K=16 agrees exactly
+        def stand_in(y, h, qam, nstreams, n0, std, priors, clip):
+            return floating.siso(y, h, qam, nstreams, n0, 16, std, priors, clip)
+
+        module = types.ModuleType("ankmodel.exact_siso")
+        module.extrinsic = stand_in
+        with mock.patch.dict(sys.modules, {"ankmodel.exact_siso": module}), \
+                mock.patch.object(ankmodel, "exact_siso", module, create=True):
+            stats = accuracy.siso_figures(16, 16.0, seed=3)
+        self.assertEqual(stats["vectors"], 16)
+        self.assertEqual(stats["bits"], 16 * 8)
+        exact = stats["per_k"][16]
+        self.assertEqual(exact["agree"], exact["confident"])
+        self.assertEqual(exact["errors"], stats["exact_errors"])
+        self.assertGreater(exact["confident"], 0)
+
+    def test_exact_siso_missing(self):
+        with mock.patch.dict(sys.modules, {"ankmodel.exact_siso": None}), \
+                mock.patch.object(ankmodel, "exact_siso", None, create=True):
+            self.assertIsNone(accuracy.exact_siso())
+            with self.assertRaises(ValueError):
+                accuracy.siso_figures(1, 16.0)
 
     def test_unknown_build(self):
         with tempfile.TemporaryDirectory() as folder:
