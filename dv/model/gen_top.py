@@ -26,6 +26,7 @@ Y_TUSER_MASK = (1 << 22) - 1
 
 CASE_KEYS = {
     "name", "seed", "build", "comment", "packets", "schedule", "random", "budget", "accuracy", "notes",
+    "apriori_pct",
 }
 PACKET_KEYS = {
     "streams", "qam", "k", "std", "clip", "rank_thresh", "tones", "symbols", "snr_db", "n0reg",
@@ -36,7 +37,7 @@ CASE_NOTES = {"u_boundary"}
 FAULT_KEYS = {"stream", "kind", "beat", "count", "tuser", "tdata"}
 FAULT_STREAMS = ("h", "y", "prior")
 PRIOR_KEYS = {"kind", "sigma", "magnitude", "fill_unused"}
-PRIOR_KINDS = ("zero", "gauss", "strong_correct", "strong_wrong", "random")
+PRIOR_KINDS = random_case.PRIOR_KINDS
 
 # Keys a repeated packet does not take from the packet it repeats
 NOT_REPEATED = {"faults", "apriori", "prior", "comment", "repeat_of"}
@@ -557,7 +558,7 @@ def generate(case, out_dir, jobs=1):
     # cut down and replayed as a case file of its own
     if "random" in case:
         case = random_case.draw(case["random"], case.get("budget", random_case.BUDGET), case.get("build", "full"),
-                                limits)
+                                limits, case.get("apriori_pct"))
         check_keys(case)
         with open(os.path.join(out_dir, "case.json"), "w") as f:
             json.dump(case, f, indent=1)

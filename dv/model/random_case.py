@@ -19,6 +19,11 @@ CLEAN_TAIL = 4
 # Vectors of a case unless it names its own budget
 BUDGET = 4000
 
+# Priors are drawn after the rest of the case with a generator of their own, so a case
+# that asks for none is the case it always was
+PRIOR_KINDS = ("zero", "gauss", "strong_correct", "strong_wrong", "random")
+PRIOR_SEED_TAG = 0xA9
+
 
 def _pick(rng, values):
     return values[int(rng.integers(0, len(values)))]
@@ -151,6 +156,40 @@ def _fault(rng, spec, antennas):
     return fault
 
 
+def _prior_fault(rng, spec):
+    count = spec["tones"] * spec["symbols"]
+    kinds = ["missing_tlast", "surplus"] + (["wrong_index", "early_tlast"] if count > 1 else [])
+    fault = {"stream": "prior", "kind": _pick(rng, kinds)}
+    if fault["kind"] == "wrong_index":
+        fault["beat"] = int(rng.integers(1, count))
+    elif fault["kind"] == "early_tlast":
+        fault["beat"] = int(rng.integers(0, count - 1))
+    return fault
+
+
+def _priors(seed, packets, schedule, apriori_pct):
+    """Makes about apriori_pct percent of the packets APRIORI, with a random kind of prior and,
+    away from a reset's cut, now and then a fault on the prior stream."""
+    rng = np.random.default_rng([int(seed), PRIOR_SEED_TAG])
+    first = 0
+    for segment in schedule:
+        last = first + segment["packets"] - 1
+        clean_from = last + 1 - CLEAN_TAIL if segment["end"] != "drain" else last + 1
+        for n in range(first, last + 1):
+            if rng.random() * 100 >= apriori_pct:
+                continue
+            spec = packets[n]
+            spec["apriori"] = True
+            spec["prior"] = {"kind": _pick(rng, PRIOR_KINDS), "fill_unused": bool(rng.random() < 0.5)}
+            if spec["prior"]["kind"] == "gauss":
+                spec["prior"]["sigma"] = float(np.round(rng.uniform(0.5, 5.0), 2))
+            elif spec["prior"]["kind"] in ("strong_correct", "strong_wrong"):
+                spec["prior"]["magnitude"] = float(np.round(rng.uniform(4.0, 40.0), 1))
+            if n < clean_from and rng.random() < 0.1:
+                spec.setdefault("faults", []).append(_prior_fault(rng, spec))
+        first = last + 1
+
+
 def _illegal_mode(rng, spec, limits):
     antennas, _, k_max = limits
 
@@ -188,8 +227,11 @@ def _segment_knobs(rng, vectors):
     return knobs
 
 
-def draw(seed, budget=BUDGET, build="full", limits=(4, 3, 16)):
-    """A case for gen_top from one seed: packets within a budget of vectors, and the schedule."""
+def draw(seed, budget=BUDGET, build="full", limits=(4, 3, 16), apriori_pct=None):
+    """A case for gen_top from one seed: packets within a budget of vectors, and the schedule.
+
+    With apriori_pct, about that percentage of the packets take priors.
+    """
     rng = np.random.default_rng(seed)
     kinds = list(SPECIALS)
     specials = []
@@ -262,5 +304,7 @@ def draw(seed, budget=BUDGET, build="full", limits=(4, 3, 16)):
             if rng.random() < 0.1:
                 packets[n]["faults"] = [_fault(rng, packets[n], limits[0])]
 
+    if apriori_pct:
+        _priors(seed, packets, schedule, apriori_pct)
     return {"name": f"top_random_{seed}", "seed": int(seed), "build": build, "packets": packets,
             "schedule": schedule}

@@ -596,6 +596,23 @@ class Cases(unittest.TestCase):
             self.assertEqual(read(folder, "prior.hex"), [])
 
 
+class RandomCases(unittest.TestCase):
+    def test_priors_leave_the_rest(self):
+        import random_case
+        plain = random_case.draw(12, 800)
+        with_priors = random_case.draw(12, 800, apriori_pct=60)
+        self.assertEqual(plain["schedule"], with_priors["schedule"])
+        taken = 0
+        for a, b in zip(plain["packets"], with_priors["packets"]):
+            taken += bool(b.get("apriori"))
+            b = dict(b)
+            b["faults"] = [f for f in b.get("faults", []) if f["stream"] != "prior"]
+            if not b["faults"]:
+                del b["faults"]
+            self.assertEqual(a, {k: v for k, v in b.items() if k not in ("apriori", "prior")})
+        self.assertGreater(taken, 0)
+
+
 class Jobs(unittest.TestCase):
     CASE = {
         "seed": "apriori_jobs",
