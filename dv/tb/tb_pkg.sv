@@ -15,6 +15,8 @@ package tb_pkg;
     int          h_count;
     int          y_first;
     int          y_count;
+    int          prior_first;
+    int          prior_count;
     int          out_first;
     int          out_count;
   } packet_t;
@@ -97,6 +99,10 @@ package tb_pkg;
   localparam int TUSER_PEDSAT = 24;
   localparam int TUSER_CLIP = 25;
   localparam int TUSER_PERR = 26;
+  localparam int TUSER_EXTR = 27;
+
+  // CFG_MODE bit of a packet with a priori input
+  localparam int MODE_APRIORI_BIT = 9;
 
   // Xorshift source, so that every stream draws from its own seeded state
   class tb_random;

@@ -19,8 +19,19 @@ task automatic test_singular();
 endtask
 
 task automatic test_proto();
-  check(summary_total("h_proto_err") + summary_total("y_proto_err") > 0,
-        "the case carries protocol errors");
+  check(summary_proto_total() > 0, "the case carries protocol errors");
+  run_packets(0, packets.size() - 1);
+  finish_checks();
+endtask
+
+// Faults on the prior stream alone: neither H nor y has a faulty beat
+task automatic test_prior_proto();
+  check(prior_error_beat.num() > 0 && h_error_beat.num() == 0 && y_error_beat.num() == 0,
+        $sformatf("faulty beats on the prior stream alone (%0d H, %0d y, %0d prior)",
+                  h_error_beat.num(), y_error_beat.num(), prior_error_beat.num()));
+  check(summary_proto_total() == prior_error_beat.num(), $sformatf(
+        "the summary's protocol errors (%0d) are the faulty prior beats (%0d)",
+        summary_proto_total(), prior_error_beat.num()));
   run_packets(0, packets.size() - 1);
   finish_checks();
 endtask
@@ -67,6 +78,7 @@ task automatic hard_reset_into(int packet, int last = -1, int clocks = 4);
   @(negedge clk);
   h_flush = 1'b1;
   y_flush = 1'b1;
+  prior_flush = 1'b1;
   sink_low = 1'b1;
   out_rules_off = 1'b1;
   rst_n = 1'b0;
@@ -76,8 +88,10 @@ task automatic hard_reset_into(int packet, int last = -1, int clocks = 4);
   aim_sources(packet, last < 0 ? packet : last);
   h_flush = 1'b0;
   y_flush = 1'b0;
+  prior_flush = 1'b0;
   h_now = 1'b1;
   y_now = 1'b1;
+  prior_now = 1'b1;
   sink_low = 1'b0;
   out_rules_off = 1'b0;
   h_accepted = 0;
@@ -102,6 +116,7 @@ task automatic soft_reset_into(int packet, int last = -1, bit keep_sink = 1'b0, 
   @(negedge clk);
   h_flush = 1'b1;
   y_flush = 1'b1;
+  prior_flush = 1'b1;
   sink_low = !keep_sink;
   in_rules_off = 1'b1;
   out_rules_off = 1'b1;
@@ -126,8 +141,10 @@ task automatic soft_reset_into(int packet, int last = -1, bit keep_sink = 1'b0, 
       aim_sources(packet, last < 0 ? packet : last);
       h_flush = 1'b0;
       y_flush = 1'b0;
+      prior_flush = 1'b0;
       h_now   = 1'b1;
       y_now   = 1'b1;
+      prior_now = 1'b1;
       @(negedge clk);
       expect_quiet = 1'b0;
       sink_low = 1'b0;
@@ -358,6 +375,7 @@ task automatic test_regs();
       @(negedge clk);
       h_hold = 1'b0;
       y_hold = 1'b0;
+      prior_hold = 1'b0;
       h_now  = 1'b1;
     end
   join
@@ -565,8 +583,8 @@ task automatic account_cut(segment_t segment);
     foreach (rank_tones[key]) if (key / TONES_MAX == p) seen_rank++;
     expect_rank_lo += seen_rank;
     expect_rank_hi += h_taken.exists(p) ? summary[p]["rank_def_tones"] : seen_rank;
-    expect_proto_hi += summary[p]["h_proto_err"] + summary[p]["y_proto_err"];
-    int_proto_hi += summary[p]["h_proto_err"] + summary[p]["y_proto_err"];
+    expect_proto_hi += summary_proto(p);
+    int_proto_hi += summary_proto(p);
 
     admitted = y_taken.exists(p) ? y_taken[p] : 0;
     if (admitted > packets[p].out_count) admitted = packets[p].out_count;
@@ -669,9 +687,15 @@ task automatic test_proto_both();
   int clears_set;
   bit taken;
   longint next_clear;
+  string both;
 
-  check(h_error_beat.num() > 0 && y_error_beat.num() > 0, "the case has faulty beats on both streams"
-        );
+  // Faulty y and prior beats together when the case has prior faults, else H and y
+  both = prior_error_beat.num() > 0 ? "proto_y_prior" : "proto_both";
+  if (both == "proto_y_prior")
+    check(y_error_beat.num() > 0, "the case has faulty beats on y and on the prior stream");
+  else
+    check(h_error_beat.num() > 0 && y_error_beat.num() > 0,
+          "the case has faulty beats on both streams");
   choice_random = new(seed, 4);
   commit_check = 1'b1;
   check_counters = 1'b1;
@@ -686,7 +710,7 @@ task automatic test_proto_both();
     if (next < packets.size()) begin
       random_commit(next, taken);
       if (taken) next++;
-    end else if (cover_count["proto_both"] >= 16 && clears < 24 && cycle >= next_clear) begin
+    end else if (cover_count[both] >= 16 && clears < 24 && cycle >= next_clear) begin
       apb_write(REG_INT_STATUS, 32'h1 << INT_PROTO_ERR);
       apb_read(REG_INT_STATUS, value);
       check(value[INT_PROTO_ERR] == proto_bit_at_read, $sformatf(
@@ -700,7 +724,7 @@ task automatic test_proto_both();
     end
   end
   $display("%0d clocks with a faulty beat on both streams, %0d clears of PROTO_ERR, %0d set again",
-           cover_count["proto_both"], clears, clears_set);
+           cover_count[both], clears, clears_set);
   check(clears > clears_set && clears_set > 0, "clears of PROTO_ERR met faulty beats and quiet clocks");
   finish_checks();
 endtask
@@ -711,9 +735,9 @@ function automatic longint pipeline_latency(bit k16);
   longint to_fifo;
 
   // Admission to the FIFO write, from the pipeline table of the specification
-  if (N_ANT == 4 && KMAX == 16) to_fifo = 175;
-  else if (N_ANT == 2 && KMAX == 4) to_fifo = 63;
-  else if (N_ANT == 8 && KMAX == 16) to_fifo = 336;
+  if (N_ANT == 4 && KMAX == 16) to_fifo = 199;
+  else if (N_ANT == 2 && KMAX == 4) to_fifo = 75;
+  else if (N_ANT == 8 && KMAX == 16) to_fifo = 384;
   else $fatal(1, "no pipeline latency given for %0d antennas and KMAX %0d", N_ANT, KMAX);
 
   // The write is the last of those clocks, and a beat written into an empty

@@ -35,6 +35,13 @@ module tb_top #(
     logic                 last;
   } y_beat_t;
 
+  // A prior beat has the LLR beat's tdata and y's tuser
+  typedef struct {
+    logic [O_W-1:0]       data;
+    logic [Y_TUSER_W-1:0] user;
+    logic                 last;
+  } prior_stream_beat_t;
+
   typedef struct {
     logic [O_W-1:0]       data;
     logic [KEEP_W-1:0]    keep;
@@ -44,6 +51,10 @@ module tb_top #(
 
   function automatic int mode_streams(logic [31:0] mode);
     return int'(mode[MODE_STREAMS_W-1:0]);
+  endfunction
+
+  function automatic bit mode_apriori(logic [31:0] mode);
+    return mode[MODE_APRIORI_BIT];
   endfunction
 
   // Knobs
@@ -68,6 +79,11 @@ module tb_top #(
   bit              irq_exact = 0;
   string           llr_dump = "";
   int              llr_dump_fd = 0;
+  int unsigned     prior_gap = 10;
+  string           prior_source = "apart";
+  int unsigned     prior_late = 0;
+  string           same_llr = "";
+  bit              agree_check = 1'b0;
 
   // Clock and reset
   logic            clk = 1'b0;
@@ -102,6 +118,12 @@ module tb_top #(
   logic [ Y_TUSER_W-1:0] y_user = '0;
   logic                  y_last = 1'b0;
 
+  logic                  prior_valid = 1'b0;
+  logic                  prior_ready;
+  logic [       O_W-1:0] prior_data = '0;
+  logic [ Y_TUSER_W-1:0] prior_user = '0;
+  logic                  prior_last = 1'b0;
+
   logic                  llr_valid;
   logic                  llr_ready = 1'b0;
   logic [       O_W-1:0] llr_data;
@@ -121,33 +143,38 @@ module tb_top #(
   )
 `endif
   u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_psel      (psel),
-      .i_penable   (penable),
-      .i_pwrite    (pwrite),
-      .i_paddr     (paddr),
-      .i_pwdata    (pwdata),
-      .o_prdata    (prdata),
-      .o_pready    (pready),
-      .o_pslverr   (pslverr),
-      .i_h_tvalid  (h_valid),
-      .o_h_tready  (h_ready),
-      .i_h_tdata   (h_data),
-      .i_h_tuser   (h_user),
-      .i_h_tlast   (h_last),
-      .i_y_tvalid  (y_valid),
-      .o_y_tready  (y_ready),
-      .i_y_tdata   (y_data),
-      .i_y_tuser   (y_user),
-      .i_y_tlast   (y_last),
-      .o_llr_tvalid(llr_valid),
-      .i_llr_tready(llr_ready),
-      .o_llr_tdata (llr_data),
-      .o_llr_tkeep (llr_keep),
-      .o_llr_tuser (llr_user),
-      .o_llr_tlast (llr_last),
-      .o_irq       (irq)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_psel        (psel),
+      .i_penable     (penable),
+      .i_pwrite      (pwrite),
+      .i_paddr       (paddr),
+      .i_pwdata      (pwdata),
+      .o_prdata      (prdata),
+      .o_pready      (pready),
+      .o_pslverr     (pslverr),
+      .i_h_tvalid    (h_valid),
+      .o_h_tready    (h_ready),
+      .i_h_tdata     (h_data),
+      .i_h_tuser     (h_user),
+      .i_h_tlast     (h_last),
+      .i_y_tvalid    (y_valid),
+      .o_y_tready    (y_ready),
+      .i_y_tdata     (y_data),
+      .i_y_tuser     (y_user),
+      .i_y_tlast     (y_last),
+      .i_prior_tvalid(prior_valid),
+      .o_prior_tready(prior_ready),
+      .i_prior_tdata (prior_data),
+      .i_prior_tuser (prior_user),
+      .i_prior_tlast (prior_last),
+      .o_llr_tvalid  (llr_valid),
+      .i_llr_tready  (llr_ready),
+      .o_llr_tdata   (llr_data),
+      .o_llr_tkeep   (llr_keep),
+      .o_llr_tuser   (llr_user),
+      .o_llr_tlast   (llr_last),
+      .o_irq         (irq)
   );
 
   // Port rules
@@ -180,6 +207,18 @@ module tb_top #(
   );
 
   tb_axis_rules #(
+      .WIDTH(O_W + Y_TUSER_W + 1),
+      .NAME ("prior")
+  ) u_prior_rules (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_off    (in_rules_off),
+      .i_valid  (prior_valid),
+      .i_ready  (prior_ready),
+      .i_payload({prior_data, prior_user, prior_last})
+  );
+
+  tb_axis_rules #(
       .WIDTH(O_W + KEEP_W + O_TUSER_W + 1),
       .NAME ("LLR")
   ) u_llr_rules (
@@ -196,20 +235,20 @@ module tb_top #(
   // Ready and LLR valid are low on every clock with i_rst_n low
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
-    h_ready === 1'b0 && y_ready === 1'b0 && llr_valid === 1'b0)
+    h_ready === 1'b0 && y_ready === 1'b0 && prior_ready === 1'b0 && llr_valid === 1'b0)
   else begin
     quiet_failures++;
-    $error("i_rst_n low: H ready %b, y ready %b, LLR valid %b", $sampled(h_ready),
-           $sampled(y_ready), $sampled(llr_valid));
+    $error("i_rst_n low: H ready %b, y ready %b, prior ready %b, LLR valid %b", $sampled(h_ready),
+           $sampled(y_ready), $sampled(prior_ready), $sampled(llr_valid));
   end
 
   a_quiet_in_soft_reset :
   assert property (@(posedge clk) expect_quiet |->
-    h_ready === 1'b0 && y_ready === 1'b0 && llr_valid === 1'b0)
+    h_ready === 1'b0 && y_ready === 1'b0 && prior_ready === 1'b0 && llr_valid === 1'b0)
   else begin
     quiet_failures++;
-    $error("soft reset in progress: H ready %b, y ready %b, LLR valid %b", $sampled(h_ready),
-           $sampled(y_ready), $sampled(llr_valid));
+    $error("soft reset in progress: H ready %b, y ready %b, prior ready %b, LLR valid %b",
+           $sampled(h_ready), $sampled(y_ready), $sampled(prior_ready), $sampled(llr_valid));
   end
 
   a_irq_known :
@@ -226,14 +265,14 @@ module tb_top #(
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n || !x_check)
-    !$isunknown({h_ready, y_ready, llr_valid, irq, pready, pslverr}))
+    !$isunknown({h_ready, y_ready, prior_ready, llr_valid, irq, pready, pslverr}))
     x_checked++;
   else begin
     x_failures++;
     if (x_failures <= 10)
-      $error("X on a control output at clock %0d: H ready %b, y ready %b, LLR valid %b, irq %b, PREADY %b, PSLVERR %b",
-             cycle, $sampled(h_ready), $sampled(y_ready), $sampled(llr_valid), $sampled(irq),
-             $sampled(pready), $sampled(pslverr));
+      $error("X on a control output at clock %0d: H ready %b, y ready %b, prior ready %b, LLR valid %b, irq %b, PREADY %b, PSLVERR %b",
+             cycle, $sampled(h_ready), $sampled(y_ready), $sampled(prior_ready),
+             $sampled(llr_valid), $sampled(irq), $sampled(pready), $sampled(pslverr));
   end
 
   // Checks and results
@@ -259,16 +298,19 @@ module tb_top #(
   bit        seen_refused = 1'b0;
 
   // Vectors
-  packet_t   packets             [$];
-  h_beat_t   h_beats             [$];
-  y_beat_t   y_beats             [$];
-  llr_beat_t llr_expected        [$];
-  int        h_beat_packet       [$];
-  int        y_beat_packet       [$];
-  int        out_beat_packet     [$];
-  logic [7:0] beat_notes         [$];
-  bit        h_error_beat        [int];
-  bit        y_error_beat        [int];
+  packet_t            packets          [$];
+  h_beat_t            h_beats          [$];
+  y_beat_t            y_beats          [$];
+  prior_stream_beat_t prior_beats      [$];
+  llr_beat_t          llr_expected     [$];
+  int                 h_beat_packet    [$];
+  int                 y_beat_packet    [$];
+  int                 prior_beat_packet[$];
+  int                 out_beat_packet  [$];
+  logic [7:0]         beat_notes       [$];
+  bit                 h_error_beat     [int];
+  bit                 y_error_beat     [int];
+  bit                 prior_error_beat [int];
 
   function automatic int open_vector_file(string name);
     int fd;
@@ -284,8 +326,10 @@ module tb_top #(
     int build[3];
     h_beat_t h;
     y_beat_t y;
+    prior_stream_beat_t prior;
     llr_beat_t o;
     packet_t p;
+    bit any_apriori;
 
     // Vectors of one build mean nothing on another
     fd = open_vector_file("build.txt");
@@ -334,12 +378,27 @@ module tb_top #(
     end
     $fclose(fd);
 
+    // Prior beats, which only APRIORI packets take
+    any_apriori = 1'b0;
+    foreach (packets[n]) any_apriori |= mode_apriori(packets[n].mode);
+    fd = $fopen({vecdir, "/prior.hex"}, "r");
+    if (fd == 0 && any_apriori) $fatal(1, "cannot open %s/prior.hex", vecdir);
+    if (fd != 0) begin
+      forever begin
+        items = $fscanf(fd, "%h %h %h\n", prior.data, prior.user, prior.last);
+        if (items != 3) break;
+        prior_beats.push_back(prior);
+      end
+      $fclose(fd);
+    end
+
     if (packets.size() == 0) $fatal(1, "no packets in %s/packets.txt", vecdir);
     load_notes();
     load_summary();
     split_packets();
-    $display("vectors: %0d packets, %0d H beats, %0d y beats, %0d LLR beats from %s",
-             packets.size(), h_beats.size(), y_beats.size(), llr_expected.size(), vecdir);
+    $display("vectors: %0d packets, %0d H beats, %0d y beats, %0d prior beats, %0d LLR beats from %s",
+             packets.size(), h_beats.size(), y_beats.size(), prior_beats.size(), llr_expected.size(),
+             vecdir);
   endtask
 
   // Per-packet counts from the model: beats as sent, errors and flags
@@ -409,6 +468,7 @@ module tb_top #(
         if (items != 2) break;
         if (stream == "h") h_error_beat[place] = 1'b1;
         else if (stream == "y") y_error_beat[place] = 1'b1;
+        else if (stream == "prior") prior_error_beat[place] = 1'b1;
         else $fatal(1, "errors.txt: unknown stream %s", stream);
       end
       $fclose(fd);
@@ -421,12 +481,32 @@ module tb_top #(
     return total;
   endfunction
 
+  // Protocol errors of a packet on every input stream, whose summary columns
+  // end in _proto_err
+  function automatic int summary_proto(int n);
+    int total = 0;
+    string name;
+    if (n >= summary.size() || !summary[n].first(name)) return 0;
+    do begin
+      if (name.len() > 10 && name.substr(name.len() - 10, name.len() - 1) == "_proto_err")
+        total += summary[n][name];
+    end while (summary[n].next(name));
+    return total;
+  endfunction
+
+  function automatic int summary_proto_total();
+    int total = 0;
+    foreach (summary[n]) total += summary_proto(n);
+    return total;
+  endfunction
+
   // Packet boundaries come from the summary's beat counts. Without them we
   // follow the framing rules, so that a missing tlast or a surplus beat still
   // paces correctly. Boundaries only steer the sources, never an expected value.
   task automatic split_packets();
     int h_next = 0;
     int y_next = 0;
+    int prior_next = 0;
     int out_next = 0;
     int count;
 
@@ -469,12 +549,33 @@ module tb_top #(
       if (n == packets.size() - 1) y_next = y_beats.size();
       packets[n].y_count   = y_next - packets[n].y_first;
 
+      // The prior stream skips packets without APRIORI
+      packets[n].prior_first = prior_next;
+      count = 0;
+      while (mode_apriori(packets[n].mode) && prior_next < prior_beats.size()) begin
+        prior_next++;
+        count++;
+        if (prior_beats[prior_next-1].last) break;
+        if (count == packets[n].tones * packets[n].symbols) begin
+          while (prior_next < prior_beats.size() && prior_beats[prior_next].user != 0) begin
+            prior_next++;
+            if (prior_beats[prior_next-1].last) break;
+          end
+          break;
+        end
+      end
+      if (n < summary.size() && summary[n].exists("prior_beats"))
+        prior_next = packets[n].prior_first + summary[n]["prior_beats"];
+      if (n == packets.size() - 1) prior_next = prior_beats.size();
+      packets[n].prior_count = prior_next - packets[n].prior_first;
+
       packets[n].out_first = out_next;
       packets[n].out_count = packets[n].tones * packets[n].symbols;
       out_next += packets[n].out_count;
 
       for (int i = 0; i < packets[n].h_count; i++) h_beat_packet.push_back(n);
       for (int i = 0; i < packets[n].y_count; i++) y_beat_packet.push_back(n);
+      for (int i = 0; i < packets[n].prior_count; i++) prior_beat_packet.push_back(n);
       for (int i = 0; i < packets[n].out_count; i++) out_beat_packet.push_back(n);
     end
 
@@ -485,6 +586,7 @@ module tb_top #(
   // Stream sources
   tb_random h_random;
   tb_random y_random;
+  tb_random prior_random;
   tb_random ready_random;
 
   int h_index = 0;
@@ -505,13 +607,27 @@ module tb_top #(
   int y_packet_accepted = -1;
   longint first_input_cycle = -1;
 
+  int prior_index = 0;
+  int prior_end = 0;
+  int prior_stop_packet = 1 << 30;
+  bit prior_flush = 1'b0;
+  bit prior_hold = 1'b0;
+  bit prior_now = 1'b0;
+  int prior_accepted = 0;
+  int prior_early = 0;
+  int thread_overlaps = 0;
+  int late_wait = 0;
+
   int overlaps = 0;
 
   // Beats on the ports, counted per packet, and the packet whose QRD runs
   int h_presented = 0;
   int y_presented = 0;
+  int prior_presented = 0;
   int h_taken[int];
   int y_taken[int];
+  int prior_taken[int];
+  longint y_first_take_cycle[int];
   int qrd_packet = -1;
   bit qrd_active = 1'b0;
   longint qrd_done = -1;
@@ -576,25 +692,70 @@ module tb_top #(
     end
   end
 
-  always @(posedge clk) begin : y_source
-    bit take;
-    bit allowed;
+  // The y and prior sources. With prior_source "apart" each runs on its own
+  // gaps. With "thread" one thread alternates them: it presents a y beat,
+  // waits for its transfer, then presents the vector's prior beat and waits
+  // for that. With prior_late the prior beats of each APRIORI packet start
+  // that many clocks after the packet's first y beat was taken.
+  function automatic int count_of(ref int counts[int], input int packet);
+    return counts.exists(packet) ? counts[packet] : 0;
+  endfunction
 
-    take = y_valid && y_ready && rst_n;
-    if (take) begin
+  function automatic bit thread_allows_y(int packet);
+    if (prior_index < packets[packet].prior_first && prior_index < prior_end) return 1'b0;
+    if (!mode_apriori(packets[packet].mode)) return 1'b1;
+    return count_of(y_taken, packet) <= count_of(prior_taken, packet) ||
+        count_of(prior_taken, packet) >= packets[packet].prior_count;
+  endfunction
+
+  function automatic bit thread_allows_prior(int packet);
+    return count_of(y_taken, packet) > count_of(prior_taken, packet) ||
+        count_of(y_taken, packet) >= packets[packet].y_count;
+  endfunction
+
+  function automatic bit late_allows_prior(int index);
+    int packet = prior_beat_packet[index];
+    if (prior_late == 0 || index != packets[packet].prior_first) return 1'b1;
+    return y_first_take_cycle.exists(packet) &&
+        longint'(cycle) >= y_first_take_cycle[packet] + longint'(prior_late);
+  endfunction
+
+  always @(posedge clk) begin : y_prior_sources
+    bit y_take;
+    bit prior_take;
+    bit allowed;
+    int packet;
+
+    y_take = y_valid && y_ready && rst_n;
+    prior_take = prior_valid && prior_ready && rst_n;
+    if (y_take) begin
       if (first_input_cycle < 0) first_input_cycle = cycle;
-      y_packet_accepted <= y_beat_packet[y_index];
-      y_taken[y_beat_packet[y_index]] = y_taken.exists(
-          y_beat_packet[y_index]
-      ) ? y_taken[y_beat_packet[y_index]] + 1 : 1;
+      packet = y_beat_packet[y_index];
+      y_packet_accepted <= packet;
+      if (!y_first_take_cycle.exists(packet)) y_first_take_cycle[packet] = cycle;
+      y_taken[packet] = count_of(y_taken, packet) + 1;
       y_index++;
       y_accepted++;
+    end
+    if (prior_take) begin
+      if (first_input_cycle < 0) first_input_cycle = cycle;
+      packet = prior_beat_packet[prior_index];
+      if (!h_take_cycle.exists(packet) || h_take_cycle[packet] >= longint'(cycle)) begin
+        prior_early++;
+        if (prior_early <= 4)
+          $error("prior beat %0d of packet %0d taken at clock %0d, before the clock after its first H beat",
+                 prior_index, packet, cycle);
+      end
+      prior_taken[packet] = count_of(prior_taken, packet) + 1;
+      prior_index++;
+      prior_accepted++;
     end
 
     if (y_flush) begin
       y_valid <= 1'b0;
-    end else if (!y_valid || take) begin
+    end else if (!y_valid || y_take) begin
       allowed = !y_hold && y_index < y_beats.size() && y_beat_packet[y_index] <= y_stop_packet;
+      if (allowed && prior_source == "thread") allowed = thread_allows_y(y_beat_packet[y_index]);
       if (allowed && (y_now || !y_random.chance(y_gap))) begin
         y_valid <= 1'b1;
         y_presented <= y_index;
@@ -607,6 +768,40 @@ module tb_top #(
       end else begin
         y_valid <= 1'b0;
       end
+    end
+
+    if (prior_flush) begin
+      prior_valid <= 1'b0;
+    end else if (!prior_valid || prior_take) begin
+      allowed = !prior_hold && prior_index < prior_end &&
+          prior_beat_packet[prior_index] <= prior_stop_packet && late_allows_prior(prior_index);
+      if (allowed && prior_source == "thread")
+        allowed = thread_allows_prior(prior_beat_packet[prior_index]);
+      if (allowed && (prior_now || !prior_random.chance(prior_gap))) begin
+        prior_valid <= 1'b1;
+        prior_presented <= prior_index;
+        prior_data <= prior_beats[prior_index].data;
+        prior_user <= prior_beats[prior_index].user;
+        prior_last <= prior_beats[prior_index].last;
+        prior_now <= 1'b0;
+      end else begin
+        prior_valid <= 1'b0;
+      end
+    end
+  end
+
+  // One thread never offers y and prior beats together. A late prior stream
+  // holds y back once the packet's QRD has let its second y beat in.
+
+  always @(posedge clk) begin : source_monitor
+    if (rst_n && prior_source == "thread" && y_valid && prior_valid) thread_overlaps++;
+    if (rst_n && prior_late > 0 && y_valid && y_ready === 1'b0 && !prior_valid &&
+        prior_index < prior_end && !late_allows_prior(prior_index) &&
+        count_of(y_taken, prior_beat_packet[prior_index]) > 1) begin
+      late_wait++;
+      if (late_wait == 32) cover_hit("prior_late");
+    end else if (prior_valid) begin
+      late_wait = 0;
     end
   end
 
@@ -678,7 +873,12 @@ module tb_top #(
       "commit_soft_reset",
       "soft_reset_cut",
       "hard_reset_cut",
-      "u_boundary"
+      "u_boundary",
+      "apriori",
+      "prior_late",
+      "proto_prior",
+      "proto_y_prior",
+      "agree_clip"
   };
   int unsigned cover_count[string];
 
@@ -707,11 +907,117 @@ module tb_top #(
     if (n >= summary.size() || cut_packet.exists(n)) return;
     expect_rank_lo  += summary[n]["rank_def_tones"];
     expect_rank_hi  += summary[n]["rank_def_tones"];
-    expect_proto_lo += summary[n]["h_proto_err"] + summary[n]["y_proto_err"];
-    expect_proto_hi += summary[n]["h_proto_err"] + summary[n]["y_proto_err"];
-    int_proto_lo    += summary[n]["h_proto_err"] + summary[n]["y_proto_err"];
-    int_proto_hi    += summary[n]["h_proto_err"] + summary[n]["y_proto_err"];
+    expect_proto_lo += summary_proto(n);
+    expect_proto_hi += summary_proto(n);
+    int_proto_lo    += summary_proto(n);
+    int_proto_hi    += summary_proto(n);
   endfunction
+
+  // LLR beats as seen, per packet, for the packets compared by same_llr
+  llr_beat_t seen_llr[int][$];
+  int unsigned extr_mismatches = 0;
+
+  // Bits without a counter-hypothesis in the model's search: agree.txt gives
+  // per expected beat the bytes whose bit no path has at 1 and those whose bit
+  // no path has at 0. They must carry +CLIP and -CLIP.
+  logic [KEEP_W-1:0] agree_zero[$];
+  logic [KEEP_W-1:0] agree_one[$];
+  int unsigned agree_failures = 0;
+
+  task automatic load_agreement();
+    int fd;
+    int items;
+    logic [KEEP_W-1:0] zero;
+    logic [KEEP_W-1:0] one;
+    fd = $fopen({vecdir, "/agree.txt"}, "r");
+    if (fd == 0) begin
+      check(1'b0, $sformatf("%s/agree.txt from the model, which the agreement check needs", vecdir
+            ));
+      agree_check = 1'b0;
+      return;
+    end
+    forever begin
+      items = $fscanf(fd, "%h %h\n", zero, one);
+      if (items != 2) break;
+      agree_zero.push_back(zero);
+      agree_one.push_back(one);
+    end
+    $fclose(fd);
+    check(agree_zero.size() == llr_expected.size(), $sformatf(
+          "agree.txt holds %0d lines for %0d LLR beats", agree_zero.size(), llr_expected.size()));
+  endtask
+
+  function automatic void check_agreed_bits(llr_beat_t seen, int index, int packet);
+    logic [7:0] clip;
+    logic [7:0] value;
+    if (index >= agree_zero.size()) return;
+    clip = {1'b0, packets[packet].mode[22:16]};
+    for (int i = 0; i < int'(KEEP_W); i++) begin
+      if (!agree_zero[index][i] && !agree_one[index][i]) continue;
+      value = seen.data[8*i+:8];
+      if ((agree_zero[index][i] && value !== clip) || (agree_one[index][i] && value !== -clip)) begin
+        agree_failures++;
+        if (agree_failures <= 10)
+          $error("beat %0d byte %0d: every path has the bit at %0d, LLR 0x%02h, expected 0x%02h",
+                 index, i, agree_one[index][i], value, agree_one[index][i] ? -clip : clip);
+      end else begin
+        cover_hit("agree_clip");
+      end
+    end
+  endfunction
+
+  // Packets that must give the same LLR bytes, such as a packet with zero
+  // priors and the same packet without APRIORI: tdata, tkeep, tlast and tuser
+  // but for bit 27
+  task automatic check_same_llr();
+    string items[$];
+    string item;
+    int colon;
+    int a;
+    int b;
+    int differ;
+    item = "";
+    for (int i = 0; i <= same_llr.len(); i++) begin
+      if (i == same_llr.len() || same_llr[i] == ",") begin
+        if (item.len() > 0) items.push_back(item);
+        item = "";
+      end else begin
+        item = {item, string'(same_llr[i])};
+      end
+    end
+    foreach (items[i]) begin
+      colon = -1;
+      for (int c = 0; c < items[i].len(); c++) if (items[i][c] == ":") colon = c;
+      if (colon < 0) $fatal(1, "+same_llr takes pairs A:B, not %s", items[i]);
+      a = items[i].substr(0, colon - 1).atoi();
+      b = items[i].substr(colon + 1, items[i].len() - 1).atoi();
+      if (a >= packets.size() || b >= packets.size()) $fatal(1, "+same_llr names packet %s", items[i]);
+      check((packets[a].mode ^ packets[b].mode) == (32'h1 << MODE_APRIORI_BIT) &&
+            packets[a].qam == packets[b].qam && packets[a].n0 == packets[b].n0 &&
+            packets[a].size == packets[b].size && packets[a].rank_thresh == packets[b].rank_thresh,
+            $sformatf("packets %0d and %0d differ in APRIORI alone", a, b));
+      differ = 0;
+      if (seen_llr[a].size() != packets[a].out_count || seen_llr[b].size() != packets[b].out_count) begin
+        check(1'b0, $sformatf("packets %0d and %0d: %0d and %0d of %0d beats seen", a, b,
+                              seen_llr[a].size(), seen_llr[b].size(), packets[a].out_count));
+        continue;
+      end
+      for (int v = 0; v < seen_llr[a].size(); v++) begin
+        if (seen_llr[a][v].data !== seen_llr[b][v].data ||
+            seen_llr[a][v].keep !== seen_llr[b][v].keep ||
+            seen_llr[a][v].last !== seen_llr[b][v].last ||
+            (seen_llr[a][v].user ^ seen_llr[b][v].user) !== (32'h1 << TUSER_EXTR)) begin
+          differ++;
+          if (differ <= 4)
+            $error("packets %0d and %0d, beat %0d:\n  %s\n  %s", a, b, v,
+                   beat_text(seen_llr[a][v]), beat_text(seen_llr[b][v]));
+        end
+      end
+      check(differ == 0, $sformatf(
+            "packets %0d and %0d give the same LLR beats but for tuser bit 27 (%0d of %0d differ)",
+            a, b, differ, seen_llr[a].size()));
+    end
+  endtask
 
   function automatic string beat_text(llr_beat_t beat);
     return $sformatf("tdata=%h tkeep=%h tuser=%08h tlast=%0d", beat.data, beat.keep, beat.user,
@@ -734,6 +1040,14 @@ module tb_top #(
     out_cycle.push_back(cycle);
     if (!out_start_cycle.exists(packet)) out_start_cycle[packet] = cycle;
     out_done_cycle[packet] = cycle;
+    if (same_llr != "") seen_llr[packet].push_back(seen);
+    if (seen.user[TUSER_EXTR] !== mode_apriori(packets[packet].mode)) begin
+      extr_mismatches++;
+      if (extr_mismatches <= 10)
+        $error("beat %0d: tuser bit 27 is %b, packet %0d has APRIORI %0d", expect_index,
+               seen.user[TUSER_EXTR], packet, mode_apriori(packets[packet].mode));
+    end
+    if (agree_check) check_agreed_bits(seen, expect_index, packet);
     if (seen.data === expected.data && seen.keep === expected.keep &&
         seen.user === expected.user && seen.last === expected.last) begin
       passed++;
@@ -767,6 +1081,7 @@ module tb_top #(
     if (packet_mixed(packet)) cover_hit("mixed_qam");
     if (packets[packet].n0 == 0) cover_hit("zero_forcing");
     if (packets[packet].mode[5:4] == 2'd2) cover_hit("k16");
+    if (mode_apriori(packets[packet].mode)) cover_hit("apriori");
 
     if (expect_index == packets[packet].out_first + packets[packet].out_count - 1)
       packet_complete(packet);
@@ -893,16 +1208,18 @@ module tb_top #(
   longint last_progress = 0;
 
   always @(posedge clk) begin : watchdog
-    if ((h_valid && h_ready) || (y_valid && y_ready) || (llr_valid && llr_ready) ||
-        (psel && penable && pready))
+    if ((h_valid && h_ready) || (y_valid && y_ready) || (prior_valid && prior_ready) ||
+        (llr_valid && llr_ready) || (psel && penable && pready))
       last_progress = cycle;
     if (cycle > max_cycles || cycle > last_progress + hang_limit) begin
       failed++;
       $display("watchdog: clock %0d, last progress at %0d, %0d of %0d beats out", cycle,
                last_progress, expect_index, expect_end);
       $display(
-          "watchdog: APB sel %b enable %b ready %b address 0x%03h, H valid %b ready %b, y valid %b ready %b, LLR valid %b ready %b",
-          psel, penable, pready, paddr, h_valid, h_ready, y_valid, y_ready, llr_valid, llr_ready);
+          "watchdog: APB sel %b enable %b ready %b address 0x%03h, H valid %b ready %b, y valid %b ready %b, prior valid %b ready %b, LLR valid %b ready %b",
+          psel, penable, pready, paddr, h_valid, h_ready, y_valid, y_ready, prior_valid,
+          prior_ready, llr_valid, llr_ready);
+      $display("watchdog: %0d H, %0d y and %0d prior beats taken", h_index, y_index, prior_index);
       $display("RESULT: %0d passed, %0d failed", passed, failed);
       $fatal(1, "watchdog expired");
     end
@@ -1133,6 +1450,7 @@ module tb_top #(
     bit access;
     bit h_error;
     bit y_error;
+    bit prior_error;
 
     if (!rst_n) begin
       proto_bit = 1'b0;
@@ -1142,9 +1460,13 @@ module tb_top #(
       access  = psel && penable && pready === 1'b1;
       h_error = h_valid && h_ready === 1'b1 && h_error_beat.exists(h_presented);
       y_error = y_valid && y_ready === 1'b1 && y_error_beat.exists(y_presented);
+      prior_error = prior_valid && prior_ready === 1'b1 && prior_error_beat.exists(prior_presented);
       if (h_error) cover_hit("proto_error");
       if (y_error) cover_hit("proto_error");
+      if (prior_error) cover_hit("proto_error");
+      if (prior_error) cover_hit("proto_prior");
       if (h_error && y_error) cover_hit("proto_both");
+      if (y_error && prior_error) cover_hit("proto_y_prior");
 
       if (irq_exact && enable_model == (4'h1 << INT_PROTO_ERR) && irq !== proto_bit) begin
         irq_mismatches++;
@@ -1157,7 +1479,7 @@ module tb_top #(
       if (access && pwrite && paddr == REG_INT_STATUS && pwdata[INT_PROTO_ERR])
         proto_bit = proto_event;
       else if (proto_event) proto_bit = 1'b1;
-      proto_event = h_error || y_error;
+      proto_event = h_error || y_error || prior_error;
       if (access && pwrite && paddr == REG_INT_ENABLE) enable_model = pwdata[3:0];
     end
   end
@@ -1177,8 +1499,11 @@ module tb_top #(
   task automatic aim_sources(int first, int last);
     h_index = packets[first].h_first;
     y_index = packets[first].y_first;
+    prior_index = packets[first].prior_first;
+    prior_end = packets[last].prior_first + packets[last].prior_count;
     h_stop_packet = last;
     y_stop_packet = last;
+    prior_stop_packet = last;
     y_packet_presented = first - 1;
     y_packet_accepted = first - 1;
     expect_index = packets[first].out_first;
@@ -1194,12 +1519,14 @@ module tb_top #(
     rst_n   = 1'b0;
     h_flush = 1'b1;
     y_flush = 1'b1;
+    prior_flush = 1'b1;
     reset_shadow();
     wait_clocks(8);
     @(negedge clk);
     rst_n   = 1'b1;
     h_flush = 1'b0;
     y_flush = 1'b0;
+    prior_flush = 1'b0;
     @(posedge clk);
   endtask
 
@@ -1333,6 +1660,31 @@ module tb_top #(
     check(out_beats == 0 || admit_cycle.size() > 0, $sformatf(
           "the vector order checker in the core saw %0d admissions", admit_cycle.size()));
 `endif
+    prior_checks();
+  endtask
+
+  // Every prior beat taken, tuser bit 27 as the packets' APRIORI, and the
+  // checks that the knobs ask for
+  task automatic prior_checks();
+    check(prior_index == prior_end, $sformatf(
+          "prior source at beat %0d at the end, the run sends up to beat %0d", prior_index,
+          prior_end));
+    check(prior_early == 0, $sformatf(
+          "no prior beat taken before the clock after its packet's first H beat (%0d were)",
+          prior_early));
+    check(extr_mismatches == 0, $sformatf(
+          "tuser bit 27 follows APRIORI on every beat (%0d beats differ)", extr_mismatches));
+    if (prior_source == "thread") begin
+      check(thread_overlaps == 0, $sformatf(
+            "the one-thread source never offered y and prior together (%0d clocks)",
+            thread_overlaps));
+      check(prior_accepted > 0, "the one-thread source sent prior beats");
+    end
+    if (same_llr != "") check_same_llr();
+    if (agree_check)
+      check(agree_failures == 0 && cover_count["agree_clip"] > 0, $sformatf(
+            "bits without a counter-hypothesis at +-CLIP: %0d right, %0d wrong",
+            cover_count["agree_clip"], agree_failures));
   endtask
 
   task automatic report_stats();
@@ -1409,16 +1761,25 @@ module tb_top #(
     void'($value$plusargs("irq_exact=%d", irq_exact));
     void'($value$plusargs("x_check=%d", x_check));
     void'($value$plusargs("llr_dump=%s", llr_dump));
+    void'($value$plusargs("prior_gap=%d", prior_gap));
+    void'($value$plusargs("prior_source=%s", prior_source));
+    void'($value$plusargs("prior_late=%d", prior_late));
+    void'($value$plusargs("same_llr=%s", same_llr));
+    void'($value$plusargs("agree_check=%d", agree_check));
+    if (prior_source != "apart" && prior_source != "thread")
+      $fatal(1, "+prior_source is apart or thread, not %s", prior_source);
     stall_next = stall_at;
     foreach (cover_names[i]) cover_count[cover_names[i]] = 0;
 
     h_random = new(seed, 1);
     y_random = new(seed, 2);
     ready_random = new(seed, 3);
+    prior_random = new(seed, 5);
 
-    $display("test %s, seed %0d, H gap %0d%%, y gap %0d%%, ready %0d%%", test_name, seed, h_gap,
-             y_gap, ready_pct);
+    $display("test %s, seed %0d, H gap %0d%%, y gap %0d%%, prior gap %0d%%, ready %0d%%", test_name,
+             seed, h_gap, y_gap, prior_gap, ready_pct);
     load_vectors();
+    if (agree_check) load_agreement();
     aim_sources(0, packets.size() - 1);
 
     // Every accepted LLR beat as seen at the port, for the accuracy figures
@@ -1435,8 +1796,10 @@ module tb_top #(
     if (test_name.len() > 10 && test_name.substr(0, 9) == "top_random") test_name = "top_random";
     h_hold = test_name == "top_regs";
     y_hold = h_hold;
+    prior_hold = h_hold;
     h_now  = 1'b1;
     y_now  = 1'b1;
+    prior_now = 1'b1;
     power_on_reset();
 
     case (test_name)
@@ -1446,12 +1809,16 @@ module tb_top #(
       "top_regs": test_regs();
       "top_singular": test_singular();
       "top_proto": test_proto();
-      "top_proto_both": test_proto_both();
+      "top_prior_proto": test_prior_proto();
+      "top_prior_reset": test_reset();
+      "top_proto_both", "top_prior_proto_both": test_proto_both();
       "top_latency": test_latency();
       "top_random": test_random();
       "top_stall", "top_dr2", "top_dr6", "top_dr7", "top_dr8", "top_dr9", "top_kmix", "top_rate",
       "top_rate_full", "top_spare", "top_accuracy", "top_streams", "top_mixed", "top_dr16",
-      "top_boundary":
+      "top_boundary", "top_prior_zero", "top_prior_strong", "top_prior_ignored", "top_prior_mixed",
+      "top_prior_alternate", "top_prior_late", "top_prior_thread", "top_prior_stall",
+      "top_prior_rate_full":
       test_stream();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -1463,7 +1830,8 @@ module tb_top #(
                test_name, x_checked + x_failures, x_failures);
       check(x_checked > 0 && x_failures == 0, "control outputs known in every clock out of reset");
     end
-    failed += u_h_rules.failures + u_y_rules.failures + u_llr_rules.failures + quiet_failures;
+    failed += u_h_rules.failures + u_y_rules.failures + u_prior_rules.failures;
+    failed += u_llr_rules.failures + quiet_failures;
     failed += irq_mismatches;
     if (llr_dump_fd != 0) $fclose(llr_dump_fd);
     $display("RESULT: %0d passed, %0d failed", passed, failed);
