@@ -242,12 +242,14 @@ module tb_top_j;
     $fclose(fd);
     if (items != 3) $fatal(1, "cannot read %s/ring.txt", vecdir);
 
+    // A line may carry more fields than the nine read here
     fd = open_vector_file("jobs.txt");
     forever begin
       job = '{state: JOB_WAITING, default: 0};
-      items = $fscanf(
-          fd,
-          "%h %h %h %h %h %h %h %h %h\n",
+      if ($fgets(line, fd) == 0) break;
+      items = $sscanf(
+          line,
+          "%h %h %h %h %h %h %h %h %h",
           job.desc,
           job.status,
           job.kind,
@@ -263,6 +265,12 @@ module tb_top_j;
       job.slot = -1;
       job.fetch_cycle = -1;
       job.status_b_cycle = -1;
+
+      // The prior buffer of an APRIORI data job, from its descriptor
+      if ((job.kind & KIND_DATA) && job.desc[8*DESC_MODE+MODE_APRIORI_BIT]) begin
+        job.prior_addr  = job.desc[8*DESC_PRIOR_ADDR+:AXI_ADDR_W];
+        job.prior_beats = (job.records + 1) / 2;
+      end
       jobs.push_back(job);
     end
     $fclose(fd);
@@ -298,9 +306,10 @@ module tb_top_j;
     fd = open_vector_file("summary.txt");
     if ($fgets(line, fd) == 0) $fatal(1, "empty %s/summary.txt", vecdir);
     forever begin
-      items = $fscanf(
-          fd,
-          "%d %d %d %d %d %d %d %d %d %d %d\n",
+      if ($fgets(line, fd) == 0) break;
+      items = $sscanf(
+          line,
+          "%d %d %d %d %d %d %d %d %d %d %d",
           values[0],
           values[1],
           values[2],
@@ -351,6 +360,11 @@ module tb_top_j;
             jobs[n].status[63:32],
             jobs[n].records
             ));
+      if (jobs[n].kind & KIND_DATA)
+        check(jobs[n].status[STATUS_EXTR_BIT] == jobs[n].desc[8*DESC_MODE+MODE_APRIORI_BIT],
+              $sformatf("job %0d: status EXTR %0d with MODE bit 9 %0d", n,
+                        jobs[n].status[STATUS_EXTR_BIT], jobs[n].desc[8*DESC_MODE+MODE_APRIORI_BIT]
+              ));
     end
     check(number == records.size(), "llr.hex holds only the records of the jobs");
     $display(
@@ -438,6 +452,9 @@ module tb_top_j;
       "topj_r3": test_r3();
       "topj_reset": test_reset();
       "topj_regs": test_regs();
+      "topj_prior", "topj_prior_random", "topj_prior_rate_full": test_jobs();
+      "topj_prior_errors": test_prior_errors();
+      "topj_prior_reset": test_prior_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -30,9 +30,10 @@ b_entry_t b_queue [$];
 localparam int WALK_H = 0;
 localparam int WALK_Y = 1;
 localparam int WALK_LLR = 2;
+localparam int WALK_PRIOR = 3;
 
-int     walk_job                [3] = '{0, 0, 0};
-int     walk_beat               [3] = '{0, 0, 0};
+int     walk_job                [4] = '{0, 0, 0, 0};
+int     walk_beat               [4] = '{0, 0, 0, 0};
 int     status_job = 0;
 int     fetch_job = 0;
 
@@ -64,20 +65,43 @@ longint last_record_cycle = -1;
 // Soft reset coverage: a write burst cut by the request, reads in flight
 bit     w_mid_burst = 1'b0;
 
+// Prior bursts cut short by a 4 KB boundary
+int     prior_page_splits = 0;
+
 function automatic bit walks_data(int n);
   return (jobs[n].kind & KIND_DATA) != 0 && jobs[n].state != JOB_CANCELLED &&
       jobs[n].state != JOB_RETIRED;
 endfunction
 
+// A walk passes jobs without data, and the prior walk also jobs without priors
+function automatic bit walk_passes(int walk, int n);
+  if (jobs[n].state == JOB_WAITING) return 1'b0;
+  return !walks_data(n) || (walk == WALK_PRIOR && jobs[n].prior_beats == 0);
+endfunction
+
 // Next job whose buffers a walk may visit, from its pointer on
 function automatic int data_pointer(int walk);
-  while (walk_job[walk] < jobs.size() && !walks_data(
-      walk_job[walk]
-  ) && jobs[walk_job[walk]].state != JOB_WAITING) begin
+  while (walk_job[walk] < jobs.size() && walk_passes(walk, walk_job[walk])) begin
     walk_job[walk]++;
     walk_beat[walk] = 0;
   end
   return walk_job[walk];
+endfunction
+
+function automatic tb_addr_t walk_base(int walk, int n);
+  case (walk)
+    WALK_H: return jobs[n].h_addr;
+    WALK_Y: return jobs[n].y_addr;
+    default: return jobs[n].prior_addr;
+  endcase
+endfunction
+
+function automatic int walk_total(int walk, int n);
+  case (walk)
+    WALK_H: return jobs[n].h_beats;
+    WALK_Y: return jobs[n].y_beats;
+    default: return jobs[n].prior_beats;
+  endcase
 endfunction
 
 function automatic void check_read(string reader, int walk, tb_addr_t addr, int beats);
@@ -86,9 +110,7 @@ function automatic void check_read(string reader, int walk, tb_addr_t addr, int 
   tb_addr_t base;
   int total;
   int beat;
-  bit is_h;
 
-  is_h = walk == WALK_H;
   n = data_pointer(walk);
   beat = walk_beat[walk];
   if (n >= jobs.size() || jobs[n].state != JOB_POSTED) begin
@@ -96,9 +118,10 @@ function automatic void check_read(string reader, int walk, tb_addr_t addr, int 
              "%s read of %0d beats at 0x%010h with no posted job to read", reader, beats, addr));
     return;
   end
-  base  = is_h ? jobs[n].h_addr : jobs[n].y_addr;
-  total = is_h ? jobs[n].h_beats : jobs[n].y_beats;
+  base  = walk_base(walk, n);
+  total = walk_total(walk, n);
   want  = burst_beats(base + tb_addr_t'(BEAT_BYTES * beat), total - beat);
+  if (walk == WALK_PRIOR && want < 16 && want < total - beat) prior_page_splits++;
   if (!jobs[n].fetched) bus_fail($sformatf("%s read of job %0d before its descriptor", reader, n));
   if (addr !== base + tb_addr_t'(BEAT_BYTES * beat) || beats != want) begin
     bus_fail($sformatf(
@@ -114,8 +137,11 @@ function automatic void check_read(string reader, int walk, tb_addr_t addr, int 
              ));
   end
   beat += beats;
-  if (is_h) jobs[n].h_read += beats;
-  else jobs[n].y_read += beats;
+  case (walk)
+    WALK_H: jobs[n].h_read += beats;
+    WALK_Y: jobs[n].y_read += beats;
+    default: jobs[n].prior_read += beats;
+  endcase
   walk_beat[walk] = beat;
   if (beat >= total) begin
     walk_job[walk]  = n + 1;
@@ -204,6 +230,13 @@ function automatic void write_address(tb_addr_t addr, int beats);
             $sformatf(
             "status write of job %0d after %0d of %0d y beats", n, jobs[n].y_read, jobs[n].y_beats
             ));
+      if ((jobs[n].kind & KIND_DATA) && jobs[n].prior_read != jobs[n].prior_beats)
+        bus_fail($sformatf(
+                 "status write of job %0d after %0d of %0d prior beats",
+                 n,
+                 jobs[n].prior_read,
+                 jobs[n].prior_beats
+                 ));
       jobs[n].status_issued = 1'b1;
     end
     status_b_owed = 1'b1;
@@ -374,6 +407,7 @@ always @(posedge clk) begin : bus_monitor
         AXI_ID_DESC: check_descriptor_read(araddr, int'(arlen) + 1);
         AXI_ID_H: check_read("H", WALK_H, araddr, int'(arlen) + 1);
         AXI_ID_Y: check_read("y", WALK_Y, araddr, int'(arlen) + 1);
+        AXI_ID_PRIOR: check_read("prior", WALK_PRIOR, araddr, int'(arlen) + 1);
         default: bus_fail($sformatf("read ID %0d", arid));
       endcase
     end
@@ -431,7 +465,7 @@ always @(posedge clk) begin : watchdog
     foreach (jobs[n]) begin
       if (jobs[n].state == JOB_POSTED)
         $display(
-            "watchdog: job %0d in slot %0d: fetched %0d, H %0d/%0d, y %0d/%0d, records %0d/%0d, LLR bursts %0d/%0d",
+            "watchdog: job %0d in slot %0d: fetched %0d, H %0d/%0d, y %0d/%0d, priors %0d/%0d, records %0d/%0d, LLR bursts %0d/%0d",
             n,
             jobs[n].slot,
             jobs[n].fetched,
@@ -439,6 +473,8 @@ always @(posedge clk) begin : watchdog
             jobs[n].h_beats,
             jobs[n].y_read,
             jobs[n].y_beats,
+            jobs[n].prior_read,
+            jobs[n].prior_beats,
             jobs[n].records_seen,
             jobs[n].records,
             jobs[n].llr_bursts_done,

@@ -31,6 +31,8 @@ package tbj_pkg;
   localparam int STATUS_H_ERR_BIT = 3;
   localparam int STATUS_Y_ERR_BIT = 4;
   localparam int STATUS_LLR_ERR_BIT = 5;
+  localparam int STATUS_PRIOR_ERR_BIT = 6;
+  localparam int STATUS_EXTR_BIT = 13;
 
   // Job kinds written by the generator
   localparam int KIND_DATA = 1;
@@ -58,6 +60,8 @@ package tbj_pkg;
     tb_addr_t    y_addr;
     int          y_beats;
     tb_addr_t    llr_addr;
+    tb_addr_t    prior_addr;
+    int          prior_beats;
     int          first_record;
     int          tones;
     int          symbols;
@@ -74,6 +78,7 @@ package tbj_pkg;
     longint fetch_cycle;
     int     h_read;
     int     y_read;
+    int     prior_read;
     int     llr_sent;
     int     llr_bursts;
     int     llr_bursts_done;

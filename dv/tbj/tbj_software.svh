@@ -237,13 +237,16 @@ task automatic check_retired(int n);
   check(seen === jobs[n].desc, $sformatf("job %0d descriptor untouched outside its status", n));
 
   if (jobs[n].kind & KIND_DATA) begin
-    check(jobs[n].h_read == jobs[n].h_beats && jobs[n].y_read == jobs[n].y_beats, $sformatf(
-          "job %0d read %0d of %0d H beats and %0d of %0d y beats",
+    check(jobs[n].h_read == jobs[n].h_beats && jobs[n].y_read == jobs[n].y_beats &&
+          jobs[n].prior_read == jobs[n].prior_beats, $sformatf(
+          "job %0d read %0d of %0d H beats, %0d of %0d y beats and %0d of %0d prior beats",
           n,
           jobs[n].h_read,
           jobs[n].h_beats,
           jobs[n].y_read,
-          jobs[n].y_beats
+          jobs[n].y_beats,
+          jobs[n].prior_read,
+          jobs[n].prior_beats
           ));
     check(jobs[n].llr_sent == (jobs[n].records + 1) / 2, $sformatf(
           "job %0d sent %0d of %0d LLR beats", n, jobs[n].llr_sent, (jobs[n].records + 1) / 2));
@@ -269,11 +272,13 @@ task automatic check_retired(int n);
     int_must[INT_PACKET_DONE] = 1'b1;
     int_must[INT_CTX_TAKEN]   = 1'b1;
   end else begin
-    check(jobs[n].h_read == 0 && jobs[n].y_read == 0 && jobs[n].llr_bursts == 0, $sformatf(
-          "job %0d without data moved no data (%0d H, %0d y beats read, %0d LLR bursts)",
+    check(jobs[n].h_read == 0 && jobs[n].y_read == 0 && jobs[n].prior_read == 0 &&
+          jobs[n].llr_bursts == 0, $sformatf(
+          "job %0d without data moved no data (%0d H, %0d y, %0d prior beats read, %0d LLR bursts)",
           n,
           jobs[n].h_read,
           jobs[n].y_read,
+          jobs[n].prior_read,
           jobs[n].llr_bursts
           ));
   end

@@ -394,3 +394,133 @@ task automatic wait_retired_first();
     poll_tail();
   end
 endtask
+
+// PRIOR_ADDR breaks the address rule: not a multiple of 64 or a bit above bit 39
+function automatic bit prior_addr_illegal(int n);
+  logic [63:0] addr;
+  addr = jobs[n].desc[8*DESC_PRIOR_ADDR+:64];
+  return addr[5:0] != 0 || addr[63:AXI_ADDR_W] != 0;
+endfunction
+
+function automatic bit job_apriori(int n);
+  return jobs[n].desc[8*DESC_MODE+MODE_APRIORI_BIT];
+endfunction
+
+// Prior reads with error responses and at 4 KB boundaries, an illegal
+// PRIOR_ADDR behind a long legal job, and an illegal PRIOR_ADDR that a job
+// without APRIORI ignores
+task automatic test_prior_errors();
+  int behind = -1;
+  int ignored = -1;
+  int prior_errors = 0;
+
+  foreach (jobs[n]) begin
+    if (behind < 0 && n > 0 && job_apriori(n) && prior_addr_illegal(n) && !jobs[n].legal &&
+        jobs[n-1].legal && jobs[n-1].records >= 256)
+      behind = n;
+    if (ignored < 0 && !job_apriori(n) && prior_addr_illegal(n) && (jobs[n].kind & KIND_DATA))
+      ignored = n;
+    if (jobs[n].status[STATUS_PRIOR_ERR_BIT]) prior_errors++;
+  end
+  if (behind < 0) $fatal(1, "topj_prior_errors needs an illegal PRIOR_ADDR behind a long legal job");
+  if (ignored < 0) $fatal(1, "topj_prior_errors needs a job without APRIORI and an illegal PRIOR_ADDR");
+  check(prior_errors > 0, "the case has jobs with PRIOR_ERR");
+
+  program_ring();
+  enable_ring();
+  run_jobs(0, jobs.size() - 1);
+
+  check(jobs[behind].fetch_cycle < jobs[behind-1].status_b_cycle, $sformatf(
+        "job %0d with an illegal PRIOR_ADDR fetched at clock %0d, before job %0d retired at clock %0d",
+        behind,
+        jobs[behind].fetch_cycle,
+        behind - 1,
+        jobs[behind-1].status_b_cycle
+        ));
+  check(jobs[behind].status[STATUS_ILLEGAL_BIT] && jobs[behind].status[63:32] == 0, $sformatf(
+        "job %0d retires ILLEGAL with no vectors, status 0x%016h", behind, jobs[behind].status));
+  check(!jobs[ignored].status[STATUS_ILLEGAL_BIT] && jobs[ignored].prior_read == 0, $sformatf(
+        "job %0d without APRIORI ignores its PRIOR_ADDR (status 0x%016h, %0d prior beats read)",
+        ignored,
+        jobs[ignored].status,
+        jobs[ignored].prior_read
+        ));
+  check(prior_page_splits > 0, $sformatf(
+        "%0d prior bursts end at a 4 KB boundary", prior_page_splits));
+  check(error_responses > 0, $sformatf("%0d error responses seen", error_responses));
+  finish_checks();
+endtask
+
+// Soft reset with prior reads in flight at the longest latency, then i_rst_n
+// in mid-traffic with an APB access in the first clock after it
+task automatic test_prior_reset();
+  int first;
+  longint first_clock;
+
+  if (jobs.size() < 7) $fatal(1, "topj_prior_reset needs seven jobs");
+  program_ring();
+  enable_ring();
+
+  memory_knobs(mem_ready, mem_latency, 300);
+  u_mem.extra_fixed = 1'b1;
+  post_next = 0;
+  post_jobs(2, 1);
+  while (!(jobs[0].prior_read > 0 && u_mem.reads_outstanding_id(AXI_ID_PRIOR) > 0)) begin
+    @(posedge clk);
+    if (jobs[0].state != JOB_POSTED) $fatal(1, "job 0 retired before its prior reads were caught");
+  end
+  $display("soft reset with %0d prior reads in flight", u_mem.reads_outstanding_id(AXI_ID_PRIOR));
+  check(u_mem.reads_outstanding_id(AXI_ID_PRIOR) > 0, "prior reads in flight at the soft reset");
+  soft_reset_then_job(2, "prior reads at the longest latency");
+  wait_retired();
+  u_mem.extra_fixed = 1'b0;
+  memory_knobs(mem_ready, mem_latency, mem_extra);
+
+  // i_rst_n while job 4's priors stream
+  first = 3;
+  post_next = first;
+  post_jobs(2, first + 1);
+  while (jobs[first+1].prior_read == 0 || jobs[first+1].records_seen < jobs[first+1].records / 2)
+  begin
+    wait_clocks(poll_gap);
+    poll_tail();
+    if (jobs[first+1].state != JOB_POSTED) $fatal(1, "job %0d retired before the reset", first + 1);
+  end
+  $display("i_rst_n asserted at clock %0d, job %0d at %0d of %0d records", cycle, first + 1,
+           jobs[first+1].records_seen, jobs[first+1].records);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  foreach (jobs[n]) if (jobs[n].state == JOB_POSTED) posted_live--;
+  monitor_cancel();
+  sw_head = 0;
+  sw_tail = 0;
+  counter_sum.delete();
+  total_vectors = 0;
+  total_packets = 0;
+  total_rank = 0;
+  total_ped_sat = 0;
+  total_clip = 0;
+  total_zsat = 0;
+  int_must = '0;
+  int_may = '0;
+  errors_at_clear = error_responses;
+  no_issue = 1'b1;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  first_clock = cycle + 1;
+
+  read_check(REG_STATUS, STATUS_RESET, "STATUS in the first clock after i_rst_n");
+  check(
+      u_apb.setup_cycle == first_clock, $sformatf(
+      "APB setup at clock %0d, the first clock after i_rst_n is %0d", u_apb.setup_cycle, first_clock
+      ));
+  read_check(REG_RING_TAIL, 32'h0, "RING_TAIL reset");
+  read_check(REG_JOB_STATUS, 32'h0, "JOB_STATUS reset");
+
+  ring_start = 0;
+  program_ring();
+  enable_ring();
+  run_jobs(first + 2, jobs.size() - 1);
+  finish_checks();
+endtask
