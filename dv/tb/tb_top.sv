@@ -1813,7 +1813,7 @@ module tb_top #(
       "top_prior_reset": test_reset();
       "top_proto_both", "top_prior_proto_both": test_proto_both();
       "top_latency": test_latency();
-      "top_random": test_random();
+      "top_random", "top_prior_sched": test_random();
       "top_stall", "top_dr2", "top_dr6", "top_dr7", "top_dr8", "top_dr9", "top_kmix", "top_rate",
       "top_rate_full", "top_spare", "top_accuracy", "top_streams", "top_mixed", "top_dr16",
       "top_boundary", "top_prior_zero", "top_prior_strong", "top_prior_ignored", "top_prior_mixed",
