@@ -790,19 +790,9 @@ module tb_top #(
     end
   end
 
-  // One thread never offers y and prior beats together. A late prior stream
-  // holds y back once the packet's QRD has let its second y beat in.
-
-  always @(posedge clk) begin : source_monitor
+  // One thread never offers y and prior beats together
+  always @(posedge clk) begin : thread_monitor
     if (rst_n && prior_source == "thread" && y_valid && prior_valid) thread_overlaps++;
-    if (rst_n && prior_late > 0 && y_valid && y_ready === 1'b0 && !prior_valid &&
-        prior_index < prior_end && !late_allows_prior(prior_index) &&
-        count_of(y_taken, prior_beat_packet[prior_index]) > 1) begin
-      late_wait++;
-      if (late_wait == 32) cover_hit("prior_late");
-    end else if (prior_valid) begin
-      late_wait = 0;
-    end
   end
 
   // LLR sink and scoreboard
@@ -886,6 +876,23 @@ module tb_top #(
   localparam int QRD_TAIL = 8 + 8 * N_ANT * (1 + $clog2(N_ANT + 1)) + 3 * (int'(N_ANT) - 1);
   bit stall_qrd_marked = 1'b0;
   int stall_run = 0;
+
+  // A late prior stream holds y back: y waits on a packet whose QRD has ended
+  // and whose first prior beat the source still holds
+  always @(posedge clk) begin : late_monitor
+    int packet;
+    if (rst_n && prior_late > 0 && y_valid && y_ready === 1'b0 && !prior_valid &&
+        prior_index < prior_end && !late_allows_prior(prior_index)) begin
+      packet = prior_beat_packet[prior_index];
+      if (y_beat_packet[y_presented] == packet && h_done_cycle.exists(packet) &&
+          longint'(cycle) > h_done_cycle[packet] + QRD_TAIL) begin
+        late_wait++;
+        if (late_wait == 32) cover_hit("prior_late");
+      end
+    end else if (prior_valid) begin
+      late_wait = 0;
+    end
+  end
 
   function automatic void cover_hit(string name);
     if (!cover_count.exists(name)) $fatal(1, "cover point %s is not in the list", name);
@@ -1666,9 +1673,11 @@ module tb_top #(
   // Every prior beat taken, tuser bit 27 as the packets' APRIORI, and the
   // checks that the knobs ask for
   task automatic prior_checks();
-    check(prior_index == prior_end, $sformatf(
-          "prior source at beat %0d at the end, the run sends up to beat %0d", prior_index,
-          prior_end));
+    // A faulty prior stream can leave beats that no packet frames
+    if (prior_error_beat.num() == 0)
+      check(prior_index == prior_end, $sformatf(
+            "prior source at beat %0d at the end, the run sends up to beat %0d", prior_index,
+            prior_end));
     check(prior_early == 0, $sformatf(
           "no prior beat taken before the clock after its packet's first H beat (%0d were)",
           prior_early));

@@ -445,6 +445,7 @@ task automatic test_prior_errors();
         jobs[ignored].status,
         jobs[ignored].prior_read
         ));
+  $display("%0d prior bursts cut short by a 4 KB boundary", prior_page_splits);
   check(prior_page_splits > 0, $sformatf(
         "%0d prior bursts end at a 4 KB boundary", prior_page_splits));
   check(error_responses > 0, $sformatf("%0d error responses seen", error_responses));
