@@ -207,6 +207,7 @@ module fv_pipeline_order
         .i_half   (chain_half[s]),
         .i_sb     (chain_sb[s]),
         .i_list   (free_list[s]),
+        .i_prior  ('0),
         .o_r_rd   (layer_r_rd[s]),
         .i_r_rdata(i_r_rdata[s/2]),
         .o_valid  (chain_valid[s+1]),
