@@ -669,6 +669,8 @@ module tb_jobdma;
   int              y_held = 0;
   int              p_held = 0;
   int              contended_grants = 0;
+  int              y_over_prior = 0;
+  int              prior_over_h = 0;
   int              prior_page_ends = 0;
   bit              ar_prev_valid = 1'b0;
   bit              ar_prev_taken = 1'b0;
@@ -873,6 +875,8 @@ module tb_jobdma;
     int asking;
     asking = int'(u_dut.y_req) + int'(u_dut.p_req) + int'(u_dut.h_req) + int'(u_dut.desc_req);
     if (asking > 1) contended_grants++;
+    if (arid == AXI_ID_Y && u_dut.p_req === 1'b1) y_over_prior++;
+    if (arid == AXI_ID_PRIOR && u_dut.h_req === 1'b1) prior_over_h++;
     case (arid)
       AXI_ID_Y: check(u_dut.y_req === 1'b1, "y read granted without its request");
       AXI_ID_PRIOR:

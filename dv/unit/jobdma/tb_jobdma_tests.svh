@@ -854,7 +854,10 @@ task automatic test_held_address();
   list.delete();
   list.push_back(sized(40, 5));
   post_jobs(list, ids);
-  while (!(awvalid === 1'b1 && w_owed.size() != 0 && w_owed[0].kind == KIND_LLR)) @(negedge clk);
+  // The address is what is held: a one-beat burst's W beat may be gone already
+  while (!(awvalid === 1'b1 && aw_shown.size() != 0 && aw_shown[0].kind == KIND_LLR)) begin
+    @(negedge clk);
+  end
   clocks(5);
   soft_reset();
   clocks(300);
@@ -1692,21 +1695,28 @@ task automatic test_read_priority();
   settings_t list[$];
   int        ids [$];
   int        contended_before;
+  int        y_before;
+  int        prior_before;
 
   begin_test("read_priority");
   pct_apriori = 100;
-  u_mem.pct_ar = 15;
+  u_mem.pct_ar = 10;
   pct_y = 95;
   pct_p = 95;
   contended_before = contended_grants;
+  y_before = y_over_prior;
+  prior_before = prior_over_h;
   setup_ring(addr_t'(40'hB6_0000_0000), 8);
-  repeat (5) list.push_back(sized(48 + $urandom % 48, 4 + $urandom % 5));
+  repeat (6) list.push_back(sized(48 + $urandom % 48, 4 + $urandom % 5));
   post_jobs(list, ids);
   set_enable(1'b1);
-  wait_for(5, "read_priority");
-  check(contended_grants - contended_before >= 20, $sformatf(
-        "only %0d read grants with more than one reader asking",
-        contended_grants - contended_before));
+  wait_for(6, "read_priority");
+  $display("%0d: %0d contended read grants, %0d of y over priors, %0d of priors over H", cycle,
+           contended_grants - contended_before, y_over_prior - y_before,
+           prior_over_h - prior_before);
+  check(y_over_prior - y_before >= 3 && prior_over_h - prior_before >= 3, $sformatf(
+        "the priority was seldom tested: %0d y reads granted over priors, %0d prior reads over H",
+        y_over_prior - y_before, prior_over_h - prior_before));
   check_rest("read_priority");
   finish_test();
 endtask
