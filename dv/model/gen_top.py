@@ -662,6 +662,12 @@ def generate(case, out_dir, jobs=1):
             for v in res.vectors:
                 f.write(f"{v.tdata:0{16 * width}x} {v.tkeep:0{2 * width}x} {v.tuser:08x} {v.tlast:x}\n")
 
+    # Bytes of bits that no path has at 1, then at 0, for the agreement check of DR19
+    with open(os.path.join(out_dir, "agree.txt"), "w") as f:
+        for res in results:
+            for v in res.vectors:
+                f.write(f"{v.agree[0]:0{2 * width}x} {v.agree[1]:0{2 * width}x}\n")
+
     # The prior stream's columns appear only in a case that has priors, so the summaries of
     # other cases keep their layout
     with open(os.path.join(out_dir, "summary.txt"), "w") as f:

@@ -56,6 +56,9 @@ class LlrResult:
     llr_clip: bool = False
     ped_sat: bool = False
     pedc: list = field(default_factory=list)
+    # (stream, dim, bit) of the bits that no path has at 1 (agree_zero) or at 0 (agree_one)
+    agree_zero: list = field(default_factory=list)
+    agree_one: list = field(default_factory=list)
 
 
 def extrinsic(m0, m1, a, inv_mant, sh, n0_zero, clip):
@@ -107,6 +110,10 @@ def llr_vector(paths, perm, qam, nstreams, e_t, n0reg, inv_mant, inv_exp, n0_zer
                 a = priors[dim][j][b] if priors else 0
                 value = extrinsic(best[0][b], best[1][b], a, inv_mant, sh, n0_zero, clip)
                 out[j][b] = value
+                if best[1][b] is None:
+                    res.agree_zero.append((j, dim, b))
+                elif best[0][b] is None:
+                    res.agree_one.append((j, dim, b))
                 if abs(value) == clip:
                     res.llr_clip = True
     return res

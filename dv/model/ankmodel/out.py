@@ -26,6 +26,24 @@ def beat(llr, qam, nstreams, std, tone, symbol, flags, last):
     return tdata, tkeep, tuser, int(bool(last))
 
 
+def byte_of(j, dim, n, q, std):
+    """Byte of a stream's LLR in the beat, by the standard's bit order."""
+    if std == STD_80211:
+        return 8 * j + n + (q if dim else 0)
+    return 8 * j + 2 * n + dim
+
+
+def agree_masks(llr, qam, std):
+    """Bytes whose bit no path has at 1, and bytes whose bit no path has at 0."""
+    zero = 0
+    one = 0
+    for j, dim, n in llr.agree_zero:
+        zero |= 1 << byte_of(j, dim, n, bits_per_dim(qam[j]), std)
+    for j, dim, n in llr.agree_one:
+        one |= 1 << byte_of(j, dim, n, bits_per_dim(qam[j]), std)
+    return zero, one
+
+
 def format_beat(tdata, tkeep, tuser, tlast, n_ant=N_ANT_FULL):
     """One line of llr.hex: tdata of 16 ANT_W digits, tkeep of 2 ANT_W, tuser and tlast."""
     width = ant_w(n_ant)

@@ -71,6 +71,7 @@ class Vector:
     paths: list = None
     llr: object = None
     notes: dict = None
+    agree: tuple = (0, 0)
     priors: tuple = None
     penalties: list = None
 
@@ -162,6 +163,7 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL,
         beat = out.beat(result, qam, cfg.nstreams, cfg.std, tone, symbol, flags, n == count - 1)
         vector = Vector(tone, symbol, *beat, flags)
         vector.notes = kbest.search_notes(stages, cfg.nstreams)
+        vector.agree = out.agree_masks(result, qam, cfg.std)
         if keep_debug:
             vector.z = (z_re, z_im)
             vector.paths = paths
