@@ -39,8 +39,9 @@ top_accuracy     error-rate and LLR agreement targets on the LLRs seen at the
                  output port, one packet of 1,024 tones by 8 symbols
 top_rate_full    throughput target load, outside CI (make long)
 top_latency      each packet alone with ready high at K=4, 8 and 16: the first
-                 LLR beat leaves 177 clocks after the first admission, 178 at
-                 K=16 (top_small_latency: 65 in the small build)
+                 LLR beat leaves 201 clocks after the first admission, 202 at
+                 K=16 (top_small_latency: 77 in the small build), the figures
+                 that the sorting network of DR23 moved from 177 and 65
 top_dr16         the DR16 channel on the full build: tone 13 flagged and
                  CNT_RANK_DEF of 1, as top_eight_dr16 gives
 ================ ===============================================================
@@ -66,7 +67,7 @@ top_eight_proto     protocol errors
 top_eight_reset     block and soft reset in mid-traffic, access right after,
                     also from a random register state
 top_eight_regs      register map, BUILD, nine streams refused
-top_eight_latency   the pipeline latency, 338 clocks, 339 at K=16
+top_eight_latency   the pipeline latency, 386 clocks, 387 at K=16
 top_eight_random_1  constrained-random run
 top_eight_rate_full DR14 load outside CI (make long): at least 96% of clocks
                     from the first input beat and 99.5% from the first LLR beat
@@ -88,6 +89,73 @@ in make test.
 The random runs draw their packets and schedule from the seed with
 ``dv/model/random_case.py``. Five seeds run in CI (one from a random register
 state) and sixteen longer ones under make long.
+
+A priori input
+~~~~~~~~~~~~~~
+
+The a priori tests drive the prior stream from its own thread with its own
+random gaps, unless the test says otherwise, and compare every LLR beat,
+tuser bit 27 included, with the bit-true model. The full-build tests below
+also run at the small size (``top_small_prior_*``), and those marked with an
+asterisk at eight antennas (``top_eight_prior_*``).
+
+===================== ==========================================================
+test                  corner
+===================== ==========================================================
+top_prior_zero*       zero priors against the same packet without APRIORI, at a
+                      clip level below 127, the two packets' LLR bytes compared
+                      in the bench as well (DR20)
+top_prior_strong*     strong correct and strong wrong priors; the bits that every
+                      path agrees on carry +-CLIP with the hypothesis' sign
+                      (DR19), checked from the model's agree.txt
+top_prior_ignored     random bytes in absent streams and past each stream's bits
+top_prior_mixed       mixed constellations, both standards, K of 4, 8 and 16,
+                      zero forcing
+top_prior_alternate   APRIORI and ordinary packets alternating, so the prior
+                      stream idles during every other packet
+top_prior_late        the prior stream idle, then late relative to y
+top_prior_thread*     a one-thread source alternating y and prior beats (DR22)
+top_prior_proto*      protocol errors on the prior stream alone
+top_prior_proto_both  protocol errors on the y and the prior stream in the same
+                      clocks
+top_prior_stall       output stalls in mid-packet while the next packet's QRD
+                      runs, with priors
+top_prior_reset*      block reset and soft reset in mid-traffic with priors,
+                      each followed by an access in the first clock after it
+top_prior_sched       a scheduled run with APRIORI packets, resets cutting
+                      packets, racing and illegal commits
+topj_prior            build J, APRIORI and ordinary jobs, odd vector counts,
+                      every K and both standards (also from a random state)
+topj_prior_errors     build J, prior reads with error responses and across 4 KB
+                      boundaries, an illegal PRIOR_ADDR behind a long legal job,
+                      and one that a job without APRIORI ignores
+topj_prior_reset      build J, soft reset with prior reads outstanding
+topj_prior_random     build J, random jobs with priors on a share of them
+===================== ==========================================================
+
+make long adds the throughput runs with priors (``top_prior_rate_full``,
+``top_eight_prior_rate_full`` and ``topj_prior_rate_full``) and the
+eight-antenna ``top_eight_prior_mixed`` and ``top_eight_prior_stall``, whose
+bench builds would take CI past its budget.
+
+make accuracy runs the APRIORI target: 4x4 64-QAM i.i.d. Rayleigh at the
+no-prior operating point, consistent Gaussian priors of sigma 2 quantized to
+the prior format, the clip level at its reset value, 25 packets of 1,024
+tones by 8 symbols through the RTL. The posterior BER (sign of L_E + L_A)
+must be at most 1.1 times the floating-point K=8 model with priors, and the
+extrinsic sign agreement where the float extrinsic exceeds 2 at least 99.5%.
+It also reports the float K-best at K=4 and K=16 against the exact soft-in
+soft-out detector (``ankmodel/exact_siso.py``, written from the
+specification apart from the K-best models) on 2x2 16-QAM with the same
+priors.
+
+The model tests check the penalty conversion (rounding, left shifts,
+saturation, -128, N0_ZERO), the penalty tables of every constellation in both
+standards, each stage against an exhaustive expansion with penalties, the
+extrinsic rules of DR19 and DR20, the framing of the prior stream, the float
+model against the bit-true model with priors and the generators' prior files.
+The exact detector has tests of its own against a brute force written
+differently.
 
 Cover points
 ------------
@@ -147,20 +215,41 @@ Unit testbenches
 ========== =====================================================================
 unit       corner
 ========== =====================================================================
-regs       reset values, access types, W1C and counter races, commit refusals
-ingest     noise derivation, scaling and exponent, framing faults, rate
+regs       reset values, access types, W1C and counter races, commit refusals,
+           APRIORI in a commit, three protocol errors in one clock
+ingest     noise derivation, scaling and exponent, framing faults on H, y and
+           priors, priors only for APRIORI packets, a one-thread source
+           alternating y and prior beats, priors idle then late, three faulty
+           beats in one clock, rate with and without priors
 qrd        bit-exact store writes, pivot order 2, 3, 0, 1, singular and zero
            tones, bank refusal, 1,024-tone speed
 rstore     bank state sequences, every tone of both banks, read timing
-rotate     admission, credits, K=16 pacing, z saturation, every e_t
+rotate     admission, credits, K=16 pacing, z saturation, every e_t, the join
+           of y and prior, priors taken apart by standard and permuted by
+           pair, the penalty sideband, ordinary vectors passing a waiting
+           prior
 mcu        every constellation, ``|u| = k|R|`` on both signs, negative R, u = 0,
-           PED saturation, root and pass-through stages
+           PED saturation, root and pass-through stages, penalties of each
+           label bit of each constellation and standard, pen() at every
+           PEN_SHIFT from -56 to 41, nm at both ends, ignored bytes
+sortnet    networks of 1, 2, 3, 4 and 6 branches against a reference sort,
+           ties, saturated and invalid branches, ordered lists unchanged
+layer      every stage of the full and small build against the
+           specification's expansion, K-best and path update, with priors
+           that reorder branches, a reset in mid-traffic
+prior_line every output against the rotator's priors its offset before, at
+           the full, small and eight-antenna sizes, resets of 1 to 4 clocks
 sorter     every K mode, PED ties, invalid candidates, the DR3 case, K changes
-llr        labels of both standards, missing counter-hypotheses, MMSE term
-out        stalls, release bound, byte order and tkeep, full FIFO
+llr        labels of both standards, missing counter-hypotheses, MMSE term,
+           extrinsic LLRs: zero priors equal to no priors, random and -128
+           priors, strong priors where every path agrees (DR19), N0_ZERO with
+           ties, the saturation of L_D swept at several clip levels
+out        stalls, release bound, byte order and tkeep, full FIFO, tuser
+           bit 27
 jobdma     ring registers and refusals, every stream count, constellation and
            K, ring wrap and full ring, read, write and status errors, soft and
-           block resets in mid-traffic (tests listed below)
+           block resets in mid-traffic, prior reads and the read priority
+           (tests listed below)
 ========== =====================================================================
 
 The eight-antenna build has its own unit benches (``dv/unit/*_eight``):
@@ -218,7 +307,10 @@ rotate_credit       no admission without a credit, also with    unbounded       
 pipeline_order      y input to LLR unit: each vector once, at   unbounded, the   ``tb_top``, ``tb_top_j``:
                     its latency, with its place and bank, K=16  tags by          ``pipeline_order/pipeline_order_bind.sv``
                     halves paired (2 antennas, 16-QAM, K up to  k-induction of   into ``ank_core`` and ``ank_ingest_y``,
-                    16)                                         depth 22         with the order at the LLR port
+                    16), and the prior FIFO and join: framed    depth 25         with the order at the LLR port and the
+                    priors offered once, in order, with their                    prior's place at admission
+                    fault flags, and a prior taken with each
+                    vector of an APRIORI packet and no other
 jobdma_axi/limits   at most 16 reads and 16 writes outstanding, unbounded        ``tb_jobdma`` at both sizes, ``tb_top_j``:
                     no address in a soft reset, drained report                   ``jobdma_sva/jobdma_bind.sv`` into
                                                                                  ``ank_jobdma``
@@ -233,6 +325,19 @@ jobdma_land         beats in flight and held fit the landing    unbounded       
                     buffer (20 beats), bursts within a page                      ``ank_job_rdissue``'s own assertions
 jobdma_soft         soft reset ends within SOFT_RESET_CYCLES    unbounded        ``tb_top_j``: ``jobdma_sva/
                     + 2 clocks of the memory's last answer                       regs_soft_bind.sv`` into ``ank_regs``
+jobdma_pread        the prior reader at a 20-beat landing       unbounded        as jobdma_axi/limits, and
+                    buffer, jobs with and without APRIORI:                       ``ank_job_pread``'s own assertions
+                    beats in flight and held fit, at most 8
+                    bursts, bursts within a page, records only
+                    of legal APRIORI jobs
+sortnet             each per-path network's output is its       unbounded,       ``tb_sortnet``, ``tb_layer`` at both
+                    input of 3 clocks before, permuted and      k-induction of   sizes: ``sortnet/sortnet_check.sv`` on
+                    sorted by (valid first, PED, branch rank),  depth 6          every network
+                    3 PED bits, 1, 2, 3, 4 and 6 branches
+prior_line          one freely chosen clock's priors reach      unbounded,       ``tb_prior_line`` at three sizes,
+                    every output exactly their offset later,    k-induction of   ``prior_line/prior_line_bind.sv``
+                    at two antennas with KMAX 4 and 16 and at   depth 4
+                    three antennas
 =================== =========================================== ================ ==========================================
 
 The distinct-key sorter proofs (sorter/sorter and sorter/sorter_long) fix
@@ -267,12 +372,19 @@ PEDs tie. Invalid candidates all carry the largest key and are
 interchangeable, which is why the specification puts them last and says
 nothing of their order.
 
-Each lane arrives sorted. A lane's branches come from the MCU in the order of
-its table row, which mcu_order proves equal to an exact argsort of
-``|u - R s|``. The PED of a branch is the parent's PED plus ``e^2 >> 14``,
-saturated, which is monotone in ``|e|``, so the lane is ascending in PED and,
-on a tie, in branch rank. ``ank_sorter`` asserts this on every input
-(``a_lane_order``).
+Each lane arrives sorted. A lane's branches leave the MCU in the order of its
+table row, and the per-path network then sorts them by (valid first, PED,
+branch rank) whatever the penalties of the a priori input. sortnet proves
+every network size sorted and a permutation of its input. The wiring does not
+depend on the width, and every 0-1 image of an input is an input the proof
+covers, so the 0-1 principle carries the order to the 20-bit PED as for the
+merge nodes below. ``ank_layer`` asserts the order at the network output
+(``a_net_order``) and ``ank_sorter`` at its input (``a_lane_order``).
+Without priors the branches already arrive in this order: mcu_order proves
+the row an exact argsort of ``|u - R s|``, ``e^2 >> 14`` is monotone in
+``|e|``, and ``ank_mcu`` asserts it when the penalty table is zero. The
+network then returns them unchanged, which keeps packets without APRIORI
+bit-exact.
 
 Each merge node keeps its k smallest. A node is a half-cleaner followed by a
 bitonic sorter, so it is a comparator network whose wiring depends on its

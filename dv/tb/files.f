@@ -12,4 +12,6 @@ dv/formal/rotate_credit/rotate_credit_bind.sv
 dv/formal/pipeline_order/pipeline_order_front_sva.sv
 dv/formal/pipeline_order/pipeline_order_sva.sv
 dv/formal/pipeline_order/pipeline_order_bind.sv
+dv/formal/prior_line/prior_line_sva.sv
+dv/formal/prior_line/prior_line_bind.sv
 dv/tb/tb_top.sv

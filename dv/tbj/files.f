@@ -13,5 +13,7 @@ dv/formal/rotate_credit/rotate_credit_bind.sv
 dv/formal/pipeline_order/pipeline_order_front_sva.sv
 dv/formal/pipeline_order/pipeline_order_sva.sv
 dv/formal/pipeline_order/pipeline_order_bind.sv
+dv/formal/prior_line/prior_line_sva.sv
+dv/formal/prior_line/prior_line_bind.sv
 dv/tbj/tbj_pkg.sv
 dv/tbj/tb_top_j.sv
