@@ -1,6 +1,6 @@
 # Ankogel-MIMO
 
-Release 1.0, with the eight-stream build added since.
+Release 1.0, with the eight-stream build and the a priori input added since.
 
 Ankogel-MIMO is a soft-output K-best MIMO detector for OFDM receivers, written
 in SystemVerilog for one 384 MHz clock on ASAP7. It takes a channel matrix per
@@ -9,13 +9,16 @@ up to four spatial streams, or eight in the eight-stream build, with QPSK to
 256-QAM per stream and a list size K of 4, 8 or 16. An MMSE-extended sorted QR decomposition on a CORDIC array
 fills a ping-pong store while the previous packet is detected by a real-valued
 K-best pipeline of two layers per antenna with ordered partial expansion and a
-distributed sorter.
+distributed sorter. For iterative detection and decoding a packet can also
+bring a priori LLRs from the decoder, one per coded bit, and then returns
+extrinsic LLRs.
 
 ```
  APB ==> ank_regs -- context --+                                           o_irq
                                v
  H ===> ank_ingest == H ==> ank_qrd ==> ank_rstore -- bank 0 | bank 1
  y ===>     ||                            | Q^H, meta      | R slices
+ prior =>   ||                            |                |
             ++======== y ============> ank_rotate == z ==> layer 1 ==> ... ==> layer 8
                                           ^               (ank_mcu, ank_sorter, ank_paths)
                                           |                                     |
@@ -23,32 +26,33 @@ distributed sorter.
                                                                 ||
                                                                 ++==> LLR
 
- build S: H, y and LLR are AXI4-Stream ports
- build J: ank_jobdma feeds H and y and takes the LLRs
+ build S: H, y, prior and LLR are AXI4-Stream ports
+ build J: ank_jobdma feeds H, y and priors and takes the LLRs
 
             +------------------------------ ank_jobdma ---------------------------+
   AXI4 <==> | ank_job_axi <== ank_job_fetch (descriptors) -- context --> ank_ingest |
   512-bit   |      ^ ^ ^   <== ank_job_hread  (H landing buffer) == H ==>          |
   master    |      | | |   <== ank_job_yread  (y landing buffer) == y ==>          |
+            |      | | |   <== ank_job_pread  (prior landing buffer) == prior ==>  |
             |      | | +===> ank_job_llrwr  (write buffer)      <== LLR ==        |
             |      | +-----> ank_job_retire (status, RING_TAIL)                   |
             |      +-------- ank_job_regs   (ring registers on APB)               |
             +--------------------------------------------------------------------+
 ```
 
-Build S (`ank_mimo_s`) has AXI4-Stream inputs for H and y, an AXI4-Stream LLR
-output and an APB register port. Build J (`ank_mimo_j`) is the same core with
+Build S (`ank_mimo_s`) has AXI4-Stream inputs for H, y and priors, an
+AXI4-Stream LLR output and an APB register port. Build J (`ank_mimo_j`) is the same core with
 a 512-bit AXI4 master instead of the streams: software places jobs in a ring
 of descriptors in memory, and the block reads each job's H and y, writes the
 LLRs and a status word back and advances the ring. Both builds are
 parameterized by antenna count, largest constellation and largest K, with
 every unit sized by those parameters.
 
-| build | antennas | constellations | K | tops | stream ports (H, y, LLR) |
+| build | antennas | constellations | K | tops | stream ports (H, y, prior, LLR) |
 |---|---|---|---|---|---|
-| full | 4 | QPSK to 256-QAM | 4, 8, 16 | build S and build J | 256, 128, 256 bits |
+| full | 4 | QPSK to 256-QAM | 4, 8, 16 | build S and build J | 256, 128, 256, 256 bits |
 | small | 2 | QPSK, 16-QAM | 4 | build S and build J | as the full build |
-| eight-stream | 8 | QPSK to 256-QAM | 4, 8, 16 | build S only | 512, 256, 512 bits |
+| eight-stream | 8 | QPSK to 256-QAM | 4, 8, 16 | build S only | 512, 256, 512, 512 bits |
 
 The eight-stream build (`ank_mimo_s` with `N_ANT=8`) detects up to eight
 streams over 16 real layers at one vector per clock at K=8, with four H beats
@@ -93,6 +97,23 @@ clock.
   stages, 64 LLRs a vector, a 512-entry output FIFO and the register fields of
   streams 4 to 7. The RAMs of the full and small builds keep exactly their
   bits, because every RAM word is packed to the build's own antenna count.
+- The a priori input in every build, with no build parameter. A packet with
+  CFG_MODE bit 9 (APRIORI) takes one prior beat per vector in the LLR beat's
+  format, on the prior stream in build S (its own framer and FIFO, neither
+  stream's ready waiting on the other) or from PRIOR_ADDR in build J. Priors
+  become PED penalties per stage, a per-path sorting network orders each
+  path's branches before the merge tree, and the LLR unit returns extrinsic
+  LLRs (tuser bit 27 in build S, EXTR in build J's status word), with the
+  clip rule of DR19 for bits that have no counter-hypothesis. Packets without
+  APRIORI give exactly the LLRs of release 1.0. The sorting network adds 3
+  clocks to every layer stage of every build, with or without priors, so the
+  pipeline latency is 24 clocks longer at 4x4, 12 at 2x2 and 48 at eight
+  antennas (DR23).
+- Build J reads priors with a prior reader beside the y reader (1 KB bursts,
+  at most 8 outstanding per reader and 16 in all, read priority y, then
+  priors, then H). With priors, build J runs at one vector a clock only from
+  5 symbols a packet up, because a vector then needs 48 + 64/S bytes of reads
+  on the 64-byte bus.
 - Framing by count with protocol errors, soft reset, statistics counters that
   never drop an event, and interrupts.
 - The top-level tests compare every LLR beat (build S) and every LLR record and
