@@ -35,7 +35,9 @@ module prior_line_sva
     return kept;
   endfunction
 
-  // What each output must show once its offset has passed
+  // What each output must show once its offset has passed. In a top-level
+  // bench the rotator's prior registers hold unknown values until its first
+  // vector, and those clocks are not checked.
   entry_t arriving;
 
   always_comb begin
@@ -84,11 +86,12 @@ module prior_line_sva
 
     if (s == 0) begin : g_direct
       a_stage_direct :
-      assert property (@(posedge i_clk) i_stage[0] == arriving.stage[0])
+      assert property (@(posedge i_clk) $isunknown(arriving.stage[0]) || i_stage[0] == arriving.stage[0])
       else $error("prior_line: stage 1 priors differ from the rotator's");
     end else if (s < 2 * N_ANT) begin : g_delayed
       a_stage_delayed :
-      assert property (@(posedge i_clk) (clean_r >= OFFSET) |-> (i_stage[s] == due_stage[s]))
+      assert property (@(posedge i_clk)
+        (clean_r >= OFFSET) && !$isunknown(due_stage[s]) |-> (i_stage[s] == due_stage[s]))
       else
         $error("prior_line: stage %0d priors differ from those %0d clocks before", s + 1, OFFSET);
     end else begin : g_absent
@@ -99,7 +102,8 @@ module prior_line_sva
   end
 
   a_llr_delayed :
-  assert property (@(posedge i_clk) (clean_r >= LLR_OFFSET) |-> (i_llr == due_llr))
+  assert property (@(posedge i_clk)
+    (clean_r >= LLR_OFFSET) && !$isunknown(due_llr) |-> (i_llr == due_llr))
   else $error("prior_line: LLR unit priors differ from those %0d clocks before", LLR_OFFSET);
 
 endmodule
