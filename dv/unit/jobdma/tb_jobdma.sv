@@ -419,10 +419,12 @@ module tb_jobdma;
     return addr[5:0] == 6'd0 && addr[63:AXI_ADDR_W] == '0;
   endfunction
 
-  // Kept LLR bytes of one vector: stream j holds 2 (QAM code + 1) LLRs
+  // Kept LLR bytes of one vector: stream j holds 2 (QAM code + 1) LLRs. An
+  // illegal job may name more streams than a record holds, so the loop stops at
+  // the record's last stream.
   function automatic logic [31:0] keep_mask(input ctx_t c);
     logic [31:0] keep = '0;
-    for (int s = 0; s < ANT_MAX; s++) begin
+    for (int s = 0; s < $bits(keep) / 8; s++) begin
       if (s < int'(c.nstreams)) begin
         for (int b = 0; b < 2 * (int'(c.qam[s]) + 1); b++) keep[8*s+b] = 1'b1;
       end

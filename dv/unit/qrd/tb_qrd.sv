@@ -15,6 +15,11 @@ module tb_qrd
   localparam int unsigned SPEED_TONES = 1024;
   localparam int unsigned SPEED_MAX = 2196;
 
+  // The vector files hold four antennas. The records are as wide as the store
+  // ports, so every entry that the monitor compares lies inside them, and the
+  // entries past the file's four stay zero.
+  localparam int unsigned FILE_ANT = 4;
+
   typedef struct {
     int first;
     int count;
@@ -40,15 +45,15 @@ module tb_qrd
     int tone;
     int e_t;
     int packet;
-    int a[4][4][2];
-    int x[4];
+    int a[FILE_ANT][FILE_ANT][2];
+    int x[FILE_ANT];
   } matrix_t;
 
   typedef struct {
-    int qh[4][4][2];
-    int rmm[4];
-    int off[4][3][2];
-    int perm[4];
+    int qh[ANT_MAX][ANT_MAX][2];
+    int rmm[ANT_MAX];
+    int off[ANT_MAX][ANT_MAX-1][2];
+    int perm[ANT_MAX];
     int rank_def;
   } expect_t;
 
@@ -165,12 +170,12 @@ module tb_qrd
     )) begin
       code = $fscanf(fd, "%d %d %d", mat.gap, mat.tone, mat.e_t);
       if (code != 3) break;
-      for (int r = 0; r < 4; r++) begin
-        for (int c = 0; c < 4; c++) begin
+      for (int r = 0; r < FILE_ANT; r++) begin
+        for (int c = 0; c < FILE_ANT; c++) begin
           code = $fscanf(fd, "%d %d", mat.a[r][c][0], mat.a[r][c][1]);
         end
       end
-      for (int j = 0; j < 4; j++) begin
+      for (int j = 0; j < FILE_ANT; j++) begin
         code = $fscanf(fd, "%d", mat.x[j]);
       end
       matrices.push_back(mat);
@@ -182,23 +187,24 @@ module tb_qrd
     while (!$feof(
         fd
     )) begin
+      exp_rec = '{default: 0};
       code = $fscanf(fd, "%d", exp_rec.qh[0][0][0]);
       if (code != 1) break;
       code = $fscanf(fd, "%d", exp_rec.qh[0][0][1]);
-      for (int i = 0; i < 4; i++) begin
-        for (int r = 0; r < 4; r++) begin
+      for (int i = 0; i < FILE_ANT; i++) begin
+        for (int r = 0; r < FILE_ANT; r++) begin
           if (i != 0 || r != 0) begin
             code = $fscanf(fd, "%d %d", exp_rec.qh[i][r][0], exp_rec.qh[i][r][1]);
           end
         end
       end
-      for (int p = 0; p < 4; p++) begin
+      for (int p = 0; p < FILE_ANT; p++) begin
         code = $fscanf(fd, "%d", exp_rec.rmm[p]);
-        for (int k = 0; k < 3; k++) begin
+        for (int k = 0; k < FILE_ANT - 1; k++) begin
           code = $fscanf(fd, "%d %d", exp_rec.off[p][k][0], exp_rec.off[p][k][1]);
         end
       end
-      for (int m = 0; m < 4; m++) begin
+      for (int m = 0; m < FILE_ANT; m++) begin
         code = $fscanf(fd, "%d", exp_rec.perm[m]);
       end
       code = $fscanf(fd, "%d", exp_rec.rank_def);
@@ -237,13 +243,13 @@ module tb_qrd
     int p;
     p = matrices[index].packet;
     m = '0;
-    for (int r = 0; r < 4; r++) begin
-      for (int c = 0; c < 4; c++) begin
+    for (int r = 0; r < FILE_ANT; r++) begin
+      for (int c = 0; c < FILE_ANT; c++) begin
         m.h[r][c].re = 16'(matrices[index].a[r][c][0]);
         m.h[r][c].im = 16'(matrices[index].a[r][c][1]);
       end
     end
-    for (int j = 0; j < 4; j++) begin
+    for (int j = 0; j < FILE_ANT; j++) begin
       m.ext[j] = 16'(matrices[index].x[j]);
     end
     m.e_t   = 6'(matrices[index].e_t);
@@ -348,11 +354,15 @@ module tb_qrd
 
       if (claim) begin
         int p;
-        p = matrices[accept_index-1].packet;
         check(bank_state[claim_bank] == BANK_FREE, $sformatf(
               "claim of bank %0d in state %0d", claim_bank, bank_state[claim_bank]));
-        check(claim_bank == packets[p].bank[0] && claim_ctx == packet_ctx[p], $sformatf(
-              "packet %0d: claim bank %0d or context differs", p, claim_bank));
+        if (accept_index == 0) begin
+          check(1'b0, "claim before any matrix was taken");
+        end else begin
+          p = matrices[accept_index-1].packet;
+          check(claim_bank == packets[p].bank[0] && claim_ctx == packet_ctx[p], $sformatf(
+                "packet %0d: claim bank %0d or context differs", p, claim_bank));
+        end
         bank_state[claim_bank] <= BANK_FILLING;
         claims++;
       end
@@ -360,13 +370,17 @@ module tb_qrd
       if (done) begin
         int p;
         p = packets_done;
-        check(
-            bank_state[done_bank] == BANK_FILLING && done_bank == packets[p].bank[0] &&
-              matrices_done == packets[p].first + packets[p].count,
-            $sformatf("packet %0d: done for bank %0d after %0d tones", p, done_bank, matrices_done
-            ));
+        if (p >= packets.size()) begin
+          check(1'b0, $sformatf("done for bank %0d after the last packet", done_bank));
+        end else begin
+          check(
+              bank_state[done_bank] == BANK_FILLING && done_bank == packets[p].bank[0] &&
+                matrices_done == packets[p].first + packets[p].count,
+              $sformatf("packet %0d: done for bank %0d after %0d tones", p, done_bank, matrices_done
+              ));
+          release_at[done_bank] = cycle + packets[p].release_delay;
+        end
         bank_state[done_bank] <= BANK_READY;
-        release_at[done_bank] = cycle + packets[p].release_delay;
         packets_done++;
       end
     end
@@ -479,7 +493,7 @@ module tb_qrd
         ok = index < expected.size() && addressed(meta_wr, index) && meta_wdata.e_t ==
             6'(matrices[index].e_t) && meta_wdata.rank_def == expected[index].rank_def[0];
         for (int m = 0; m < ANT_MAX && ok; m++) begin
-          ok = meta_wdata.perm[m] == 2'(expected[index].perm[m]);
+          ok = meta_wdata.perm[m] == ANT_IDX_W'(expected[index].perm[m]);
         end
         check(ok, $sformatf(
               "matrix %0d (tone %0d): meta word differs from the model", index, meta_wr.tone));
@@ -487,10 +501,12 @@ module tb_qrd
             index < accept_index && cycle - accept_at[index] <= LATENCY_MAX, $sformatf(
             "matrix %0d: last write %0d clocks after it was taken", index, cycle - accept_at[index]
             ));
-        rank_expected += expected[index].rank_def;
-        if (packets[matrices[index].packet].speed != 0) begin
-          if (index == packets[matrices[index].packet].first) speed_first = accept_at[index];
-          speed_last = cycle;
+        if (index < expected.size()) begin
+          rank_expected += expected[index].rank_def;
+          if (packets[matrices[index].packet].speed != 0) begin
+            if (index == packets[matrices[index].packet].first) speed_first = accept_at[index];
+            speed_last = cycle;
+          end
         end
         meta_count++;
         matrices_done = meta_count;

@@ -359,11 +359,15 @@ module tb_qrd_eight;
 
       if (claim) begin
         int p;
-        p = matrices[accept_index-1].packet;
         check(bank_state[claim_bank] == BANK_FREE, $sformatf(
               "claim of bank %0d in state %0d", claim_bank, bank_state[claim_bank]));
-        check(claim_bank == packets[p].bank[0] && claim_ctx == packet_ctx[p], $sformatf(
-              "packet %0d: claim bank %0d or context differs", p, claim_bank));
+        if (accept_index == 0) begin
+          check(1'b0, "claim before any matrix was taken");
+        end else begin
+          p = matrices[accept_index-1].packet;
+          check(claim_bank == packets[p].bank[0] && claim_ctx == packet_ctx[p], $sformatf(
+                "packet %0d: claim bank %0d or context differs", p, claim_bank));
+        end
         bank_state[claim_bank] <= BANK_FILLING;
         claims++;
       end
@@ -371,13 +375,17 @@ module tb_qrd_eight;
       if (done) begin
         int p;
         p = packets_done;
-        check(
-            bank_state[done_bank] == BANK_FILLING && done_bank == packets[p].bank[0] &&
-              matrices_done == packets[p].first + packets[p].count,
-            $sformatf("packet %0d: done for bank %0d after %0d tones", p, done_bank, matrices_done
-            ));
+        if (p >= packets.size()) begin
+          check(1'b0, $sformatf("done for bank %0d after the last packet", done_bank));
+        end else begin
+          check(
+              bank_state[done_bank] == BANK_FILLING && done_bank == packets[p].bank[0] &&
+                matrices_done == packets[p].first + packets[p].count,
+              $sformatf("packet %0d: done for bank %0d after %0d tones", p, done_bank, matrices_done
+              ));
+          release_at[done_bank] = cycle + packets[p].release_delay;
+        end
         bank_state[done_bank] <= BANK_READY;
-        release_at[done_bank] = cycle + packets[p].release_delay;
         packets_done++;
       end
     end
@@ -502,10 +510,12 @@ module tb_qrd_eight;
               LATENCY
               ));
         if (index < accept_index) latency_seen = cycle - accept_at[index];
-        rank_expected += expected[index].rank_def;
-        if (packets[matrices[index].packet].speed != 0) begin
-          if (index == packets[matrices[index].packet].first) speed_first = accept_at[index];
-          speed_last = cycle;
+        if (index < expected.size()) begin
+          rank_expected += expected[index].rank_def;
+          if (packets[matrices[index].packet].speed != 0) begin
+            if (index == packets[matrices[index].packet].first) speed_first = accept_at[index];
+            speed_last = cycle;
+          end
         end
         meta_count++;
         matrices_done = meta_count;
