@@ -175,6 +175,16 @@ rounding points of the largest shift at ``e_t = -3``), ``rstore_eight``,
 permutation of eight and the shift ranges at ``e_t = -3``) and ``out_eight``
 (512-bit beats and the tkeep of every stream count and constellation).
 
+No bench reads past the end of an array. A read out of range returns the
+element type's default in one simulator and another element of the array in
+Verilator, so a bench whose verdict depends on such a read is at fault
+whichever simulator it passes in. The expected records of the QRD bench are
+therefore as wide as the store ports (``ANT_MAX`` rows, entries and
+permutation slots), and the entries beyond the antennas of the vector files
+hold zero, so the rows and entries that the RTL drives with zero are compared
+with zero. Every loop is bounded by the array it reads, and a queue of
+expected records is indexed only after the index is checked against its size.
+
 Proofs
 ------
 

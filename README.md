@@ -157,7 +157,7 @@ database of make pnr.
 | BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0062 times: RTL BER 0.009919 against 0.009857 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 24.79 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.989% of 9,676,892 bits, RTL LLRs at the output port against the float max-log reference | make accuracy |
 | the 4x4 targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
-| line and branch coverage of rtl/ | 90% each | 99.5% of lines (2,568 of 2,582) and 92.8% of branches (31,582 of 34,020) as lcov counts Verilator's data, over 75 simulation tests of make test (the eight-antenna top-level tests left out, see the known issues), 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs are below 90% of branches; unit_qrd and unit_qrd_small fail in that build, a known issue | make coverage |
+| line and branch coverage of rtl/ | 90% each | 99.5% of lines (2,568 of 2,582) and 92.8% of branches (31,582 of 34,020) as lcov counts Verilator's data, over 75 simulation tests of make test (the eight-antenna top-level tests left out, see the known issues), 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs are below 90% of branches | make coverage |
 | proofs in CI | all decided and passing | 46 of 46 tasks pass in 452 s wall and 37 CPU-minutes, 8 at a time beside another job: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, the K mode free per vector on two-valued keys (bounded at 18), every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
 | longer proofs | all decided and passing | the four-antenna ownership proof passes, unbounded, in 2,471 CPU-seconds; the four distinct-key sorter tasks at eight lanes (K=8, K=16, K changing, full PED width) stay undecided after an hour each, see the known issues | make formal-long |
 | planted faults, 30 drawn across the units and 6 more in the DMA | each caught or proved equivalent, at most two waived | 35 rows (row 3 left with its line, rows whose lines moved follow them): 32 caught by their tests, 2 proved equivalent, 1 waived with its reason | make mutants |
@@ -181,7 +181,6 @@ database of make pnr.
 | the small build S no longer routes clean on the RTL of this commit (make pnr) | two layouts, on three and on eight cores, left the same 641 router violations, 621 of them on M4, almost all beside the pins of one fakeregfile_128x64 of the output FIFO, with the router's advice that the count no longer falls. This is the pin-to-strap geometry that stopped ank_jobdma until its register files were placed by script at the track phase that routes clean. The macro placer put this macro differently for the new netlist (the same release 1.0 netlist left 344 violations in a later layout on three cores, where release 1.0 reported 0). Placing the small build's macros by script in the same way is the next step; it was not tried |
 | the eight-stream top is synthesized unit by unit, not in one piece | a run of the whole top was killed by the machine's out-of-memory killer at 10 GB beside other jobs, and 20 GB were never free for another; ank_qrd alone at eight antennas needs about 10 GB. The paths between units are checked from the units' estimates, without the wires between units, and layer stages 3 to 14 take the figures of the synthesized stages of their parity |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
-| unit_qrd and unit_qrd_small fail in make coverage's Verilator build (dv/coverage/known_issues.txt) | the first matrix's Q^H row 0 differs from the model there, while both pass under make test and every top-level test with the same QRD passes in the same Verilator build; the cause, in the bench or in the RTL, is not found yet |
 | the eight-antenna top-level tests do not count towards make coverage | the build S bench at eight antennas takes about 21 CPU-minutes to build in Verilator, which would take CI past its budget; the eight-antenna units are measured through their own unit benches, and the eight-antenna top-level tests run under make test |
 | make coverage takes about 90 CPU-minutes, above the 45 aimed at, and CI about 36 minutes on 8 cores | each top-level testbench's main sequence compiles as one C++ coroutine of about 44,000 lines, which no split option divides, and the eight-antenna unit benches add their builds; the files below 90% are fixed mostly by parameters of their instances (ROOT, FIRST, PAIR, LEVEL, BUILD_J, N_ANT), as before |
 | seven files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit and lane_slots, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
