@@ -52,10 +52,27 @@ SKIP = re.compile(r"^\s*(//|\*|/\*|`|import|module|endmodule|input|output|parame
                   r"endproperty|\$|else\s*$|default)")
 
 
-def candidates(unit, patterns):
+def line_ranges(listing):
+    """Line ranges of a list file, FILE:FIRST[-LAST] and a reason on each line."""
+    ranges = {}
+    for line in Path(listing).read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        place = line.split()[0]
+        name, _, span = place.partition(":")
+        first, _, last = span.partition("-")
+        ranges.setdefault(name, []).append((int(first), int(last or first)))
+    return ranges
+
+
+def candidates(unit, patterns, ranges=None):
     lines = []
     for pattern in patterns:
         for path in sorted((ROOT / "rtl").glob(pattern)):
+            name = str(path.relative_to(ROOT))
+            if ranges is not None and name not in ranges:
+                continue
             in_assert = False
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 if "ifndef SYNTHESIS" in text:
@@ -63,6 +80,8 @@ def candidates(unit, patterns):
                 if in_assert:
                     if "endif" in text:
                         in_assert = False
+                    continue
+                if ranges is not None and not any(a <= number <= b for a, b in ranges[name]):
                     continue
                 code = text.split("//")[0]
                 if not code.strip() or SKIP.match(code):
@@ -87,7 +106,12 @@ def main():
     parser.add_argument("--seed-file", default=str(Path(__file__).resolve().parent / "seed.bin"))
     parser.add_argument("--units", nargs="+", choices=sorted(UNITS), default=sorted(UNITS),
                         help="draw only from these units")
+    parser.add_argument("--lines", help="draw only from the line ranges of this list")
+    parser.add_argument("--bench-suffix", default="",
+                        help="appended to each unit's test, such as _eight for its bench at "
+                             "eight antennas")
     args = parser.parse_args()
+    ranges = line_ranges(args.lines) if args.lines else None
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     taken = {tuple(row.split("\t")[1:3]) for row in existing[1:] if row and not row.startswith("#")}
@@ -96,7 +120,8 @@ def main():
     for unit, (patterns, _) in UNITS.items():
         if unit not in args.units:
             continue
-        pool += [c for c in candidates(unit, patterns) if tuple(c.split("\t")[1:3]) not in taken]
+        pool += [c for c in candidates(unit, patterns, ranges)
+                 if tuple(c.split("\t")[1:3]) not in taken]
     drawn = shuffle(pool, args.seed_file)
     control = [d for d in drawn if d.endswith("control")][: args.count // 2]
     data = [d for d in drawn if d.endswith("data")][: args.count - len(control)]
@@ -115,7 +140,7 @@ def main():
                 mutated = code[: match.start()] + new + code[match.end():]
                 break
         rows.append("\t".join([str(next_id), unit, file, number, kind, code.strip(),
-                               mutated.strip(), UNITS[unit][1]]))
+                               mutated.strip(), UNITS[unit][1] + args.bench_suffix]))
         next_id += 1
     TABLE.write_text("\n".join(rows) + "\n")
     print(f"{len(control) + len(data)} rows added to {TABLE.relative_to(ROOT)}")
