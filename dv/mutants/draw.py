@@ -24,6 +24,8 @@ UNITS = {
     "llr": (["ank_llr*.sv"], "unit_llr"),
     "out": (["ank_out*.sv"], "unit_out"),
     "jobdma": (["ank_jobdma.sv", "ank_job_*.sv"], "unit_jobdma"),
+    "sortnet": (["ank_sortnet*.sv"], "unit_sortnet"),
+    "prior_line": (["ank_prior_line*.sv"], "unit_prior_line"),
 }
 
 # The fixed operator list, tried in this order on a drawn line
