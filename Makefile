@@ -93,7 +93,8 @@ model:
 
 # Planted faults, each on a copy of the RTL
 mutants:
-	SIM="$(SIM)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	SIM="$(SIM)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) \
+		$(if $(ONLY),--only $(ONLY))
 
 clean:
 	rm -rf $(BUILD)

@@ -163,6 +163,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--all", action="store_true", help="also units not yet in CI")
+    parser.add_argument("--only", default="", help="comma-separated row ids")
     args = parser.parse_args()
 
     sim = os.environ.get("SIM")
@@ -174,6 +175,13 @@ def main():
     enabled = listed("ci_units.txt")
     waived = listed("waived.txt")
     rows = [r for r in read_table() if args.all or r["unit"] in enabled]
+    only = {name for name in args.only.split(",") if name}
+    if only:
+        unknown = only - {r["id"] for r in rows}
+        if unknown:
+            print(f"no such rows among the units in CI: {', '.join(sorted(unknown, key=int))}")
+            return 1
+        rows = [r for r in rows if r["id"] in only]
     if not rows:
         print("no mutant rows for the units in CI")
         return 1
