@@ -7,6 +7,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -73,35 +74,94 @@ def mirror(row, build):
 
 
 EQY_TEMPLATE = """[gold]
-read_slang -D SYNTHESIS {params} {gold} --top {top}
+read_slang -D SYNTHESIS {params} {gold} {blackboxes} --top {top}
 prep -top {top}
 
 [gate]
-read_slang -D SYNTHESIS {params} {gate} --top {top}
+read_slang -D SYNTHESIS {params} {gate} {blackboxes} --top {top}
 prep -top {top}
-
+{matching}{collect}
 [strategy sby]
 use sby
 depth 5
 engine smtbmc bitwuzla
 """
 
+# One partition per matched net rather than per bit, where a module's bits
+# would start hundreds of solver runs
+JOIN_NETS = """
+[collect *]
+join *
+"""
 
-def prove_equivalent(row, work, top, params, timeout):
-    """Equivalence of the unit with and without the fault, by the open checker."""
-    files = ["rtl/ank_pkg.sv", row["file"]]
+# Both designs meet only at the top's ports, in one partition
+PORTS_ONLY = """
+[match *]
+nodefault
+gold-match i_*
+gold-match o_*
+
+[partition *]
+merge *
+"""
+
+PARAM_RE = re.compile(r"^[A-Z][A-Z0-9_]*=\S+$")
+
+
+def proof_setup(words):
+    """The proof's top and options from a line of equivalent.txt, the reason left out."""
+    setup = {"top": words[0], "params": [], "sources": [], "blackboxes": [], "ports": False,
+             "join": False}
+    for word in words[1:]:
+        if PARAM_RE.match(word):
+            setup["params"].append(word)
+        elif word.endswith((".sv", ".f")):
+            setup["sources"].append(word)
+        elif word.startswith("blackbox:"):
+            setup["blackboxes"].append(word.removeprefix("blackbox:"))
+        elif word == "match:ports":
+            setup["ports"] = True
+        elif word == "collect:join":
+            setup["join"] = True
+        else:
+            break
+    return setup
+
+
+def expand_sources(names):
+    """Source files in reading order, with file lists opened."""
+    files = []
+    for name in names:
+        if name.endswith(".f"):
+            lines = (ROOT / name).read_text().split()
+            files += expand_sources([line for line in lines if line != "-f"])
+        elif name not in files:
+            files.append(name)
+    return files
+
+
+def prove_equivalent(row, work, setup, timeout):
+    """Equivalence of the unit with and without the fault, by the open checker.
+
+    RTL sources come from the tree and from the faulty copy, anything else from
+    the tree on both sides."""
+    files = expand_sources(["rtl/ank_pkg.sv"] + setup["sources"] + [row["file"]])
     job = work / "equiv.eqy"
     job.write_text(EQY_TEMPLATE.format(
-        params=" ".join(f"-G {p}" for p in params), top=top,
+        params=" ".join(f"-G {p}" for p in setup["params"]), top=setup["top"],
         gold=" ".join(str(ROOT / f) for f in files),
-        gate=" ".join(str(work / f) for f in files)))
-    try:
-        with open(work / "equiv.log", "w") as handle:
-            code = subprocess.run(["eqy", "-f", "-d", str(work / "equiv"), str(job)], cwd=work,
-                                  stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        return False
+        gate=" ".join(str((work if f.startswith("rtl/") else ROOT) / f) for f in files),
+        blackboxes=" ".join(f"--blackboxed-module {b}" for b in setup["blackboxes"]),
+        matching=PORTS_ONLY if setup["ports"] else "", collect=JOIN_NETS if setup["join"] else ""))
+    with open(work / "equiv.log", "w") as handle:
+        proc = subprocess.Popen(["eqy", "-f", "-d", str(work / "equiv"), str(job)], cwd=work,
+                                stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return False
     return code == 0 and "DONE (PASS" in (work / "equiv.log").read_text(errors="replace")
 
 
@@ -111,10 +171,10 @@ def run_one(row, sim, build, timeout):
         return row, "GONE", "line no longer holds the old text"
     equivalent = listed("equivalent.txt")
     if row["id"] in equivalent:
-        words = equivalent[row["id"]].split()
-        top, params = words[0], [w for w in words[1:] if "=" in w]
-        if prove_equivalent(row, work, top, params, timeout):
-            return row, "EQUIV", f"proved equivalent on {top} {' '.join(params)}"
+        setup = proof_setup(equivalent[row["id"]].split())
+        if prove_equivalent(row, work, setup, timeout):
+            place = " ".join([setup["top"]] + setup["params"])
+            return row, "EQUIV", f"proved equivalent on {place}"
         return row, "SURVIVED", "listed as equivalent, but the proof did not pass"
     out = work / "out"
     out.mkdir()
