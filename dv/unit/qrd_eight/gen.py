@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+from ankmodel.consts import rank_scale  # noqa: E402
 from ankmodel.ingest import derive, ingest_tone  # noqa: E402
 from ankmodel.qrd import qrd_tone  # noqa: E402
 
@@ -28,6 +29,7 @@ SEEDS = {
     "reset": 2104,
     "speed": 2105,
     "pacing": 2106,
+    "rank_edge": 2107,
 }
 
 # Random packets: stream count, tones and constellations
@@ -177,6 +179,23 @@ def main(argv=None):
     add_random(pkt, rng, 12)
     packets.append(pkt)
     bank ^= 1
+
+    # Rank threshold one above 2 R_mm of the tone's least row, which flags it,
+    # then exactly 2 R_mm, which does not
+    rng = np.random.default_rng(SEEDS["rank_edge"])
+    h_re, h_im = rayleigh(rng, N_ANT)
+    for above, flagged in ((1, True), (0, False)):
+        pkt = Packet(f"rank_edge_{above}", N_ANT, [2] * N_ANT, noise_for_snr(20.0), 0, bank)
+        pkt.tones.append(from_ports(pkt, h_re, h_im))
+        res = decompose(pkt.tones[0], N_ANT, 0)
+        least = min(int(res.R_re[m][res.perm[m]]) for m in range(N_ANT))
+        pkt.rank_thresh = rank_scale(N_ANT) * least + above
+        if not 0 < pkt.rank_thresh < (1 << 16):
+            raise SystemExit(f"{pkt.name}: threshold {pkt.rank_thresh} outside RANK_THRESH")
+        if decompose(pkt.tones[0], N_ANT, pkt.rank_thresh).rank_def != flagged:
+            raise SystemExit(f"{pkt.name}: rank flag not {flagged} at {pkt.rank_thresh}")
+        packets.append(pkt)
+        bank ^= 1
 
     # Directed tones
     rng = np.random.default_rng(SEEDS["directed"])
