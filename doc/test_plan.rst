@@ -166,8 +166,9 @@ jobdma     ring registers and refusals, every stream count, constellation and
 The eight-antenna build has its own unit benches (``dv/unit/*_eight``):
 ``qrd_eight`` (every Q^H row, R slice and meta word bit-exact on tones of
 every stream count, with picks across the two matrix words, a singular and an
-all-zero tone, ties and a refused first matrix, the itemized latency and the
-4,500-clock figure), ``ingest_eight`` (four H beats a tone, the lower octave),
+all-zero tone, ties and a refused first matrix, a rank threshold one above
+and one exactly at ``2 R_mm`` of a tone's least row, the itemized latency and
+the 4,500-clock figure), ``ingest_eight`` (four H beats a tone, the lower octave),
 ``regs_eight`` (the fields of streams 4 to 7 and the commit checks at eight
 and below), ``rotate_eight`` (64 products, the 36-bit accumulator, the
 rounding points of the largest shift at ``e_t = -3``), ``rstore_eight``,
@@ -394,6 +395,83 @@ a branch after the jump that a ``return`` becomes, so a branch that ends in a
 simulation therefore return through a result variable, and only functions
 that run at elaboration and the failure paths of checker functions are
 excluded.
+
+Planted faults
+--------------
+
+``make mutants`` checks that the tests notice faults in the RTL. The table
+``dv/mutants/mutants.tsv`` holds one-line faults, each with its file and line,
+the original and the faulty text, and the test that must catch it. They are
+deliberate test bugs: ``run_mutants.py`` applies each row to its own copy of
+``rtl/`` under ``build/mutants`` and runs the row's test on that copy, and no
+fault is ever a switch in the design. ``make mutants ONLY=43,44`` runs the
+listed rows only, and ``JOBS`` sets how many rows run at once.
+
+The lines were drawn by ``dv/mutants/draw.py``, which shuffles the candidate
+lines with ``shuf`` and the fixed random source ``seed.bin``, takes half of
+the rows from lines of control logic, and gives each line the first fault of
+its fixed operator list that applies. The table is committed before any of
+its rows is run. A row leaves it only when its line is gone or its fault no
+longer builds, a row whose line moves follows it, and a later draw only adds
+rows.
+
+========== ======================================================= ==========================
+rows       drawn from                                              test
+========== ======================================================= ==========================
+1 to 30    every unit                                              the unit's bench, or
+                                                                   ``top_basic`` for the paths
+31 to 36   the DMA of build J                                      ``unit_jobdma``
+37 to 42   lines that exist only or mainly for eight antennas      the unit's eight-antenna
+           (``eight_lines.txt``)                                   bench
+43 to 50   lines that exist only or mainly for the a priori input  the unit's full-size bench
+           (``apriori_lines.txt``)
+========== ======================================================= ==========================
+
+A row is caught when its test fails a check or stops on an error, and a
+bench's cycle watchdog counts as a failure. A copy that does not build and a
+run still going after 600 s are not caught. A fault that no test catches
+gets a stronger test in its bench, with expected values from the
+specification or the model, or is proved equivalent with eqy. At most two
+rows of the whole table may instead be waived with a reason in
+``waived.txt``, and row 33 is. ``equivalent.txt`` gives each proof's top
+module, parameters and options. A proof can read more sources, keep a
+submodule's ports only, meet the two designs at the top's ports alone (for a
+fault that moves registers, or one that is harmless only for what the top's
+inputs carry, which a harness under ``dv/mutants`` then supplies), and prove
+each net whole rather than bit by bit. A proof fails when it finds a
+difference, ends without a verdict or runs past 600 s. A unit's rows run in
+CI once it is listed in ``ci_units.txt``, which happens when its own tests
+pass.
+
+The rows on the a priori lines:
+
+=== =============================== ======= ========= ==========================================
+row line                            kind    result    how
+=== =============================== ======= ========= ==========================================
+43  ``ank_ingest_p.sv:75``          control caught    ``unit_ingest``: the prior size queue
+                                                      never pops, and H and y beats are left
+                                                      unsent
+44  ``ank_sortnet.sv:123``          control proved    the metric unit gives branch b of a path
+                                                      rank b, so no two sort keys tie; proof on
+                                                      the ``sortnet_ranked`` harness of every
+                                                      network size
+45  ``ank_rotate.sv:181``           control caught    ``unit_rotate``: a prior taken without its
+                                                      vector
+46  ``ank_ingest_p.sv:169``         control caught    ``unit_ingest``: not idle after reset
+47  ``ank_job_fetch.sv:162``        data    caught    ``unit_jobdma``: every APRIORI job illegal
+48  ``ank_mcu_branch.sv:80``        data    caught    ``unit_mcu``: PEDs differ from the
+                                                      reference
+49  ``ank_job_pread.sv:166``        data    proved    the record counter is one bit, so adding
+                                                      and subtracting one agree
+50  ``ank_sortnet.sv:97``           data    proved    the six-branch network's registers move
+                                                      but its latency and sort stay
+=== =============================== ======= ========= ==========================================
+
+Row 41 of the eight-antenna draw survived its bench until ``qrd_eight`` got the
+rank thresholds one above and exactly at ``2 R_mm``. With ``JOBS=3`` on a
+loaded machine (load average near 60 on 8 processors), ``make mutants`` took
+5 minutes 18 seconds wall for all 49 rows: 43 caught, 5 proved equivalent
+(rows 7, 13, 44, 49 and 50) and row 33 waived.
 
 Netlists and layout
 -------------------
