@@ -10,9 +10,18 @@ COV_RUN_INPUTS = $(wildcard dv/model/*.py dv/tests/cases/*.json dv/tb/tests.txt 
 # Verilator writes the C++ only, so its compiles share make's job slots. The C++ compiles
 # at -O0, which costs less in total than -O1 even with the slower runs. Keep the default
 # target flags, because gcc 12 miscompiles under -march=native.
+#
+# Modules stay classes of their own (-fno-inline), so the instances of a module share
+# its code. Flattened, the eight-antenna top-level bench came to 348 MB of C++ behind
+# a 14 MB header that every file reads. Kept apart it comes to 140 MB and builds in
+# under half the CPU time, with the same coverage data point for point. Each
+# compile spends about half a second before it reaches its own code, so the files
+# are joined into four groups. Verilator joins them only where a group would take
+# about ten files or more, so the smallest benches keep theirs apart.
 COV_VERILATOR  = verilator --cc --exe --main --timing --assert --coverage-line \
-                 --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-                 --output-split 10000 --output-split-cfuncs 1000 --prefix Vtb -o Vtb
+                 --x-initial unique -Wno-fatal -Wno-lint -Wno-style -fno-inline \
+                 --output-split 10000 --output-split-cfuncs 1000 --output-groups 4 \
+                 --prefix Vtb -o Vtb
 COV_CXX        = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: coverage coverage-runs

@@ -23,18 +23,10 @@ PARAMETERS = {
 }
 
 
-# The eight-antenna build's top-level tests run under make test but not here.
-# Their bench alone takes about 21 CPU-minutes to build in Verilator, which
-# would take CI past its budget, so the eight-antenna units are measured by
-# their own benches only.
-LEFT_OUT_BUILDS = ("eight",)
-
-
 def all_tests():
     tests = run_tests.unit_tests()
     for listing in ("dv/tb/tests.txt", "dv/tbj/tests.txt"):
-        tests += [test for test in run_tests.top_tests(ROOT / listing)
-                  if test.get("build", "full") not in LEFT_OUT_BUILDS]
+        tests += run_tests.top_tests(ROOT / listing)
     return tests
 
 
@@ -52,8 +44,10 @@ def rules(out):
             raise SystemExit(f"{test['name']}: no Verilator parameters for build {test['build']}")
         benches[bench(test)] = (test["top"], test["files"], PARAMETERS[test.get("build", "full")])
 
-    # Top-level benches and random runs first, because they take longest
-    order = sorted(benches, key=lambda name: (not name.startswith("tb_top"), name))
+    # Top-level benches and random runs first, because they take longest, and of
+    # those the eight-antenna bench, whose build is the largest
+    order = sorted(benches, key=lambda name: (not name.startswith("tb_top"),
+                                              not name.endswith("_eight"), name))
     tests.sort(key=lambda test: (order.index(bench(test)), "random" not in test["name"]))
     lines = [f"COV_TESTS := {' '.join(test['name'] for test in tests)}", ""]
     for name in order:
