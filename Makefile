@@ -87,7 +87,7 @@ model:
 
 # Planted faults, each on a copy of the RTL
 mutants:
-	SIM="$(SIM)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	SIM="$(SIM)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
