@@ -28,6 +28,7 @@ SEEDS = {
     "reset": 2104,
     "speed": 2105,
     "pacing": 2106,
+    "rank_edge": 2107,
 }
 
 # Random packets: stream count, tones and constellations
@@ -59,6 +60,7 @@ class Packet:
         self.gap_max = 3
         self.reset_after = 0
         self.reset_wait = 0
+        self.edge_flag = None
 
 
 def pad(values, shape):
@@ -178,6 +180,21 @@ def main(argv=None):
     packets.append(pkt)
     bank ^= 1
 
+    # One tone on both sides of the flag's edge. The flag compares 2 R_mm with
+    # RANK_THRESH, so a threshold of 2 R_mm + 1 on the least R_mm just flags it,
+    # and 2 R_mm just does not.
+    rng = np.random.default_rng(SEEDS["rank_edge"])
+    edge = Packet("rank_edge", N_ANT, [2] * N_ANT, noise_for_snr(20.0), 0, bank)
+    add_random(edge, rng, 1)
+    least = min(slice_[0] for slice_ in decompose(edge.tones[0], N_ANT, 0).slices[:N_ANT])
+    for name, thresh, flag in (("rank_edge_in", 2 * least + 1, True),
+                               ("rank_edge_out", 2 * least, False)):
+        pkt = Packet(name, N_ANT, edge.qam, edge.n0reg, thresh, bank)
+        pkt.tones = edge.tones[:]
+        pkt.edge_flag = flag
+        packets.append(pkt)
+        bank ^= 1
+
     # Directed tones
     rng = np.random.default_rng(SEEDS["directed"])
     pkt = Packet("directed", N_ANT, [1] * N_ANT, 0, 64, bank)
@@ -287,6 +304,14 @@ def main(argv=None):
                 values.append(int(res.rank_def))
                 ef.write(" ".join(str(v) for v in values) + "\n")
             first_index += len(pkt.tones)
+
+    # The edge tone is flagged by exactly one of its two thresholds
+    for pkt in packets:
+        if pkt.edge_flag is not None:
+            res = decompose(pkt.tones[0], pkt.nstreams, pkt.rank_thresh)
+            if bool(res.rank_def) != pkt.edge_flag or pkt.rank_thresh >= 1 << 16:
+                raise SystemExit(f"{pkt.name}: rank flag {res.rank_def} at threshold "
+                                 f"{pkt.rank_thresh}, not {pkt.edge_flag}")
 
     # The directed tones must be what they claim to be
     directed_pkt = next(p for p in packets if p.name == "directed")
