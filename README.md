@@ -168,9 +168,12 @@ database of make pnr.
 |---|---|---|---|
 | unit benches, top-level tests and model tests | all pass | 89 of 89 pass: the model tests (111 cases), 25 unit benches (8 of them at eight antennas) and 63 top-level tests, 38 of build S at the full and small sizes, 13 of the eight-stream build and 12 of build J; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
 | CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | not measured as one run on this commit: .ci/run on a clean clone with an empty HOME took 9.6 minutes wall (40 CPU-minutes user) for lint, test, elab and mutants and then stopped at two stale coverage exclusions, since fixed; make coverage then took 18.7 minutes wall (90 CPU-minutes user, beside make formal) and make formal 7.5 minutes, so about 36 minutes on 8 cores, above the half hour aimed at; not run on a 2-core machine | bash .ci/run |
-| throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.22% (131,072 vectors in 133,444 clocks from the first input beat), as in release 1.0; make long's 21 runs all pass | make long (top_rate_full) |
-| throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.90% (131,072 records in 133,883 clocks from the first read, 97.5% over the whole run of 134,422 clocks), as in release 1.0 | make long (topj_rate_full) |
-| throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.47% (131,072 vectors in 135,869 clocks from the first input beat) and 100.00% from the first LLR beat | make long (top_eight_rate_full) |
+| throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,468 clocks from the first input beat), 24 clocks more than release 1.0's 133,444 because the sorting network lengthens the pipeline (DR23) | make long (top_rate_full) |
+| throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,468 clocks from the first input beat) | make long (top_prior_rate_full) |
+| throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.90% (131,072 records in 133,883 clocks from the first read) at release 1.0; JOBDMA_RATE_NOPRIOR | make long (topj_rate_full) |
+| throughput with APRIORI, build J, the same load with priors against the 200-clock memory | at least 97% | JOBDMA_RATE_PRIOR | make long (topj_prior_rate_full) |
+| throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.47% (131,072 vectors in 135,869 clocks from the first input beat) and 100.00% from the first LLR beat before the a priori input; not run again without priors on this commit | make long (top_eight_rate_full) |
+| throughput with APRIORI, eight-stream build, the same load with priors | at least 96% from the first input beat, at least 99.5% from the first LLR beat | 96.44% (131,072 vectors in 135,917 clocks from the first input beat) and 100.00% from the first LLR beat | make long (top_eight_prior_rate_full) |
 | QRD of 1,024 tones, full and small build | at most 2,200 clocks | 2,187 clocks (full) and 2,101 (small) from the first matrix into the QRD, plus 4 of ingest | make test (unit_qrd, unit_qrd_small) |
 | QRD of 1,024 tones, eight-stream build | at most 4,500 clocks | 4,447 clocks from the first matrix into the QRD, 4,454 from the first H beat | make test (unit_qrd_eight) |
 | BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0025 times: RTL BER 0.01027 against 0.01024 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.71 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER | make accuracy |
@@ -178,6 +181,9 @@ database of make pnr.
 | BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0062 times: RTL BER 0.009919 against 0.009857 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 24.79 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.989% of 9,676,892 bits, RTL LLRs at the output port against the float max-log reference | make accuracy |
 | the 4x4 targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
+| posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.71 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | ACC_PRIOR_BER | make accuracy |
+| extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | ACC_PRIOR_AGREE | make accuracy |
+| float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.82 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.978% at K=4 and 100.000% at K=16 of 157,647 bits; extrinsic BER 0.005406 (K=4), 0.005269 (K=16) and 0.005269 (exact); posterior BER 0.003081, 0.002781 and 0.002781 | make accuracy |
 | line and branch coverage of rtl/ | 90% each | 99.5% of lines (2,568 of 2,582) and 92.8% of branches (31,582 of 34,020) as lcov counts Verilator's data, over 75 simulation tests of make test (the eight-antenna top-level tests left out, see the known issues), 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs are below 90% of branches | make coverage |
 | proofs in CI | all decided and passing | 46 of 46 tasks pass in 452 s wall and 37 CPU-minutes, 8 at a time beside another job: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, the K mode free per vector on two-valued keys (bounded at 18), every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
 | longer proofs | all decided and passing | the four-antenna ownership proof passes, unbounded, in 2,471 CPU-seconds; the four distinct-key sorter tasks at eight lanes (K=8, K=16, K changing, full PED width) stay undecided after an hour each, see the known issues | make formal-long |
@@ -188,16 +194,21 @@ database of make pnr.
 | layout, ank_jobdma | as above | 51,166 cells, 58% utilization, 0 DRC, 0 unrouted; setup WNS +234.9 ps and hold WNS +23.1 ps at WC, +657.6 ps and +13.6 ps at BC, with its register files placed by syn/pnr/jobdma_macros.tcl | make pnr |
 | routed netlists equal to the RTL | each proved | ank_jobdma's routed netlist proved equal to its RTL in one step (62 s). Missed for the small build and ank_qrd: the synthesized netlist is proved equal to the routed one (20 to 75 s and 101 s), but the RTL against the synthesized netlist stayed undecided after 90 minutes on each; see the known issues | make pnr |
 | gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of release 1.0 (3,617 checks bit-exact, control outputs known in all 10,646 clocks after reset); not run again on the netlists of this commit | make gatesim, make gatesim-routed |
-| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 2 ps to spare: 1,307,737 cells and 298,014 registers against 1,307,104 and 298,028 at release 1.0 under the same constraints (+0.05% cells), with the same RAM macros (176 fakeram7_128x64, 40 fakeram7_256x32, 10 fakeregfile_128x64) | make synth |
-| clock, slow corner, small build S | 384 MHz | met with 62 ps to spare: 176,728 cells and 38,113 registers against 176,064 and 38,109 at release 1.0 (+0.4% cells, two sign-bit copies in one u unit), with the same RAM macros (48, 16 and 4) | make synth |
+| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 12 ps to spare: 1,501,903 cells and 348,756 registers, +14.8% cells and +17.0% registers against the eight-stream landing's 1,307,737 and 298,014, with 11 more fakeregfile_128x64 for the prior delay lines (176 fakeram7_128x64, 40 fakeram7_256x32, 21 fakeregfile_128x64) | make synth |
+| clock, slow corner, small build S | 384 MHz | met with 21 ps to spare: 218,968 cells and 51,772 registers, +23.9% cells and +35.8% registers against 176,728 and 38,113 before the a priori input (the prior delay lines are flops at this size, the sorting networks and the longer stage delays add the rest), with the same RAM macros (48, 16 and 4) | make synth |
 | clock, slow corner, ank_qrd at four and at two antennas | 384 MHz | met with 17 ps (593,759 cells, 128,489 registers as in release 1.0) and 48 ps (92,543 cells, 16,916 registers as in release 1.0; the cells above release 1.0 are buffers on the unit's wider ports, which a whole top does not have) to spare; under the release's constraints and RTL the same runs gave 20 ps (591,016 cells) and 7 ps (88,405 cells) | make synth |
-| clock, slow corner, full build J and ank_jobdma | 384 MHz | met with 8 ps (1,349,191 cells) and 4 ps to spare at release 1.0; not run again, their RTL is unchanged but for the package's wider types | make synth |
-| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit: every unit meets 2,604 ps on its own (ank_qrd 2,490,500 cells and 612,812 registers +12 ps, ank_ingest +17, ank_rotate +5, ank_rstore +547, ank_layer stages 1, 2, 15 and 16 +1, +10, 0 and +3, ank_llr +10, ank_out +512, ank_regs +101), and every path between units fits the period by the check in [syn/eight_boundaries.rst](syn/eight_boundaries.rst); the whole top was not synthesized in one piece, see the known issues | make synth-eight |
+| clock, slow corner, full build J and ank_jobdma | 384 MHz | met with 8 ps (1,349,191 cells) and 4 ps to spare at release 1.0; not synthesized on the RTL of this commit (the a priori input changed the core and the DMA), see the known issues | make synth |
+| clock, slow corner, eight-stream build S | 384 MHz | before the a priori input every unit met 2,604 ps on its own (ank_qrd 2,490,500 cells +12 ps, ank_ingest +17, ank_rotate +5, ank_rstore +547, ank_layer stages 1, 2, 15 and 16 +1, +10, 0 and +3, ank_llr +10, ank_out +512, ank_regs +101) with every path between units fitting by [syn/eight_boundaries.rst](syn/eight_boundaries.rst). On the RTL of this commit make synth-eight was not run as a whole; the units that the feature changed were synthesized alone at eight antennas from their development branches before the merge, not from this commit: ank_rotate +4 ps (174,924 cells), ank_ingest +9 ps (82,675 cells), layer stage 15 +8 ps (155,014 cells), ank_llr +42 ps | make synth (units at N_ANT=8) |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
+| the vector order proof does not carry a prior's place from its framer to admission | the prior task of pipeline_order proves that the prior FIFO offers the framed priors once and in order and that a prior is taken with each vector of an APRIORI packet and no other, and prior_line proves the delay lines; that the prior at the FIFO head belongs to the admitted vector's own tone and symbol (a relation between the two framers) stayed undecided after 15 minutes and is checked in simulation only, by an assertion bound into every top-level bench and by the ingest bench |
+| the DMA's ring proof takes the retire gate from its own harness | removing the prior reader's pointer from the retire unit's gate was not caught by the ring proof, which models that gate in its harness; the DMA bench's prior_skip test covers the case, but a fault that opens the gate for one clock is not found by any check |
+| the ring model sets APRIORI on every other job | software in the Murphi ring model may not choose APRIORI freely, to keep each run under five minutes |
+| make synth of the full build J, ank_jobdma and the eight-stream units, and make synth-eight, were not run on the RTL of this commit | only the full and small build S tops were synthesized after the a priori merge within this landing's time; the other figures in the results are from before it or from the feature's development branches |
+| two eight-antenna tests with priors run only under make long (top_eight_prior_mixed, top_eight_prior_stall) | each eight-antenna top-level run rebuilds the large bench, which would take CI past its budget |
 | the RTL of the small build and of ank_qrd is not proved equal to the synthesized netlist (make pnr) | the equivalence checker stayed undecided after 90 minutes on two threads (small build) and one thread (ank_qrd) of a loaded machine. On the small build 33 compare points of the first clock were left open; for ank_qrd at four antennas synthesis packs its stages in a form that this checker cannot read, so it searched without them. Taking the blocks unit by unit, each synthesized with its own stages, is the next step. The difference reported at release 1.0, at a data pin of a metadata RAM, came from the check's reset mode and not from the netlist (tools/README.rst gives the cause), and the routed netlists are proved equal to the synthesized ones |
 | the small build S no longer routes clean on the RTL of this commit (make pnr) | two layouts, on three and on eight cores, left the same 641 router violations, 621 of them on M4, almost all beside the pins of one fakeregfile_128x64 of the output FIFO, with the router's advice that the count no longer falls. This is the pin-to-strap geometry that stopped ank_jobdma until its register files were placed by script at the track phase that routes clean. The macro placer put this macro differently for the new netlist (the same release 1.0 netlist left 344 violations in a later layout on three cores, where release 1.0 reported 0). Placing the small build's macros by script in the same way is the next step; it was not tried |
 | the eight-stream top is synthesized unit by unit, not in one piece | a run of the whole top was killed by the machine's out-of-memory killer at 10 GB beside other jobs, and 20 GB were never free for another; ank_qrd alone at eight antennas needs about 10 GB. The paths between units are checked from the units' estimates, without the wires between units, and layer stages 3 to 14 take the figures of the synthesized stages of their parity |
