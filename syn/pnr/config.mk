@@ -39,10 +39,11 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
-# The DMA's register files are placed by script, in back-to-back columns whose
-# pin sides face channels of cells
-ifeq ($(BLOCK),jobdma)
-export MACRO_PLACEMENT_TCL = $(CONFIG_DIR)jobdma_macros.tcl
+# RAM macros are placed by script, in back-to-back columns whose pin sides
+# face channels of cells, with each pin column at the track phase that routes
+# clean
+ifneq ($(MACRO_NAMES),)
+export MACRO_PLACEMENT_TCL = $(CONFIG_DIR)macro_columns.tcl
 endif
 
 # Floorplan and placement
