@@ -15,9 +15,10 @@ CELLS_RE = re.compile(r"^cells (\d+)$")
 AREA_RE = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
 VIOLATIONS_RE = re.compile(r"Number of violations = (\d+)\.")
 CORNERS = ("WC", "BC")
-# Equivalence steps in the order they run: the RTL against the synthesized
-# netlist, then that netlist against the routed one
-EQUIVALENCE_STEPS = ("rtl", "gate")
+# Equivalence steps in the order they run: the RTL against the hierarchical
+# netlist unit by unit, the flat netlist against the hierarchical one, and the
+# flat netlist against the routed one
+EQUIVALENCE_STEPS = ("units", "flat", "gate")
 RESULT_RE = re.compile(r"^step=(\S+) tool=(\S+) verdict=(\S+) seconds=(\d+) detail=(.*)$")
 
 
@@ -100,6 +101,23 @@ def read_equivalence(eq_dir):
     return steps
 
 
+def read_units(path):
+    """Rows of the unit-by-unit step: module, cells, verdict and run time."""
+    if not path.is_file():
+        return []
+    lines = path.read_text().splitlines()
+    if not lines or not lines[0].startswith("step\t"):
+        raise ReportError(f"{path}: no header")
+    rows = []
+    for line in lines[1:]:
+        fields = line.split("\t")
+        if len(fields) != 8:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        rows.append(dict(zip(("step", "module", "parameters", "cells", "units", "verdict",
+                              "seconds", "detail"), fields)))
+    return rows
+
+
 def read_block(flow_dir):
     """Every figure that can be read, and the reasons for those that cannot."""
     block = flow_dir.parent.name
@@ -117,6 +135,10 @@ def read_block(flow_dir):
         errors.append(str(error))
     try:
         figures["steps"] = read_equivalence(flow_dir.parent / "eq")
+    except ReportError as error:
+        errors.append(str(error))
+    try:
+        figures["units"] = read_units(flow_dir.parent / "eq" / "units" / "units.txt")
     except ReportError as error:
         errors.append(str(error))
     steps = figures.get("steps", {})
@@ -162,6 +184,12 @@ def cell(figures, *keys, form="{}"):
     return form.format(value)
 
 
+def print_table(header, rows):
+    widths = [max(len(row[index]) for row in [header] + rows) for index in range(len(header))]
+    for row in [header, ["-" * width for width in widths]] + rows:
+        print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("flow_dirs", nargs="+", type=Path,
@@ -171,28 +199,36 @@ def main():
     header = ["block", "cells", "area um2", "util %"]
     for corner in CORNERS:
         header += [f"{corner} WNS", f"{corner} TNS", f"{corner} hold"]
-    header += ["DRC", "unrouted", "RTL=synth", "synth=routed", "equal"]
+    header += ["DRC", "unrouted", "RTL=units", "flat=hier", "flat=routed", "equal"]
     rows = []
     failed = []
+    blocks = []
     for flow_dir in args.flow_dirs:
         figures, errors = read_block(flow_dir)
+        blocks.append(figures)
         row = [figures["block"], cell(figures, "cells"), cell(figures, "area", form="{:.0f}"),
                cell(figures, "utilization", form="{:.0f}")]
         for corner in CORNERS:
             for key in ("setup", "tns", "hold"):
                 row.append(cell(figures, "corners", corner, key, form="{:.1f}"))
         row += [cell(figures, "drc"), cell(figures, "unrouted"),
-                step_cell(figures, "rtl"), step_cell(figures, "gate"),
+                step_cell(figures, "units"), step_cell(figures, "flat"), step_cell(figures, "gate"),
                 "yes" if figures["equal"] else "no"]
         rows.append(row)
         failed += [f"{figures['block']}: {error}" for error in errors]
         failed += [f"{figures['block']}: {miss}" for miss in misses(figures)]
 
-    widths = [max(len(row[index]) for row in [header] + rows) for index in range(len(header))]
     print("Slacks in ps. WNS and hold are the worst setup and hold slacks, TNS the sum of "
           "negative setup slacks. The equivalence columns give each step's verdict and run time.")
-    for row in [header, ["-" * width for width in widths]] + rows:
-        print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
+    print_table(header, rows)
+    for figures in blocks:
+        if figures.get("units"):
+            print()
+            print(f"{figures['block']}: the RTL against the netlist, one kept module at a time")
+            print_table(["module", "RTL module", "parameters", "cells", "units", "verdict", "s"],
+                        [[unit["step"], unit["module"], unit["parameters"], unit["cells"],
+                          unit["units"], unit["verdict"], unit["seconds"]]
+                         for unit in figures["units"]])
     if failed:
         print()
         for line in failed:

@@ -5,6 +5,12 @@
 # BLOCK picks the block, and the caller passes its netlist as SYNTH_NETLIST_FILES.
 # mimo_s_small is build S at two antennas, 16-QAM and K=4, qrd and qrd2 are the
 # QRD at four and at two antennas, and jobdma is the DMA of the full build J.
+# Each block names its top, the top's parameters and its RAM macros. Its units
+# are the modules that synthesis keeps, so that each is proved equal to its
+# own RTL. Units of SYNTH_KEEP_MODULES are built where they stand, and units of
+# SYNTH_SHARED_MODULES, which repeat many times, once for all their places.
+# The QRD's CORDIC passes and CORDICs are units of their own, because the QRD
+# with them is too large for one proof.
 BLOCK ?= mimo_s_small
 CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
@@ -12,6 +18,20 @@ block_top_mimo_s_small = ank_mimo_s
 block_top_qrd          = ank_qrd
 block_top_qrd2         = ank_qrd
 block_top_jobdma       = ank_jobdma
+
+block_params_mimo_s_small = N_ANT 2 QAM_MAX 1 KMAX 4
+block_params_qrd          = N_ANT 4
+block_params_qrd2         = N_ANT 2
+
+qrd_units                 = ank_qrd ank_qrd_pass
+qrd_shared                = ank_cordic_vec ank_cordic_rot
+block_units_mimo_s_small  = ank_regs ank_ingest $(qrd_units) ank_rstore ank_rotate ank_layer \
+                            ank_llr ank_out
+block_units_qrd           = $(qrd_units)
+block_units_qrd2          = $(qrd_units)
+block_shared_mimo_s_small = $(qrd_shared)
+block_shared_qrd          = $(qrd_shared)
+block_shared_qrd2         = $(qrd_shared)
 
 block_macros_mimo_s_small = fakeram7_128x64 fakeram7_256x32 fakeregfile_128x64
 block_macros_jobdma       = fakeregfile_128x64 fakeregfile_64x64
@@ -23,6 +43,9 @@ endif
 export PLATFORM         = asap7
 export DESIGN_NAME      = $(block_top_$(BLOCK))
 export DESIGN_NICKNAME  = $(BLOCK)
+export VERILOG_TOP_PARAMS = $(block_params_$(BLOCK))
+export SYNTH_KEEP_MODULES = $(block_units_$(BLOCK))
+export SYNTH_SHARED_MODULES = $(block_shared_$(BLOCK))
 export VERILOG_FILES    = $(SYNTH_NETLIST_FILES)
 export SDC_FILE         = $(CONFIG_DIR)../ank.sdc
 
