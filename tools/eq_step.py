@@ -64,7 +64,7 @@ def run_eqcheck(folder, args):
         f"  - {quoted_list(golden)}",
         f"  - {quoted_list(candidate)}",
         f"verilog_design1_top: '{args.top}'",
-        f"verilog_design2_top: '{args.top}'",
+        f"verilog_design2_top: '{args.candidate_top or args.top}'",
         f"liberty_files: {quoted_list(args.libs)}",
         f"clock: {quoted_list(args.clock)}",
     ]
@@ -102,8 +102,27 @@ def run_eqcheck(folder, args):
                   for difference in report.get("comparison", {}).get("differences", [])]
         return "different", f"{verdict} at {', '.join(points[:4])}: {claim}"
     if process.returncode == 2:
-        return "undecided", f"{verdict}: {claim}"
+        return "undecided", f"{verdict}: {claim}{open_points(report)}"
     return "failed", f"exit {process.returncode}, {verdict}: {claim}"
+
+
+def open_points(report):
+    """Compare points that a search left open, as counts and the first names."""
+    words = []
+    for design in report.get("designs", [])[:1]:
+        points = design.get("compare_points", {})
+        if points.get("open"):
+            words.append(f"{points['open']} of {points.get('collected', '?')} compare points open")
+    comparison = report.get("comparison", {})
+    for key, value in comparison.items():
+        if "open" in key and isinstance(value, list) and value:
+            names = [str(item.get("golden", item)) if isinstance(item, dict) else str(item)
+                     for item in value]
+            words.append(f"open: {', '.join(names[:8])}" + (" .." if len(names) > 8 else ""))
+    if not words and "compare_points_compared" in comparison:
+        words.append(f"{comparison['compare_points_compared']} of "
+                     f"{comparison.get('compare_points_comparable', '?')} compare points decided")
+    return "; " + "; ".join(words) if words else ""
 
 
 def run_dsec(folder, args):
@@ -161,6 +180,7 @@ def main():
     parser.add_argument("--dir", required=True, type=Path, help="the step's folder, made anew")
     parser.add_argument("--engine", choices=("eqcheck", "dsec"), default="eqcheck")
     parser.add_argument("--top", required=True)
+    parser.add_argument("--candidate-top", help="top of the candidate, if not that of the golden")
     parser.add_argument("--golden", required=True)
     parser.add_argument("--candidate", required=True)
     parser.add_argument("--boxes", help="black-box list of the golden (eqcheck)")

@@ -1,9 +1,11 @@
 # Layout targets, included by the top-level Makefile after targets.mk
 #
-# Each block is synthesized by gatesyn with the layout settings of synth.tcl,
-# laid out by the stock flow with laypnr in place of openroad, and its routed
-# netlist proved against the RTL in two steps by eqcheck: from the RTL to the
-# synthesized netlist, and from there to the routed netlist.
+# Each block is synthesized by gatesyn with the layout settings of synth.tcl
+# and its units kept as modules, proved equal to its RTL unit by unit by
+# eqcheck (eq_units.py), its flat netlist proved equal to the hierarchical
+# one, laid out by the stock flow with laypnr in place of openroad, and its
+# routed netlist proved equal to the flat one. A block's top, parameters,
+# units and macros are settings of the layout configuration.
 
 PNR_DIR     ?= $(BUILD)/pnr
 PNR_BLOCKS  ?= mimo_s_small jobdma qrd
@@ -12,15 +14,16 @@ PNR_CORES   ?= $(JOBS)
 EQ_WALL_S   ?= 3600
 EQ_RESET_CYCLES ?= 8
 EQ_RSS_GB   ?= 9
+EQ_JOBS     ?= 2
 EQ_GATE_ENGINE ?= eqcheck
 
-pnr_module_mimo_s_small = ank_mimo_s
-pnr_module_qrd          = ank_qrd
-pnr_module_qrd2         = ank_qrd
-pnr_module_jobdma       = ank_jobdma
-pnr_params_mimo_s_small = N_ANT=2 QAM_MAX=1 KMAX=4
-pnr_params_qrd          = N_ANT=4
-pnr_params_qrd2         = N_ANT=2
+# Settings of one block, read from the layout configuration when a recipe runs
+PNR_SETTING  = MAKEFLAGS= $(MAKE) --no-print-directory -s -f $(PNR_CONFIG) -f tools/pnr_setting.mk
+pnr_setting  = $(shell $(PNR_SETTING) BLOCK=$(1) setting-$(2))
+pnr_module   = $(call pnr_setting,$(1),DESIGN_NAME)
+pnr_params   = $(call pnr_setting,$(1),params)
+pnr_units    = $(call pnr_setting,$(1),SYNTH_KEEP_MODULES)
+pnr_shared   = $(call pnr_setting,$(1),SYNTH_SHARED_MODULES)
 
 # Stock flow with laypnr and the layout constraints
 pnr_flow_dir = $(abspath $(PNR_DIR))/$(1)/flow
@@ -29,9 +32,6 @@ PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
                OPENROAD_EXE=$(shell command -v laypnr) \
                MAX_CORES=$(PNR_CORES)
-
-# The DMA's macros are placed by a script of their own
-$(call pnr_results,jobdma)/6_final.v: syn/pnr/jobdma_macros.tcl
 
 # Corner libraries for eqcheck, as the flow reads them
 PNR_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -46,15 +46,20 @@ PNR_MACRO_LIBS = $(filter $(PNR_LIB_DIR)/fake%,$(PNR_EQ_LIBS))
 # anything but a proof
 EQ_STEP = python3 tools/eq_step.py --threads $(PNR_CORES) --wall $(EQ_WALL_S) --rss $(EQ_RSS_GB)
 
-# The RTL against the synthesized netlist. Mode replace holds each power-up of
-# the netlist to one of the RTL, after EQ_RESET_CYCLES clocks of reset.
+# The RTL against the synthesized netlist, unit by unit. Mode replace holds
+# each power-up of the netlist to one of the RTL, after EQ_RESET_CYCLES clocks
+# of reset. EQ_JOBS steps run side by side and share PNR_CORES threads and
+# EQ_RSS_GB of memory.
 EQ_RTL_SETTINGS = --set 'mode: replace' --set 'reset: {i_rst_n: 0}' \
                   --set 'reset_cycles: $(EQ_RESET_CYCLES)' --set 'golden_x: free' \
                   --set 'coarse_cells: true'
+EQ_UNITS = python3 tools/eq_units.py --threads $(PNR_CORES) --jobs $(EQ_JOBS) --wall $(EQ_WALL_S) \
+           --rss $(EQ_RSS_GB) --libs $(PNR_EQ_LIBS)
 
-# The synthesized netlist against the routed one, gate to gate, with registers
-# paired one to one. EQ_GATE_ENGINE=dsec runs yosys-abc's dsec there instead,
-# for a block on which eqcheck fails to decide this step.
+# Netlist against netlist, gate to gate, with registers paired one to one: the
+# flat netlist against the hierarchical one, and the routed netlist against
+# the flat one. EQ_GATE_ENGINE=dsec runs yosys-abc's dsec for the second
+# instead, for a block on which eqcheck fails to decide it.
 EQ_GATE_SETTINGS_eqcheck = --libs $(PNR_EQ_LIBS) --set 'mode: strict'
 EQ_GATE_SETTINGS_dsec    = --engine dsec --cell-libs $(PNR_CELL_LIBS) --macro-libs $(PNR_MACRO_LIBS)
 EQ_GATE_SETTINGS = $(EQ_GATE_SETTINGS_$(EQ_GATE_ENGINE))
@@ -75,42 +80,54 @@ pnr:
 	exit $$status
 
 define pnr_block
-$(PNR_DIR)/$(1)/synth/netlist.v: $(SYNTH_INPUTS)
+$(PNR_DIR)/$(1)/synth/netlist.v: $(SYNTH_INPUTS) tools/design_inputs.tcl $(PNR_CONFIG)
 	@test -n "$$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
 	rm -rf $(PNR_DIR)/$(1)/synth $(PNR_DIR)/$(1)/eq
 	mkdir -p $(PNR_DIR)/$(1)/synth
-	SYNTH_LAYOUT=1 SYNTH_THREADS=$(PNR_CORES) gatesyn tools/synth.tcl $(pnr_module_$(1)) \
-		$(PNR_DIR)/$(1)/synth $(pnr_params_$(1)) > $(PNR_DIR)/$(1)/synth/synth.log 2>&1 \
-		|| { tail -20 $(PNR_DIR)/$(1)/synth/synth.log; exit 1; }
+	SYNTH_LAYOUT=1 SYNTH_THREADS=$(PNR_CORES) SYNTH_KEEP_MODULES="$$(call pnr_units,$(1))" \
+		SYNTH_SHARED_MODULES="$$(call pnr_shared,$(1))" \
+		/usr/bin/time -f "synthesis: %e s wall, %U s user, %M kB" \
+		gatesyn tools/synth.tcl $$(call pnr_module,$(1)) $(PNR_DIR)/$(1)/synth $$(call pnr_params,$(1)) \
+		> $(PNR_DIR)/$(1)/synth/synth.log 2>&1 || { tail -20 $(PNR_DIR)/$(1)/synth/synth.log; exit 1; }
 
 $(call pnr_results,$(1))/6_final.v: $(PNR_DIR)/$(1)/synth/netlist.v $(PNR_CONFIG) syn/pnr/reset_timing.tcl \
-		syn/pnr/final_report.tcl
+		syn/pnr/final_report.tcl syn/pnr/macro_columns.tcl
 	rm -rf $(call pnr_flow_dir,$(1)) $(PNR_DIR)/$(1)/eq/gate $(PNR_DIR)/$(1)/eq/pass
 	mkdir -p $(call pnr_flow_dir,$(1))
-	$(PNR_FLOW) BLOCK=$(1) WORK_HOME=$(call pnr_flow_dir,$(1)) \
+	/usr/bin/time -f "layout: %e s wall, %U s user, %M kB" \
+		$(PNR_FLOW) BLOCK=$(1) WORK_HOME=$(call pnr_flow_dir,$(1)) \
 		SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/netlist.v) \
 		> $(call pnr_flow_dir,$(1))/flow.log 2>&1 || { tail -30 $(call pnr_flow_dir,$(1))/flow.log; exit 1; }
 
-# Equivalence in two steps. The RTL against the synthesized netlist, with the
-# stages of synthesis as hints, needs no layout. The synthesized netlist against
-# the routed one is gate to gate, register by register. Each step leaves
-# result.txt for the report, and pass only on a proof.
-$(PNR_DIR)/$(1)/eq/rtl/pass: $(PNR_DIR)/$(1)/synth/netlist.v tools/eq_step.py
-	rm -rf $(PNR_DIR)/$(1)/eq/rtl $(PNR_DIR)/$(1)/eq/pass
-	$(EQ_STEP) --name rtl_to_netlist --dir $(PNR_DIR)/$(1)/eq/rtl --top $(pnr_module_$(1)) \
-		--golden $(PNR_DIR)/$(1)/synth/reference.v --boxes $(PNR_DIR)/$(1)/synth/reference.v.boxes \
-		--candidate $(PNR_DIR)/$(1)/synth/netlist.v --hints $(PNR_DIR)/$(1)/synth/stages \
-		--libs $(PNR_EQ_LIBS) $(EQ_RTL_SETTINGS)
+# Equivalence in three steps. The RTL against the hierarchical netlist, one
+# kept module at a time, and the flat netlist against the hierarchical one
+# need no layout. The flat netlist against the routed one is gate to gate,
+# register by register. Each step leaves result.txt for the report, and pass
+# only on a proof.
+$(PNR_DIR)/$(1)/eq/units/pass: $(PNR_DIR)/$(1)/synth/netlist.v tools/eq_units.py tools/eq_step.py \
+		tools/unit_ref.tcl
+	rm -rf $(PNR_DIR)/$(1)/eq/units $(PNR_DIR)/$(1)/eq/pass
+	$(EQ_UNITS) --dir $(PNR_DIR)/$(1)/eq/units --netlist $(PNR_DIR)/$(1)/synth/netlist_hier.v \
+		--top $$(call pnr_module,$(1)) --params $$(call pnr_params,$(1)) --units $$(call pnr_units,$(1)) $$(call pnr_shared,$(1)) \
+		$$(if $$(wildcard $(PNR_DIR)/$(1)/synth/stages),--hints $(PNR_DIR)/$(1)/synth/stages) $(EQ_RTL_SETTINGS)
+	touch $$@
+
+$(PNR_DIR)/$(1)/eq/flat/pass: $(PNR_DIR)/$(1)/synth/netlist.v tools/eq_step.py
+	rm -rf $(PNR_DIR)/$(1)/eq/flat $(PNR_DIR)/$(1)/eq/pass
+	$(EQ_STEP) --name flat_to_hierarchical --dir $(PNR_DIR)/$(1)/eq/flat --top $$(call pnr_module,$(1)) \
+		--golden $(PNR_DIR)/$(1)/synth/netlist_hier.v --candidate $(PNR_DIR)/$(1)/synth/netlist.v \
+		$(EQ_GATE_SETTINGS_eqcheck)
 	touch $$@
 
 $(PNR_DIR)/$(1)/eq/gate/pass: $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/$(1)/synth/netlist.v \
 		tools/eq_step.py tools/gate_aig.tcl
 	rm -rf $(PNR_DIR)/$(1)/eq/gate $(PNR_DIR)/$(1)/eq/pass
-	$(EQ_STEP) --name netlist_to_routed --dir $(PNR_DIR)/$(1)/eq/gate --top $(pnr_module_$(1)) \
+	$(EQ_STEP) --name netlist_to_routed --dir $(PNR_DIR)/$(1)/eq/gate --top $$(call pnr_module,$(1)) \
 		--golden $(PNR_DIR)/$(1)/synth/netlist.v --candidate $$< $(EQ_GATE_SETTINGS)
 	touch $$@
 
-$(PNR_DIR)/$(1)/eq/pass: $(PNR_DIR)/$(1)/eq/rtl/pass $(PNR_DIR)/$(1)/eq/gate/pass
+$(PNR_DIR)/$(1)/eq/pass: $(PNR_DIR)/$(1)/eq/units/pass $(PNR_DIR)/$(1)/eq/flat/pass \
+		$(PNR_DIR)/$(1)/eq/gate/pass
 	touch $$@
 endef
 
