@@ -166,12 +166,12 @@ database of make pnr.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit benches, top-level tests and model tests | all pass | 89 of 89 pass: the model tests (111 cases), 25 unit benches (8 of them at eight antennas) and 63 top-level tests, 38 of build S at the full and small sizes, 13 of the eight-stream build and 12 of build J; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
-| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | not measured as one run on this commit: .ci/run on a clean clone with an empty HOME took 9.6 minutes wall (40 CPU-minutes user) for lint, test, elab and mutants and then stopped at two stale coverage exclusions, since fixed; make coverage then took 18.7 minutes wall (90 CPU-minutes user, beside make formal) and make formal 7.5 minutes, so about 36 minutes on 8 cores, above the half hour aimed at; not run on a 2-core machine | bash .ci/run |
+| unit benches, top-level tests and model tests | all pass | 128 of 128 pass in the .ci/run of a clean clone with an empty HOME: the model tests (158 cases, the exact soft-in soft-out detector's among them), the unit benches (the new sortnet, layer and prior_line benches among them) and the top-level tests of build S at the full, small and eight-antenna sizes and of build J, 33 of them with priors; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
+| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | not measured as a whole on this commit: the .ci/run of a clean clone with an empty HOME passed lint, test (128 of 128) and elab in 30 minutes on a machine loaded about four times over by layout, equivalence and accuracy runs, and was still running mutants when this landing closed, so coverage and formal were not seen in it; the figure on a quiet machine and on 2 cores is not measured | bash .ci/run |
 | throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,468 clocks from the first input beat), 24 clocks more than release 1.0's 133,444 because the sorting network lengthens the pipeline (DR23) | make long (top_rate_full) |
 | throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,468 clocks from the first input beat) | make long (top_prior_rate_full) |
-| throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.90% (131,072 records in 133,883 clocks from the first read) at release 1.0; JOBDMA_RATE_NOPRIOR | make long (topj_rate_full) |
-| throughput with APRIORI, build J, the same load with priors against the 200-clock memory | at least 97% | JOBDMA_RATE_PRIOR | make long (topj_prior_rate_full) |
+| throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.90% (131,072 records in 133,883 clocks from the first read) at release 1.0; not run again on this commit | make long (topj_rate_full) |
+| throughput with APRIORI, build J, the same load with priors against the 200-clock memory | at least 97% | missed: 94.01% (131,072 records in 139,419 clocks from the first read, 96.13% from the first record), see the known issues | make long (topj_prior_rate_full) |
 | throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.47% (131,072 vectors in 135,869 clocks from the first input beat) and 100.00% from the first LLR beat before the a priori input; not run again without priors on this commit | make long (top_eight_rate_full) |
 | throughput with APRIORI, eight-stream build, the same load with priors | at least 96% from the first input beat, at least 99.5% from the first LLR beat | 96.44% (131,072 vectors in 135,917 clocks from the first input beat) and 100.00% from the first LLR beat | make long (top_eight_prior_rate_full) |
 | QRD of 1,024 tones, full and small build | at most 2,200 clocks | 2,187 clocks (full) and 2,101 (small) from the first matrix into the QRD, plus 4 of ingest | make test (unit_qrd, unit_qrd_small) |
@@ -181,19 +181,19 @@ database of make pnr.
 | BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0062 times: RTL BER 0.009919 against 0.009857 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 24.79 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.989% of 9,676,892 bits, RTL LLRs at the output port against the float max-log reference | make accuracy |
 | the 4x4 targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
-| posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.71 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | ACC_PRIOR_BER | make accuracy |
-| extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | ACC_PRIOR_AGREE | make accuracy |
+| posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.71 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0023 times: RTL BER 0.001398 against 0.001394, equal to the bit-true model's, every LLR beat bit-exact with the model; the run's verdict was FAIL because two of its six simulations were built with an earlier form of the prior-line checker, which fired on their first clocks before the rotator's first vector (corrected since, the six simulations' 204,800 beats all matched the model) | make accuracy |
+| extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | 100.000% of 4,886,664 bits | make accuracy |
 | float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.82 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.978% at K=4 and 100.000% at K=16 of 157,647 bits; extrinsic BER 0.005406 (K=4), 0.005269 (K=16) and 0.005269 (exact); posterior BER 0.003081, 0.002781 and 0.002781 | make accuracy |
 | line and branch coverage of rtl/ | 90% each | 99.5% of lines (2,568 of 2,582) and 92.8% of branches (31,582 of 34,020) as lcov counts Verilator's data, over 75 simulation tests of make test (the eight-antenna top-level tests left out, see the known issues), 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs are below 90% of branches | make coverage |
 | proofs in CI | all decided and passing | 46 of 46 tasks pass in 452 s wall and 37 CPU-minutes, 8 at a time beside another job: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, the K mode free per vector on two-valued keys (bounded at 18), every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
 | longer proofs | all decided and passing | the four-antenna ownership proof passes, unbounded, in 2,471 CPU-seconds; the four distinct-key sorter tasks at eight lanes (K=8, K=16, K changing, full PED width) stay undecided after an hour each, see the known issues | make formal-long |
 | planted faults, 30 drawn across the units and 6 more in the DMA | each caught or proved equivalent, at most two waived | 35 rows (row 3 left with its line, rows whose lines moved follow them): 32 caught by their tests, 2 proved equivalent, 1 waived with its reason | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 13 of 13 runs pass: 8 configurations of the ring and retire models and 5 planted faults that each model must report (release 1.0; the ring and retire RTL and the models are unchanged since and were not run again) | make model |
-| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | missed on the RTL of this commit: 52% utilization, and the router left 641 violations (621 on M4) and unrouted nets in two layouts, on three and on eight cores, so there is no final timing; release 1.0's RTL routed with 0 violations, 205,876 cells and WNS +202.9 ps (WC); see the known issues | make pnr |
-| layout, ank_qrd at four antennas | as above | 672,788 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +94.2 ps and hold WNS +36.8 ps at WC, +618.3 ps and +14.9 ps at BC, on the release 1.0 RTL (laid out again with the same figures; the RTL of this commit was not laid out) | make pnr |
-| layout, ank_jobdma | as above | 51,166 cells, 58% utilization, 0 DRC, 0 unrouted; setup WNS +234.9 ps and hold WNS +23.1 ps at WC, +657.6 ps and +13.6 ps at BC, with its register files placed by syn/pnr/jobdma_macros.tcl | make pnr |
-| routed netlists equal to the RTL | each proved | ank_jobdma's routed netlist proved equal to its RTL in one step (62 s). Missed for the small build and ank_qrd: the synthesized netlist is proved equal to the routed one (20 to 75 s and 101 s), but the RTL against the synthesized netlist stayed undecided after 90 minutes on each; see the known issues | make pnr |
-| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of release 1.0 (3,617 checks bit-exact, control outputs known in all 10,646 clocks after reset); not run again on the netlists of this commit | make gatesim, make gatesim-routed |
+| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL before the a priori input, with the RAM macros placed by syn/pnr/macro_columns.tcl: 232,408 cells, 52% utilization, 0 DRC, 0 unrouted, setup WNS +52.8 ps and hold +43.2 ps at WC, +651.9 ps and +18.5 ps at BC; not laid out on the RTL of this commit, see the known issues | make pnr |
+| layout, ank_qrd at four antennas | as above | 778,823 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +160.9 ps and hold +41.2 ps at WC, +642.6 ps and +13.0 ps at BC, on the RTL before the a priori input, which does not change ank_qrd but for the context's APRIORI bit | make pnr |
+| layout, ank_jobdma | as above | 51,166 cells, 58% utilization, 0 DRC, 0 unrouted; setup WNS +234.9 ps and hold WNS +23.1 ps at WC, +657.6 ps and +13.6 ps at BC, before the a priori input; not laid out on the RTL of this commit, whose DMA has the prior reader | make pnr |
+| routed netlists equal to the RTL | each proved | make pnr now synthesizes each block with its units kept as modules and proves the RTL against it unit by unit, then the flat netlist against the hierarchical one and the routed one against the flat one; those unit-by-unit runs of the small build and ank_qrd were still running when this landing closed, so no block is proved equal in this landing; ank_jobdma's routed netlist was proved equal to its RTL in one step at release 1.0 | make pnr |
+| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of release 1.0 (3,617 checks bit-exact, control outputs known in all 10,646 clocks after reset); not run again on later netlists | make gatesim, make gatesim-routed |
 | clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 12 ps to spare: 1,501,903 cells and 348,756 registers, +14.8% cells and +17.0% registers against the eight-stream landing's 1,307,737 and 298,014, with 11 more fakeregfile_128x64 for the prior delay lines (176 fakeram7_128x64, 40 fakeram7_256x32, 21 fakeregfile_128x64) | make synth |
 | clock, slow corner, small build S | 384 MHz | met with 21 ps to spare: 218,968 cells and 51,772 registers, +23.9% cells and +35.8% registers against 176,728 and 38,113 before the a priori input (the prior delay lines are flops at this size, the sorting networks and the longer stage delays add the rest), with the same RAM macros (48, 16 and 4) | make synth |
 | clock, slow corner, ank_qrd at four and at two antennas | 384 MHz | met with 17 ps (593,759 cells, 128,489 registers as in release 1.0) and 48 ps (92,543 cells, 16,916 registers as in release 1.0; the cells above release 1.0 are buffers on the unit's wider ports, which a whole top does not have) to spare; under the release's constraints and RTL the same runs gave 20 ps (591,016 cells) and 7 ps (88,405 cells) | make synth |
@@ -204,17 +204,18 @@ database of make pnr.
 
 | issue | reason |
 |---|---|
+| build J with priors misses its throughput target (make long, topj_prior_rate_full: 94.01% against 97%) | while the next job's H streams, H reads take about a third of the read data (160 to 176 beats per 500 clocks against the 125 that DR21 leaves them), because the fixed priority orders only the issue of addresses while H keeps several bursts in flight and the memory returns due bursts of every ID in turn; records fall to 83 to 90% of clocks for about 2,500 clocks per job. The test stays in make long and in dv/known_issues.txt. A cap on H's bursts in flight while an APRIORI job streams is the fix being tried; it is not in this landing |
 | the vector order proof does not carry a prior's place from its framer to admission | the prior task of pipeline_order proves that the prior FIFO offers the framed priors once and in order and that a prior is taken with each vector of an APRIORI packet and no other, and prior_line proves the delay lines; that the prior at the FIFO head belongs to the admitted vector's own tone and symbol (a relation between the two framers) stayed undecided after 15 minutes and is checked in simulation only, by an assertion bound into every top-level bench and by the ingest bench |
 | the DMA's ring proof takes the retire gate from its own harness | removing the prior reader's pointer from the retire unit's gate was not caught by the ring proof, which models that gate in its harness; the DMA bench's prior_skip test covers the case, but a fault that opens the gate for one clock is not found by any check |
 | the ring model sets APRIORI on every other job | software in the Murphi ring model may not choose APRIORI freely, to keep each run under five minutes |
 | make synth of the full build J, ank_jobdma and the eight-stream units, and make synth-eight, were not run on the RTL of this commit | only the full and small build S tops were synthesized after the a priori merge within this landing's time; the other figures in the results are from before it or from the feature's development branches |
 | two eight-antenna tests with priors run only under make long (top_eight_prior_mixed, top_eight_prior_stall) | each eight-antenna top-level run rebuilds the large bench, which would take CI past its budget |
-| the RTL of the small build and of ank_qrd is not proved equal to the synthesized netlist (make pnr) | the equivalence checker stayed undecided after 90 minutes on two threads (small build) and one thread (ank_qrd) of a loaded machine. On the small build 33 compare points of the first clock were left open; for ank_qrd at four antennas synthesis packs its stages in a form that this checker cannot read, so it searched without them. Taking the blocks unit by unit, each synthesized with its own stages, is the next step. The difference reported at release 1.0, at a data pin of a metadata RAM, came from the check's reset mode and not from the netlist (tools/README.rst gives the cause), and the routed netlists are proved equal to the synthesized ones |
-| the small build S no longer routes clean on the RTL of this commit (make pnr) | two layouts, on three and on eight cores, left the same 641 router violations, 621 of them on M4, almost all beside the pins of one fakeregfile_128x64 of the output FIFO, with the router's advice that the count no longer falls. This is the pin-to-strap geometry that stopped ank_jobdma until its register files were placed by script at the track phase that routes clean. The macro placer put this macro differently for the new netlist (the same release 1.0 netlist left 344 violations in a later layout on three cores, where release 1.0 reported 0). Placing the small build's macros by script in the same way is the next step; it was not tried |
+| no routed netlist of this landing is proved equal to its RTL (make pnr) | make pnr takes the RTL-to-netlist step unit by unit now, with the units kept as modules in synthesis; its runs for the small build and ank_qrd had not finished when this landing closed, so the steps are neither proved nor refuted here |
+| the small build S, ank_jobdma and the build J top are not laid out on the RTL of this commit (make pnr) | the layouts with the scripted macro placement ran on the RTL before the a priori input, and the small build and ank_qrd then routed clean; the a priori input adds about 42,000 cells to the small build (make synth) and was not laid out within this landing's time |
 | the eight-stream top is synthesized unit by unit, not in one piece | a run of the whole top was killed by the machine's out-of-memory killer at 10 GB beside other jobs, and 20 GB were never free for another; ank_qrd alone at eight antennas needs about 10 GB. The paths between units are checked from the units' estimates, without the wires between units, and layer stages 3 to 14 take the figures of the synthesized stages of their parity |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
-| the eight-antenna top-level tests do not count towards make coverage | the build S bench at eight antennas takes about 21 CPU-minutes to build in Verilator, which would take CI past its budget; the eight-antenna units are measured through their own unit benches, and the eight-antenna top-level tests run under make test |
-| make coverage takes about 90 CPU-minutes, above the 45 aimed at, and CI about 36 minutes on 8 cores | each top-level testbench's main sequence compiles as one C++ coroutine of about 44,000 lines, which no split option divides, and the eight-antenna unit benches add their builds; the files below 90% are fixed mostly by parameters of their instances (ROOT, FIRST, PAIR, LEVEL, BUILD_J, N_ANT), as before |
+| top_eight_reset@random fails in make coverage's Verilator build (dv/coverage/known_issues.txt) | the u range assertion of ank_mcu_u is not qualified by a valid and relies on unknown values in its registers, so from Verilator's random start it fires in the first clock; the test passes under make test, and the assertion needs the valid of its stage |
+| the coverage figures and CI times in the results are from before the a priori input | make coverage now builds the eight-antenna top-level tests too, with its modules kept apart and the C++ joined into groups; its run on the RTL of this commit was not seen within this landing |
 | seven files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit and lane_slots, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour each. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
 | the four-antenna ownership proof runs only under make formal-long | it takes about 41 CPU-minutes; make formal proves it at two antennas |
