@@ -184,11 +184,11 @@ database of make pnr.
 | posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.71 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0023 times: RTL BER 0.001398 against 0.001394, equal to the bit-true model's, every LLR beat bit-exact with the model; the run's verdict was FAIL because two of its six simulations were built with an earlier form of the prior-line checker, which fired on their first clocks before the rotator's first vector (corrected since, the six simulations' 204,800 beats all matched the model) | make accuracy |
 | extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | 100.000% of 4,886,664 bits | make accuracy |
 | float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.82 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.978% at K=4 and 100.000% at K=16 of 157,647 bits; extrinsic BER 0.005406 (K=4), 0.005269 (K=16) and 0.005269 (exact); posterior BER 0.003081, 0.002781 and 0.002781 | make accuracy |
-| line and branch coverage of rtl/ | 90% each | 99.5% of lines (2,568 of 2,582) and 92.8% of branches (31,582 of 34,020) as lcov counts Verilator's data, over 75 simulation tests of make test (the eight-antenna top-level tests left out, see the known issues), 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs are below 90% of branches | make coverage |
-| proofs in CI | all decided and passing | 46 of 46 tasks pass in 452 s wall and 37 CPU-minutes, 8 at a time beside another job: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, the K mode free per vector on two-valued keys (bounded at 18), every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
+| line and branch coverage of rtl/ | 90% each | before the a priori input: 99.5% of lines (2,568 of 2,582) and 92.8% of branches (31,582 of 34,020) as lcov counts Verilator's data, over 75 simulation tests of make test (the eight-antenna top-level tests left out, see the known issues), 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs are below 90% of branches; not measured on the RTL of this commit, whose coverage run was not seen within this landing | make coverage |
+| proofs in CI | all decided and passing | 46 of 46 tasks pass in 452 s wall and 37 CPU-minutes, 8 at a time beside another job: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, the K mode free per vector on two-valued keys (bounded at 18), every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs; with the a priori input the file adds the sortnet, prior_line and jobdma_pread proofs and the prior task of pipeline_order, each passed on its own on the feature's branches, and the whole make formal was not run on this commit | make formal |
 | longer proofs | all decided and passing | the four-antenna ownership proof passes, unbounded, in 2,471 CPU-seconds; the four distinct-key sorter tasks at eight lanes (K=8, K=16, K changing, full PED width) stay undecided after an hour each, see the known issues | make formal-long |
-| planted faults, 30 drawn across the units and 6 more in the DMA | each caught or proved equivalent, at most two waived | 35 rows (row 3 left with its line, rows whose lines moved follow them): 32 caught by their tests, 2 proved equivalent, 1 waived with its reason | make mutants |
-| descriptor-ring protocol models | no error, no deadlock | 13 of 13 runs pass: 8 configurations of the ring and retire models and 5 planted faults that each model must report (release 1.0; the ring and retire RTL and the models are unchanged since and were not run again) | make model |
+| planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas and 8 over the a priori input | each caught or proved equivalent, at most two waived | 49 rows: 43 caught by their tests, 5 proved equivalent (rows 7, 13, 44, 49 and 50) and 1 waived (row 33), on the a priori branch with the eight-antenna rows merged | make mutants |
+| descriptor-ring protocol models | no error, no deadlock | 15 of 15 runs pass with the prior reader in the ring model: 9 configurations of the ring and retire models and 6 planted faults that each model must report | make model |
 | layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL before the a priori input, with the RAM macros placed by syn/pnr/macro_columns.tcl: 232,408 cells, 52% utilization, 0 DRC, 0 unrouted, setup WNS +52.8 ps and hold +43.2 ps at WC, +651.9 ps and +18.5 ps at BC; not laid out on the RTL of this commit, see the known issues | make pnr |
 | layout, ank_qrd at four antennas | as above | 778,823 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +160.9 ps and hold +41.2 ps at WC, +642.6 ps and +13.0 ps at BC, on the RTL before the a priori input, which does not change ank_qrd but for the context's APRIORI bit | make pnr |
 | layout, ank_jobdma | as above | 51,166 cells, 58% utilization, 0 DRC, 0 unrouted; setup WNS +234.9 ps and hold WNS +23.1 ps at WC, +657.6 ps and +13.6 ps at BC, before the a priori input; not laid out on the RTL of this commit, whose DMA has the prior reader | make pnr |
