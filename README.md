@@ -137,11 +137,11 @@ make test         # model tests, unit benches and top-level tests of every build
 make elab         # synthesis reads every build: no latch, loop, undriven or multiply driven net
 make coverage     # line and branch coverage of rtl/ in Verilator over the tests of make test
 make formal       # proofs of ordering, ownership, the sorter, the MCU order and the descriptor ring
-make mutants      # planted faults on copies of the RTL
+make mutants      # planted faults on copies of the RTL (ONLY=ids for some rows)
 make formal-long  # the longer proofs of dv/formal/long_proofs.txt (outside CI)
 make model        # Murphi models of the descriptor ring (outside CI)
 make long         # throughput runs and long random seeds (outside CI)
-make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4 then 8x8 (outside CI)
+make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4, 8x8, then 4x4 with priors, and the float K-best against the exact soft-in soft-out detector (outside CI)
 make synth        # slow-corner synthesis of units and tops (outside CI)
 make synth-eight  # slow-corner synthesis of the eight-stream build, unit by unit (outside CI)
 make pnr          # layout, equivalence and the gate-level run (outside CI)
