@@ -3,11 +3,13 @@
 // The issue side reads every legal job's H buffer in bursts ahead of use. The
 // stream side walks the same jobs with its own pointer and sends each 64-byte
 // beat as the tone's two 256-bit H beats, low half first. A failed beat lands
-// as zeros and marks its job.
+// as zeros and marks its job. With i_cap high the issue side keeps at most
+// BURSTS_CAPPED bursts in flight, which leaves the read data to y and priors.
 module ank_job_hread
   import ank_pkg::*;
 #(
-    parameter int unsigned DEPTH = H_LAND_BEATS
+    parameter int unsigned DEPTH = H_LAND_BEATS,
+    parameter int unsigned BURSTS_CAPPED = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,6 +25,7 @@ module ank_job_hread
     output logic                    o_req,
     output burst_t                  o_burst,
     input  logic                    i_grant,
+    input  logic                    i_cap,
     input  logic                    i_r_valid,
     input  logic   [AXI_DATA_W-1:0] i_r_data,
     input  logic                    i_r_err,
@@ -59,7 +62,8 @@ module ank_job_hread
   end
 
   ank_job_rdissue #(
-      .DEPTH(DEPTH)
+      .DEPTH        (DEPTH),
+      .BURSTS_CAPPED(BURSTS_CAPPED)
   ) u_issue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -71,6 +75,7 @@ module ank_job_hread
       .o_req      (o_req),
       .o_burst    (o_burst),
       .i_grant    (i_grant),
+      .i_cap      (i_cap),
       .i_rlast    (i_r_valid && i_r_last),
       .o_head_slot(o_err_slot),
       .i_beat_done(beat_done),

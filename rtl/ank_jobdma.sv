@@ -102,6 +102,7 @@ module ank_jobdma
   localparam int unsigned EV_JOB_DONE = 0;
   localparam int unsigned EV_RING_EMPTY = 1;
   localparam int unsigned EV_BUS_ERR = 2;
+  localparam int unsigned H_BURSTS_CAPPED = 4;
 
   // Data path reset, registered for its fan-out like the core's
   logic dp_rst_n_r;
@@ -324,7 +325,28 @@ module ank_jobdma
       .o_push_ptr  (push_ptr)
   );
 
-  ank_job_hread u_hread (
+  // H read cap
+  // While an APRIORI job's y streams, a later job's H keeps at most
+  // H_BURSTS_CAPPED bursts in flight. The memory returns the bursts of every ID
+  // in turn, so an uncapped H would take a third of the read data and starve
+  // the priors. H of the streaming job itself is never capped.
+  logic [SLOT_W-1:0] y_stream_slot;
+  logic              h_cap_r;
+
+  assign y_stream_slot = y_stream_ptr[SLOT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      h_cap_r <= 1'b0;
+    end else begin
+      h_cap_r <= (y_stream_ptr != alloc_ptr_r) && legal[y_stream_slot] &&
+          jobs_r[y_stream_slot].ctx.apriori && (h_issue_ptr != y_stream_ptr);
+    end
+  end
+
+  ank_job_hread #(
+      .BURSTS_CAPPED(H_BURSTS_CAPPED)
+  ) u_hread (
       .i_clk       (i_clk),
       .i_rst_n     (dp_rst_n),
       .i_soft_req  (i_soft_req),
@@ -335,6 +357,7 @@ module ank_jobdma
       .o_req       (h_req),
       .o_burst     (h_burst),
       .i_grant     (h_grant),
+      .i_cap       (h_cap_r),
       .i_r_valid   (r_h_valid),
       .i_r_data    (r_data),
       .i_r_err     (r_err),
