@@ -934,14 +934,18 @@ and a tone's 64 bytes of H shared by its S vectors), so at 8 symbols the reads
 average 56 bytes a clock (y 16, priors 32, H 8), and the bus carries such jobs
 at one vector a clock only from 5 symbols a packet up (60.8 bytes a clock; at
 4 symbols the reads alone would fill the 64). While the next job's H streams,
-y and priors take 48 bytes a clock and H gets the remaining 16, because reads
-are granted in a fixed priority: y, then priors, then H, then descriptors. The
-next job's 64 KB of H then takes about 4,100 clocks, well inside the 8,192 of
-the current job, so its QRD still ends before the job changes. Were the bus
-shared evenly after y, the priors would arrive at about 0.75 vectors a clock
-for some 2,700 clocks at every job change, and throughput would fall to about
-91%. In flight at the 200-clock memory that is about 3.4 bursts of y, 6.8 of
-priors and 3.4 of H, 14 of the 16 allowed.
+y and priors take 48 bytes a clock and H must do with the remaining 16. The
+fixed read priority (y, then priors, then H, then descriptors) only orders the
+address issue, though. The memory returns the due bursts of every ID in turn,
+so an H reader with 8 bursts in flight would still take about a third of the
+read data, and the priors would fall behind. The H reader therefore keeps at
+most ``H_BURSTS_CAPPED`` (4) bursts in flight while the job whose y the core
+takes has APRIORI and H is read for a later job. H of the job whose y streams
+is never capped, because the core waits for it. Four 1 KB bursts per 216
+clocks are about 19 bytes a clock, so the next job's 64 KB of H takes about
+4,000 clocks, well inside the 8,192 of the current job, and its QRD still ends
+before the job changes. In flight at the 200-clock memory that is about 3.4
+bursts of y, 6.8 of priors and 3.4 of H, 14 of the 16 allowed.
 
 Landing buffers of ``Y_LAND_BEATS``, ``H_LAND_BEATS`` and ``P_LAND_BEATS``
 (128 beats, 8 KB each) cover this with room for the memory's extra latency,
@@ -996,7 +1000,7 @@ Rules the design keeps
 * RING_TAIL never passes RING_HEAD or RING_FETCH.
 * Outstanding reads never exceed 16 in all, nor 8 of one reader, and a
   reader's outstanding beats plus the beats it holds never exceed its landing
-  buffer.
+  buffer. Under the cap an H burst is issued only with fewer than 4 in flight.
 * Read addresses are granted in a fixed priority, y, priors, H, descriptors.
 * Nothing is read from the prior buffer of a job without APRIORI, and an error
   response to a prior read replaces the failed records with zeros and sets the

@@ -7,7 +7,8 @@ module fv_jobdma_land
   import ank_pkg::*;
 #(
     parameter int unsigned DEPTH          = 20,
-    parameter int unsigned BURSTS_OUT_MAX = 8
+    parameter int unsigned BURSTS_OUT_MAX = 8,
+    parameter int unsigned BURSTS_CAPPED  = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -18,7 +19,9 @@ module fv_jobdma_land
     input logic [JOB_SLOTS-1:0][BEAT_ADDR_W-1:0] i_job_addr,
     input logic [JOB_SLOTS-1:0][JOB_BEATS_W-1:0] i_job_beats,
 
-    // Port grant, read data beats and bursts ending, beats leaving the buffer
+    // Burst cap, port grant, read data beats and bursts ending, beats leaving
+    // the buffer
+    input logic i_cap,
     input logic i_grant,
     input logic i_rbeat,
     input logic i_rlast,
@@ -37,7 +40,8 @@ module fv_jobdma_land
 
   ank_job_rdissue #(
       .DEPTH         (DEPTH),
-      .BURSTS_OUT_MAX(BURSTS_OUT_MAX)
+      .BURSTS_OUT_MAX(BURSTS_OUT_MAX),
+      .BURSTS_CAPPED (BURSTS_CAPPED)
   ) dut (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -49,6 +53,7 @@ module fv_jobdma_land
       .o_req      (req),
       .o_burst    (burst),
       .i_grant    (grant),
+      .i_cap      (i_cap),
       .i_rlast    (i_rlast),
       .o_head_slot(head_slot),
       .i_beat_done(i_beat_done),
@@ -109,6 +114,9 @@ module fv_jobdma_land
       assert (!grant || (32'(outstanding_r) + 32'(held_r) + 32'(burst.len) <= DEPTH));
       assert (32'(bursts_r) <= BURSTS_OUT_MAX);
 
+      // under the cap a burst goes out only below the capped count
+      assert (!(grant && i_cap) || (32'(bursts_r) < BURSTS_CAPPED));
+
       // every burst is 1 to 16 beats and stays in its 4 KB page
       assert (!req || ((burst.len != '0) && (32'(burst.len) <= BURST_BEATS_MAX)));
       assert (!req || (32'(burst.addr[PAGE_OFF_W-1:0]) + 32'(burst.len) <= PAGE_BEATS));
@@ -119,11 +127,12 @@ module fv_jobdma_land
     end
   end
 
-  // Reached: a full landing buffer, and the burst limit
+  // Reached: a full landing buffer, the burst limit and a grant at the cap
   always_comb begin
     if (started_r && i_rst_n) begin
       cover (32'(outstanding_r) + 32'(held_r) == DEPTH);
       cover (32'(bursts_r) == BURSTS_OUT_MAX);
+      cover (i_cap && grant && (32'(bursts_r) == BURSTS_CAPPED - 1));
     end
   end
 

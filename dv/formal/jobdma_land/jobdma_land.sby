@@ -1,8 +1,10 @@
 # Read burst issue of one DMA reader against its landing buffer, unbounded, at
-# a landing buffer of 20 beats and 8 bursts in flight: the beats in flight and
-# the beats held never exceed the buffer, the burst limit holds, and every
-# burst has 1 to 16 beats within its 4 KB page. The cover task shows a full
-# buffer and the burst limit.
+# a landing buffer of 20 beats, 8 bursts in flight and a cap of 3 that comes
+# and goes freely: the beats in flight and the beats held never exceed the
+# buffer, the burst limit holds, a burst goes out under the cap only with
+# fewer than 3 in flight, and every burst has 1 to 16 beats within its 4 KB
+# page. The cover task shows a full buffer, the burst limit and a grant at
+# the cap.
 [tasks]
 prove
 cover
