@@ -942,9 +942,9 @@ read data, and the priors would fall behind. The H reader therefore keeps at
 most ``H_BURSTS_CAPPED`` (4) bursts in flight while the job whose y the core
 takes has APRIORI and H is read for a later job. H of the job whose y streams
 is never capped, because the core waits for it. Four 1 KB bursts per 216
-clocks are about 19 bytes a clock, so the next job's 64 KB of H takes about
-4,000 clocks, well inside the 8,192 of the current job, and its QRD still ends
-before the job changes. In flight at the 200-clock memory that is about 3.4
+clocks allow at most 19 bytes a clock, so H gets 16 to 19 and the next job's
+64 KB of H takes about 3,500 to 4,100 clocks, well inside the 8,192 of the
+current job. Its QRD still ends before the job changes. In flight at the 200-clock memory that is about 3.4
 bursts of y, 6.8 of priors and 3.4 of H, 14 of the 16 allowed.
 
 Landing buffers of ``Y_LAND_BEATS``, ``H_LAND_BEATS`` and ``P_LAND_BEATS``

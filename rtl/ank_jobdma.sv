@@ -330,17 +330,21 @@ module ank_jobdma
   // H_BURSTS_CAPPED bursts in flight. The memory returns the bursts of every ID
   // in turn, so an uncapped H would take a third of the read data and starve
   // the priors. H of the streaming job itself is never capped.
-  logic [SLOT_W-1:0] y_stream_slot;
-  logic              h_cap_r;
+  logic [   SLOT_W-1:0] y_stream_slot;
+  logic [JOB_PTR_W-1:0] h_issue_ahead;
+  logic                 h_cap_r;
 
+  // The issue pointer moves past a job once its bursts start, so H works on a
+  // later job than y only from two jobs ahead.
   assign y_stream_slot = y_stream_ptr[SLOT_W-1:0];
+  assign h_issue_ahead = h_issue_ptr - y_stream_ptr;
 
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
       h_cap_r <= 1'b0;
     end else begin
       h_cap_r <= (y_stream_ptr != alloc_ptr_r) && legal[y_stream_slot] &&
-          jobs_r[y_stream_slot].ctx.apriori && (h_issue_ptr != y_stream_ptr);
+          jobs_r[y_stream_slot].ctx.apriori && (h_issue_ahead > JOB_PTR_W'(1));
     end
   end
 
