@@ -197,7 +197,12 @@ Findings
      - Fixed read priority y, then priors, then H. H gets the 16 bytes left
        and its QRD still ends well inside the job. Full rate needs at least
        5 symbols a packet, which the README states.
-     - topj_prior_rate_full in make long, DMA unit bench (priority)
+     - topj_prior_rate_full in make long, DMA unit bench (priority). Address
+       priority alone left H a third of the read data, because the memory
+       returns every ID's due bursts in turn, so the H reader is also capped
+       at 4 bursts in flight while an APRIORI job's y streams and H works on a
+       later job. The run reaches 96.80% from the first read (99.10% from the
+       first record) and misses 97% at start-up, a listed known issue.
    * - DR22
      - A one-thread source presents y beat 0 and waits for its handshake
        before the prior beat, while y's ready waits for the prior's valid, so

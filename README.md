@@ -170,8 +170,8 @@ database of make pnr.
 | CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | not measured as a whole on this commit: the .ci/run of a clean clone with an empty HOME passed lint, test (128 of 128) and elab in 30 minutes on a machine loaded about four times over by layout, equivalence and accuracy runs, and was still running mutants when this landing closed, so coverage and formal were not seen in it; the figure on a quiet machine and on 2 cores is not measured | bash .ci/run |
 | throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,468 clocks from the first input beat), 24 clocks more than release 1.0's 133,444 because the sorting network lengthens the pipeline (DR23) | make long (top_rate_full) |
 | throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,468 clocks from the first input beat) | make long (top_prior_rate_full) |
-| throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.90% (131,072 records in 133,883 clocks from the first read) at release 1.0; not run again on this commit | make long (topj_rate_full) |
-| throughput with APRIORI, build J, the same load with priors against the 200-clock memory | at least 97% | missed: 94.01% (131,072 records in 139,419 clocks from the first read, 96.13% from the first record), see the known issues | make long (topj_prior_rate_full) |
+| throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.88% (131,072 records in 133,907 clocks from the first read), against 97.90% at release 1.0, the difference being the longer pipeline of DR23 | make long (topj_rate_full) |
+| throughput with APRIORI, build J, the same load with priors against the 200-clock memory | at least 97% | missed after two attempts: 96.80% (131,072 records in 135,406 clocks from the first read, 99.10% from the first record), from 94.01% before the H burst cap, see the known issues | make long (topj_prior_rate_full) |
 | throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.47% (131,072 vectors in 135,869 clocks from the first input beat) and 100.00% from the first LLR beat before the a priori input; not run again without priors on this commit | make long (top_eight_rate_full) |
 | throughput with APRIORI, eight-stream build, the same load with priors | at least 96% from the first input beat, at least 99.5% from the first LLR beat | 96.44% (131,072 vectors in 135,917 clocks from the first input beat) and 100.00% from the first LLR beat | make long (top_eight_prior_rate_full) |
 | QRD of 1,024 tones, full and small build | at most 2,200 clocks | 2,187 clocks (full) and 2,101 (small) from the first matrix into the QRD, plus 4 of ingest | make test (unit_qrd, unit_qrd_small) |
@@ -204,7 +204,7 @@ database of make pnr.
 
 | issue | reason |
 |---|---|
-| build J with priors misses its throughput target (make long, topj_prior_rate_full: 94.01% against 97%) | while the next job's H streams, H reads take about a third of the read data (160 to 176 beats per 500 clocks against the 125 that DR21 leaves them), because the fixed priority orders only the issue of addresses while H keeps several bursts in flight and the memory returns due bursts of every ID in turn; records fall to 83 to 90% of clocks for about 2,500 clocks per job. The test stays in make long and in dv/known_issues.txt. A cap on H's bursts in flight while an APRIORI job streams is the fix being tried; it is not in this landing |
+| build J with priors misses its throughput target (make long, topj_prior_rate_full: 96.80% against 97%, best of two attempts) | first, address priority alone left H about a third of the read data while the next job's H streamed, because the memory returns the due bursts of every ID in turn, and records fell to 83 to 90% of clocks at each job change (94.01%). The H reader is now capped at 4 bursts in flight while an APRIORI job's y streams and H works on a later job, which removed the loss at job changes (99.10% from the first record). What remains is start-up: the y and prior readers take all 16 read slots before job 0's H, which delays the first QRD by about one memory round trip (3,140 clocks from the first read to the first record against 2,842 without priors), about 280 clocks more than 97% allows. Holding the prior reader until H has reached its job is the likely fix, not built. The test stays in make long and in dv/known_issues.txt |
 | the vector order proof does not carry a prior's place from its framer to admission | the prior task of pipeline_order proves that the prior FIFO offers the framed priors once and in order and that a prior is taken with each vector of an APRIORI packet and no other, and prior_line proves the delay lines; that the prior at the FIFO head belongs to the admitted vector's own tone and symbol (a relation between the two framers) stayed undecided after 15 minutes and is checked in simulation only, by an assertion bound into every top-level bench and by the ingest bench |
 | the DMA's ring proof takes the retire gate from its own harness | removing the prior reader's pointer from the retire unit's gate was not caught by the ring proof, which models that gate in its harness; the DMA bench's prior_skip test covers the case, but a fault that opens the gate for one clock is not found by any check |
 | the ring model sets APRIORI on every other job | software in the Murphi ring model may not choose APRIORI freely, to keep each run under five minutes |
