@@ -167,7 +167,7 @@ database of make pnr.
 | figure | target | measured | make target |
 |---|---|---|---|
 | unit benches, top-level tests and model tests | all pass | 128 of 128 pass in the .ci/run of a clean clone with an empty HOME: the model tests (158 cases, the exact soft-in soft-out detector's among them), the unit benches (the new sortnet, layer and prior_line benches among them) and the top-level tests of build S at the full, small and eight-antenna sizes and of build J, 33 of them with priors; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
-| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | not measured as a whole on this commit: the .ci/run of a clean clone with an empty HOME passed lint, test (128 of 128) and elab in 30 minutes on a machine loaded about four times over by layout, equivalence and accuracy runs, and was still running mutants when this landing closed, so coverage and formal were not seen in it; the figure on a quiet machine and on 2 cores is not measured | bash .ci/run |
+| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | not measured as a whole on this commit: the .ci/run of a clean clone with an empty HOME passed lint, test (128 of 128), elab and mutants (48 rows passed, row 33 waived) in 34 minutes on a machine loaded about four times over by layout, equivalence and accuracy runs, on the tree before the H burst cap of build J (whose DMA bench, build J tests, lint, proofs of the landing buffers and DMA mutant rows were run on their own), and was still running coverage when this landing closed, so coverage and formal were not seen in it; the figure on a quiet machine and on 2 cores is not measured | bash .ci/run |
 | throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,468 clocks from the first input beat), 24 clocks more than release 1.0's 133,444 because the sorting network lengthens the pipeline (DR23) | make long (top_rate_full) |
 | throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,468 clocks from the first input beat) | make long (top_prior_rate_full) |
 | throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.88% (131,072 records in 133,907 clocks from the first read), against 97.90% at release 1.0, the difference being the longer pipeline of DR23 | make long (topj_rate_full) |
