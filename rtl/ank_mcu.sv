@@ -260,6 +260,7 @@ module ank_mcu
           .QAM_MAX(QAM_MAX)
       ) u_u (
           .i_clk      (i_clk),
+          .i_check    (i_rst_n && valid_r[2] && list_r[2][l].valid),
           .i_hist     (list_in[l].hist),
           .i_qam_below(qam_below),
           .i_z        (z_row),

@@ -13,6 +13,11 @@ module ank_mcu_u
     parameter int unsigned QAM_MAX = 3
 ) (
     input  logic                                        i_clk,
+    // Out of reset with a valid path in the sum's clock; only the range check
+    // below reads it
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                        i_check,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [LAYERS_MAX-1:0][PAM_IDX_W-1:0] i_hist,
     input  qam_e        [   ANT_MAX-1:0]                i_qam_below,
     input  cplx_z_t                                     i_z,
@@ -137,10 +142,10 @@ module ank_mcu_u
     end
   end
 
+  // The registers of an invalid path hold whatever they held, so the bound is
+  // checked on valid paths alone
   a_u_range :
-  assert property (@(posedge i_clk) !$isunknown(
-      {wide_re, wide_im}
-  ) |-> (wide_re == WIDE_W'(u_re)) && (wide_im == WIDE_W'(u_im)))
+  assert property (@(posedge i_clk) i_check |-> (wide_re == WIDE_W'(u_re)) && (wide_im == WIDE_W'(u_im)))
   else $error("ank_mcu_u: uc (%0d, %0d) beyond %0d bits", wide_re, wide_im, U_W);
 `endif
 

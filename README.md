@@ -214,7 +214,6 @@ database of make pnr.
 | the small build S, ank_jobdma and the build J top are not laid out on the RTL of this commit (make pnr) | the layouts with the scripted macro placement ran on the RTL before the a priori input, and the small build and ank_qrd then routed clean; the a priori input adds about 42,000 cells to the small build (make synth) and was not laid out within this landing's time |
 | the eight-stream top is synthesized unit by unit, not in one piece | a run of the whole top was killed by the machine's out-of-memory killer at 10 GB beside other jobs, and 20 GB were never free for another; ank_qrd alone at eight antennas needs about 10 GB. The paths between units are checked from the units' estimates, without the wires between units, and layer stages 3 to 14 take the figures of the synthesized stages of their parity |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
-| top_eight_reset@random fails in make coverage's Verilator build (dv/coverage/known_issues.txt) | the u range assertion of ank_mcu_u is not qualified by a valid and relies on unknown values in its registers, so from Verilator's random start it fires in the first clock; the test passes under make test, and the assertion needs the valid of its stage |
 | the coverage figures and CI times in the results are from before the a priori input | make coverage now builds the eight-antenna top-level tests too, with its modules kept apart and the C++ joined into groups; its run on the RTL of this commit was not seen within this landing |
 | seven files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit and lane_slots, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour each. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
