@@ -53,24 +53,30 @@ def quoted_list(items):
     return "[" + ", ".join(f"'{item}'" for item in items) + "]"
 
 
-def run_eqcheck(folder, args):
-    for library in args.libs:
-        if not Path(library).is_file():
-            raise FileNotFoundError(f"{library} is missing")
-    golden = ["in/golden.v"] + (["in/golden.v.boxes"] if args.boxes else [])
-    candidate = ["in/candidate.v"] + (["in/golden.v.boxes"] if args.boxes else [])
+def claim_lines(top, candidate_top, libs, clock, boxes, hints, settings):
+    """The lines of a job that decide its claim; threads and budgets follow them."""
+    golden = ["in/golden.v"] + (["in/golden.v.boxes"] if boxes else [])
+    candidate = ["in/candidate.v"] + (["in/golden.v.boxes"] if boxes else [])
     lines = [
         "input_paths:",
         f"  - {quoted_list(golden)}",
         f"  - {quoted_list(candidate)}",
-        f"verilog_design1_top: '{args.top}'",
-        f"verilog_design2_top: '{args.candidate_top or args.top}'",
-        f"liberty_files: {quoted_list(args.libs)}",
-        f"clock: {quoted_list(args.clock)}",
+        f"verilog_design1_top: '{top}'",
+        f"verilog_design2_top: '{candidate_top or top}'",
+        f"liberty_files: {quoted_list(libs)}",
+        f"clock: {quoted_list(clock)}",
     ]
-    if args.hints:
+    if hints:
         lines.append("hints: ['in/hints']")
-    lines += list(args.set)
+    return lines + list(settings)
+
+
+def run_eqcheck(folder, args):
+    for library in args.libs:
+        if not Path(library).is_file():
+            raise FileNotFoundError(f"{library} is missing")
+    lines = claim_lines(args.top, args.candidate_top, args.libs, args.clock, args.boxes,
+                        args.hints, args.set)
     lines += [
         f"threads: {args.threads}",
         f"budget_wall_s: {args.wall}",

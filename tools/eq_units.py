@@ -13,10 +13,14 @@ runs through eq_step.py, and the block passes only if every step is proved.
 
 The folder gets refs/ (references), one folder per step with eq_step.py's
 result.txt, units.txt with a row per step, and result.txt with one line for
-the whole block that syn/pnr_report.py reads.
+the whole block that syn/pnr_report.py reads. With --reuse, a step whose
+reference, candidate, boxes and job lines are byte for byte those of a step
+that passed in the given earlier folder, under the same eqcheck, takes that
+proof over instead of running again.
 """
 
 import argparse
+import json
 import re
 import shutil
 import subprocess
@@ -26,6 +30,9 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 TOOLS_DIR = Path(__file__).resolve().parent
+sys.path.insert(0, str(TOOLS_DIR))
+import eq_step  # noqa: E402
+
 MODULE_RE = re.compile(r"^module\s+(\S+)\s*\((.*?)\);(.*?)^endmodule", re.M | re.S)
 INSTANCE_RE = re.compile(r"^(\s*)(\S+)(\s+)(\\\S+|\w+)(\s*\()", re.M)
 BOX_COMMENT_RE = re.compile(r"^// (\S+): (\S+) #\((.*)\)$", re.M)
@@ -166,9 +173,49 @@ def settings_for(step, settings, clock):
     return lines, clocks
 
 
+def same_bytes(first, second):
+    return Path(first).is_file() and Path(second).is_file() \
+        and Path(first).read_bytes() == Path(second).read_bytes()
+
+
+def reused(step, args, folder, settings, clocks):
+    """The previous run's proof of a step whose inputs and claim are unchanged."""
+    if not args.reuse or args.hints:
+        return None
+    previous = args.reuse / folder.name
+    result = previous / "result.txt"
+    match = RESULT_RE.match(result.read_text().strip()) if result.is_file() else None
+    if not match or match.group(3) != "equal":
+        return None
+    inputs = previous / "in"
+    if not (same_bytes(inputs / "golden.v", step["golden"])
+            and same_bytes(inputs / "candidate.v", step["candidate"])
+            and same_bytes(inputs / "golden.v.boxes", step["boxes"])):
+        return None
+    expected = eq_step.claim_lines(step["module"], step["name"], args.libs, clocks, True, None,
+                                   settings)
+    kept = [line for line in (previous / "job.yaml").read_text().splitlines()
+            if not line.startswith(("threads:", "budget_", "report_json:", "log_file:"))]
+    if kept != expected:
+        return None
+    try:
+        version = json.loads((previous / "report.json").read_text())["tool"]["version"]
+    except (OSError, ValueError, KeyError):
+        return None
+    if version != args.eqcheck_version:
+        return None
+    shutil.copytree(previous, folder)
+    return dict(step, verdict="equal", seconds=int(match.group(4)),
+                detail="the proof of the previous run, whose inputs and job were the same: "
+                       + match.group(5))
+
+
 def run_step(step, args, threads, rss):
     folder = args.dir / step["name"].replace("$", "_")
     settings, clocks = settings_for(step, args.set, args.clock)
+    earlier = reused(step, args, folder, settings, clocks)
+    if earlier:
+        return earlier
     command = [sys.executable, str(TOOLS_DIR / "eq_step.py"),
                "--name", step["name"], "--dir", str(folder),
                "--top", step["module"], "--candidate-top", step["name"],
@@ -216,7 +263,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="steps side by side")
     parser.add_argument("--wall", type=int, default=3600, help="budget of each step in seconds")
     parser.add_argument("--rss", type=int, default=8, help="memory in GB in all")
+    parser.add_argument("--reuse", type=Path,
+                        help="the previous run's folder, whose proofs of unchanged steps stand")
     args = parser.parse_args()
+    if args.reuse:
+        args.reuse = args.reuse.resolve()
+        version = subprocess.run(["eqcheck", "--version"], capture_output=True, text=True)
+        args.eqcheck_version = version.stdout.strip()
 
     args.dir = args.dir.resolve()
     if args.dir.exists():
@@ -249,7 +302,9 @@ def main():
     slowest = max(results, key=lambda r: r["seconds"])
     verdict = "equal" if not failed else next(
         (v for v in ("different", "failed", "undecided") if any(r["verdict"] == v for r in failed)))
-    detail = (f"{len(proved)} of {len(results)} modules proved, references in {plan_seconds:.0f} s, "
+    taken = sum(1 for r in results if r["detail"].startswith("the proof of the previous run"))
+    detail = (f"{len(proved)} of {len(results)} modules proved ({taken} taken from the previous "
+              f"run), references in {plan_seconds:.0f} s, "
               f"slowest {slowest['name']} {slowest['seconds']} s")
     for r in failed:
         detail += f"; {r['name']} ({r['module']}) {r['verdict']}: {r['detail']}"

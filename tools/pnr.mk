@@ -82,7 +82,7 @@ pnr:
 define pnr_block
 $(PNR_DIR)/$(1)/synth/netlist.v: $(SYNTH_INPUTS) tools/design_inputs.tcl $(PNR_CONFIG)
 	@test -n "$$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
-	rm -rf $(PNR_DIR)/$(1)/synth $(PNR_DIR)/$(1)/eq
+	rm -rf $(PNR_DIR)/$(1)/synth $(PNR_DIR)/$(1)/eq/pass
 	mkdir -p $(PNR_DIR)/$(1)/synth
 	SYNTH_LAYOUT=1 SYNTH_THREADS=$(PNR_CORES) SYNTH_KEEP_MODULES="$$(call pnr_units,$(1))" \
 		SYNTH_SHARED_MODULES="$$(call pnr_shared,$(1))" \
@@ -103,11 +103,14 @@ $(call pnr_results,$(1))/6_final.v: $(PNR_DIR)/$(1)/synth/netlist.v $(PNR_CONFIG
 # kept module at a time, and the flat netlist against the hierarchical one
 # need no layout. The flat netlist against the routed one is gate to gate,
 # register by register. Each step leaves result.txt for the report, and pass
-# only on a proof.
+# only on a proof. The previous run's unit folder stays as units.last, so a
+# module whose inputs and job have not changed keeps its proof.
 $(PNR_DIR)/$(1)/eq/units/pass: $(PNR_DIR)/$(1)/synth/netlist.v tools/eq_units.py tools/eq_step.py \
 		tools/unit_ref.tcl
-	rm -rf $(PNR_DIR)/$(1)/eq/units $(PNR_DIR)/$(1)/eq/pass
-	$(EQ_UNITS) --dir $(PNR_DIR)/$(1)/eq/units --netlist $(PNR_DIR)/$(1)/synth/netlist_hier.v \
+	rm -rf $(PNR_DIR)/$(1)/eq/units.last $(PNR_DIR)/$(1)/eq/pass
+	if [ -d $(PNR_DIR)/$(1)/eq/units ]; then mv $(PNR_DIR)/$(1)/eq/units $(PNR_DIR)/$(1)/eq/units.last; fi
+	$(EQ_UNITS) --dir $(PNR_DIR)/$(1)/eq/units --reuse $(PNR_DIR)/$(1)/eq/units.last \
+		--netlist $(PNR_DIR)/$(1)/synth/netlist_hier.v \
 		--top $$(call pnr_module,$(1)) --params $$(call pnr_params,$(1)) --units $$(call pnr_units,$(1)) $$(call pnr_shared,$(1)) \
 		$$(if $$(wildcard $(PNR_DIR)/$(1)/synth/stages),--hints $(PNR_DIR)/$(1)/synth/stages) $(EQ_RTL_SETTINGS)
 	touch $$@
