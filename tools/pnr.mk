@@ -136,21 +136,32 @@ endef
 
 $(foreach block,$(PNR_BLOCKS) qrd2,$(eval $(call pnr_block,$(block))))
 
-# Self-test of the equivalence steps on tools/eq_selftest, a register without
-# reset that synthesis drops in front of a RAM macro. The RTL step must prove
-# the netlist in mode replace and find the first-clock difference in mode
-# reset, and the RTL step, the gate step and dsec must each find a planted
-# fault (the first inverter made a buffer).
+# Self-test of the equivalence steps.
+#
+# On tools/eq_selftest/eq_selftest.sv, a register without reset that synthesis
+# drops in front of a RAM macro: a proof of the whole design in mode replace
+# must pass and mode reset must find the first-clock difference, and the RTL
+# step, the gate step and dsec must each find a planted fault (the first
+# inverter made a buffer).
+#
+# On tools/eq_selftest/eq_unit_top.sv, two instances of one unit with unlike
+# parameters, synthesized with the unit kept: the unit steps and the flat
+# netlist against the hierarchical one must pass, and must each fail on a
+# planted fault (an inverter made a buffer in a unit, in the top, and in the
+# flat netlist, and the two units' modules swapped in the top).
 EQ_SELFTEST_DIR = $(PNR_DIR)/eq_selftest
+EQ_UNIT_SELFTEST = $(EQ_SELFTEST_DIR)/units
 eq_expect = verdict=$$(sed -n 's/.* verdict=\([a-z]*\) .*/\1/p' $(EQ_SELFTEST_DIR)/$(1)/result.txt); \
             test "$$verdict" = $(2) || { echo "eq-selftest: $(1) gave '$$verdict', not $(2)"; exit 1; }
+EQ_SELFTEST_UNITS = RTL_LISTS=tools/eq_selftest/units.f $(EQ_UNITS) --top eq_unit_top --units eq_unit_sum \
+                    $(EQ_RTL_SETTINGS)
 
 .PHONY: eq-selftest
 
 eq-selftest:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
 	rm -rf $(EQ_SELFTEST_DIR)
-	mkdir -p $(EQ_SELFTEST_DIR)
+	mkdir -p $(EQ_SELFTEST_DIR) $(EQ_UNIT_SELFTEST)
 	gatesyn tools/eq_selftest/synth.tcl $(EQ_SELFTEST_DIR)/synth > $(EQ_SELFTEST_DIR)/synth.log 2>&1 \
 		|| { tail -20 $(EQ_SELFTEST_DIR)/synth.log; exit 1; }
 	sed '0,/INVx1_ASAP7_75t_R/s//BUFx2_ASAP7_75t_R/' $(EQ_SELFTEST_DIR)/synth/netlist.v \
@@ -174,9 +185,36 @@ eq-selftest:
 	$(EQ_STEP) --name gate_fault_dsec --dir $(EQ_SELFTEST_DIR)/gate_fault_dsec --top eq_selftest \
 		--golden $(EQ_SELFTEST_DIR)/synth/netlist.v --candidate $(EQ_SELFTEST_DIR)/fault.v \
 		$(EQ_GATE_SETTINGS_dsec) || true
+	RTL_LISTS=tools/eq_selftest/units.f SYNTH_LAYOUT=1 SYNTH_KEEP_MODULES=eq_unit_sum \
+		gatesyn tools/synth.tcl eq_unit_top $(EQ_UNIT_SELFTEST) > $(EQ_UNIT_SELFTEST)/synth.log 2>&1 \
+		|| { tail -20 $(EQ_UNIT_SELFTEST)/synth.log; exit 1; }
+	python3 tools/eq_fault.py --invert eq_unit_sum $(EQ_UNIT_SELFTEST)/netlist_hier.v \
+		$(EQ_UNIT_SELFTEST)/fault_unit.v
+	python3 tools/eq_fault.py --invert eq_unit_top $(EQ_UNIT_SELFTEST)/netlist_hier.v \
+		$(EQ_UNIT_SELFTEST)/fault_top.v
+	python3 tools/eq_fault.py --swap eq_unit_top $(EQ_UNIT_SELFTEST)/netlist_hier.v \
+		$(EQ_UNIT_SELFTEST)/fault_swap.v
+	python3 tools/eq_fault.py --invert eq_unit_top $(EQ_UNIT_SELFTEST)/netlist.v \
+		$(EQ_UNIT_SELFTEST)/fault_flat.v
+	$(EQ_SELFTEST_UNITS) --dir $(EQ_SELFTEST_DIR)/units_clean --netlist $(EQ_UNIT_SELFTEST)/netlist_hier.v || true
+	$(EQ_SELFTEST_UNITS) --dir $(EQ_SELFTEST_DIR)/units_fault_unit --netlist $(EQ_UNIT_SELFTEST)/fault_unit.v || true
+	$(EQ_SELFTEST_UNITS) --dir $(EQ_SELFTEST_DIR)/units_fault_top --netlist $(EQ_UNIT_SELFTEST)/fault_top.v || true
+	$(EQ_SELFTEST_UNITS) --dir $(EQ_SELFTEST_DIR)/units_fault_swap --netlist $(EQ_UNIT_SELFTEST)/fault_swap.v || true
+	$(EQ_STEP) --name flat --dir $(EQ_SELFTEST_DIR)/flat --top eq_unit_top \
+		--golden $(EQ_UNIT_SELFTEST)/netlist_hier.v --candidate $(EQ_UNIT_SELFTEST)/netlist.v \
+		$(EQ_GATE_SETTINGS_eqcheck) || true
+	$(EQ_STEP) --name flat_fault --dir $(EQ_SELFTEST_DIR)/flat_fault --top eq_unit_top \
+		--golden $(EQ_UNIT_SELFTEST)/netlist_hier.v --candidate $(EQ_UNIT_SELFTEST)/fault_flat.v \
+		$(EQ_GATE_SETTINGS_eqcheck) || true
 	@$(call eq_expect,replace,equal)
 	@$(call eq_expect,reset,different)
 	@$(call eq_expect,replace_fault,different)
 	@$(call eq_expect,gate_fault,different)
 	@$(call eq_expect,gate_fault_dsec,different)
-	@echo "eq-selftest: all five steps gave the expected verdict"
+	@$(call eq_expect,units_clean,equal)
+	@$(call eq_expect,units_fault_unit,different)
+	@$(call eq_expect,units_fault_top,different)
+	@$(call eq_expect,units_fault_swap,different)
+	@$(call eq_expect,flat,equal)
+	@$(call eq_expect,flat_fault,different)
+	@echo "eq-selftest: all eleven steps gave the expected verdict"
