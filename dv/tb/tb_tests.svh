@@ -582,7 +582,8 @@ task automatic account_cut(segment_t segment);
     seen_rank = 0;
     foreach (rank_tones[key]) if (key / TONES_MAX == p) seen_rank++;
     expect_rank_lo += seen_rank;
-    expect_rank_hi += h_taken.exists(p) ? summary[p]["rank_def_tones"] : seen_rank;
+    expect_rank_hi += (h_taken.exists(p) && p < summary.size()) ? summary[p]["rank_def_tones"] :
+        seen_rank;
     expect_proto_hi += summary_proto(p);
     int_proto_hi += summary_proto(p);
 

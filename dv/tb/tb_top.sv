@@ -872,8 +872,13 @@ module tb_top #(
   };
   int unsigned cover_count[string];
 
-  // Last H beat of a packet to its last store write, from the QRD latency table
-  localparam int QRD_TAIL = 8 + 8 * N_ANT * (1 + $clog2(N_ANT + 1)) + 3 * (int'(N_ANT) - 1);
+  // Last H beat of a packet to its last store write, from the QRD latency
+  // table: 145 clocks at four antennas, 59 at two and 359 at eight, where a
+  // downdate takes 4 clocks and the last Q^H words 3 more
+  localparam int QRD_DOWNDATE = (N_ANT > 4) ? 4 : 3;
+  localparam int QRD_LAST_WORDS = (N_ANT > 4) ? 3 : 0;
+  localparam int QRD_TAIL = 8 + 8 * N_ANT * (1 + $clog2(N_ANT + 1)) +
+      QRD_DOWNDATE * (int'(N_ANT) - 1) + QRD_LAST_WORDS;
   bit stall_qrd_marked = 1'b0;
   int stall_run = 0;
 

@@ -499,7 +499,8 @@ module tb_qrd
               "matrix %0d (tone %0d): meta word differs from the model", index, meta_wr.tone));
         check(
             index < accept_index && cycle - accept_at[index] <= LATENCY_MAX, $sformatf(
-            "matrix %0d: last write %0d clocks after it was taken", index, cycle - accept_at[index]
+            "matrix %0d: last write %0d clocks after it was taken", index,
+            (index < accept_index) ? int'(cycle - accept_at[index]) : -1
             ));
         if (index < expected.size()) begin
           rank_expected += expected[index].rank_def;

@@ -506,7 +506,7 @@ module tb_qrd_eight;
         check(index < accept_index && cycle - accept_at[index] == LATENCY, $sformatf(
               "matrix %0d: last write %0d clocks after it was taken, not %0d",
               index,
-              cycle - accept_at[index],
+              (index < accept_index) ? int'(cycle - accept_at[index]) : -1,
               LATENCY
               ));
         if (index < accept_index) latency_seen = cycle - accept_at[index];

@@ -800,15 +800,17 @@ module tb_rotate #(
                 e.streams
                 ));
           if (e.sb.apriori) apriori_checked++;
+          // The model's arrays are read at the expected tone, which lies
+          // inside them, never at a tone that the rotator drives
           if (data_mode == 3) begin
             check(
-                (rot_sb.z == model_z[int'(rot_sb.tone)]) &&
-                      (rot_sb.zsat == model_zsat[int'(rot_sb.tone)]),
+                (rot_sb.z == model_z[int'(e.sb.tone)]) &&
+                      (rot_sb.zsat == model_zsat[int'(e.sb.tone)]),
                 $sformatf(
                 "z of model vector %0d: %p, model %p",
-                rot_sb.tone,
+                e.sb.tone,
                 rot_sb.z,
-                model_z[int'(rot_sb.tone)]
+                model_z[int'(e.sb.tone)]
                 ));
             model_checked++;
           end
