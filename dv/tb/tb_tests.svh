@@ -74,6 +74,15 @@ endtask
 
 // i_rst_n in mid-traffic, then a soft reset in mid-traffic. The sources then
 // run packets packet to last, or packet alone.
+longint reset_first_clock = -1;
+
+// The access just made was set up in the first clock after the reset
+function automatic void check_first_clock(string what);
+  check(u_apb.setup_cycle == reset_first_clock, $sformatf(
+        "%s set up at clock %0d, the first clock after the reset is %0d", what, u_apb.setup_cycle,
+        reset_first_clock));
+endfunction
+
 task automatic hard_reset_into(int packet, int last = -1, int clocks = 4);
   @(negedge clk);
   h_flush = 1'b1;
@@ -104,6 +113,7 @@ task automatic hard_reset_into(int packet, int last = -1, int clocks = 4);
   reset_shadow();
   @(posedge clk);
   rst_n <= 1'b1;
+  reset_first_clock = cycle + 1;
 endtask
 
 // With keep_sink the output stays ready as before until the soft reset drops
@@ -123,13 +133,16 @@ task automatic soft_reset_into(int packet, int last = -1, bit keep_sink = 1'b0, 
   @(posedge clk);
   apb_write(REG_CTRL, 32'h1);
 
-  // The write lands at clock t, and the soft reset shows in STATUS at t+1 to t+4
+  // The write lands at clock t, and the soft reset shows in STATUS at t+1 to
+  // t+4. A second write at t+2 makes it last to t+6.
+  reset_first_clock = u_apb.access_cycle + SOFT_RESET_CYCLES + 1 + (twice ? 2 : 0);
   fork
     begin
       if (twice) apb_write(REG_CTRL, 32'h1);
       apb_write(REG_COMMIT, 32'h1);
       apb_read(REG_STATUS, during);
       apb_read(REG_STATUS, after);
+      check_first_clock("STATUS read after the soft reset");
     end
     begin
       @(negedge clk);
@@ -166,6 +179,33 @@ task automatic soft_reset_into(int packet, int last = -1, bit keep_sink = 1'b0, 
   read_check(REG_CFG_MODE, cfg_shadow[0], "CFG_MODE kept through the soft reset");
 endtask
 
+// Where the y and prior sources stand, for the log of a reset
+function automatic string source_position();
+  string text;
+  text = $sformatf("y beat %0d of %0d", y_index, y_beats.size());
+  if (y_index < y_beat_packet.size())
+    text = {text, $sformatf(" (packet %0d)", y_beat_packet[y_index])};
+  text = {text, $sformatf(", prior beat %0d of %0d", prior_index, prior_beats.size())};
+  if (prior_index < prior_beat_packet.size())
+    text = {text, $sformatf(" (packet %0d)", prior_beat_packet[prior_index])};
+  return text;
+endfunction
+
+// With +reset_cut=prior a reset comes once half of an APRIORI packet's prior
+// beats are in, in place of halfway through a packet's output. y cannot run
+// ahead of the priors, so both streams are inside the packet then.
+task automatic wait_prior_inside(int packet);
+  int half;
+  if (!mode_apriori(packets[packet].mode) || packets[packet].prior_count < 2)
+    $fatal(1, "+reset_cut=prior needs packet %0d with APRIORI and two prior beats or more", packet);
+  half = packets[packet].prior_count / 2;
+  while (count_of(prior_taken, packet) < half ||
+         count_of(prior_taken, packet) >= packets[packet].prior_count)
+    @(posedge clk);
+  $display("reset with %0d of %0d prior beats of packet %0d taken", count_of(prior_taken, packet),
+           packets[packet].prior_count, packet);
+endtask
+
 task automatic test_reset();
   logic [31:0] value;
 
@@ -174,12 +214,15 @@ task automatic test_reset();
   aim_sources(0, 1);
   commit(0);
   commit(1);
-  while (expect_index < packets[0].out_first + packets[0].out_count / 2) @(posedge clk);
-  $display("i_rst_n asserted at clock %0d after %0d beats", cycle, expect_index);
+  if (reset_cut == "prior") wait_prior_inside(1);
+  else while (expect_index < packets[0].out_first + packets[0].out_count / 2) @(posedge clk);
+  $display("i_rst_n asserted at clock %0d after %0d beats, %s", cycle, expect_index,
+           source_position());
   hard_reset_into(2);
 
   // First clock after i_rst_n: an APB access and the new packet's H and y
   read_check(REG_STATUS, STATUS_RESET, "STATUS in the first clock after i_rst_n");
+  check_first_clock("STATUS read after i_rst_n");
   read_check(REG_CFG_MODE, CFG_MODE_RESET, "CFG_MODE back to its reset value");
   read_check(REG_INT_STATUS, 32'h0, "INT_STATUS cleared by i_rst_n");
   read_check(REG_CNT_VECTORS, 32'h0, "CNT_VECTORS cleared by i_rst_n");
@@ -190,8 +233,10 @@ task automatic test_reset();
   aim_sources(3, 4);
   commit(3);
   commit(4);
-  while (expect_index < packets[3].out_first + packets[3].out_count / 2) @(posedge clk);
-  $display("soft reset written at clock %0d after %0d beats", cycle, expect_index);
+  if (reset_cut == "prior") wait_prior_inside(3);
+  else while (expect_index < packets[3].out_first + packets[3].out_count / 2) @(posedge clk);
+  $display("soft reset written at clock %0d after %0d beats, %s", cycle, expect_index,
+           source_position());
   soft_reset_into(5);
 
   commit(5);
@@ -648,6 +693,7 @@ task automatic run_segment(int s);
     cover_hit("hard_reset_cut");
     hard_reset_into(segments[s+1].first, segments[s+1].last, clocks);
     read_check(REG_STATUS, STATUS_RESET, "STATUS in the first clock after i_rst_n");
+    check_first_clock("STATUS read after i_rst_n");
     read_check(REG_INT_STATUS, 32'h0, "INT_STATUS cleared by i_rst_n");
     check(h_accepted == 0, "no H beat taken before the commit after i_rst_n");
   end else begin

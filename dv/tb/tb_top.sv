@@ -84,6 +84,7 @@ module tb_top #(
   int unsigned     prior_late = 0;
   string           same_llr = "";
   bit              agree_check = 1'b0;
+  string           reset_cut = "out";
 
   // Clock and reset
   logic            clk = 1'b0;
@@ -1780,6 +1781,9 @@ module tb_top #(
     void'($value$plusargs("prior_late=%d", prior_late));
     void'($value$plusargs("same_llr=%s", same_llr));
     void'($value$plusargs("agree_check=%d", agree_check));
+    void'($value$plusargs("reset_cut=%s", reset_cut));
+    if (reset_cut != "out" && reset_cut != "prior")
+      $fatal(1, "+reset_cut is out or prior, not %s", reset_cut);
     if (prior_source != "apart" && prior_source != "thread")
       $fatal(1, "+prior_source is apart or thread, not %s", prior_source);
     stall_next = stall_at;
@@ -1824,7 +1828,7 @@ module tb_top #(
       "top_singular": test_singular();
       "top_proto": test_proto();
       "top_prior_proto": test_prior_proto();
-      "top_prior_reset": test_reset();
+      "top_prior_reset", "top_prior_reset_mid": test_reset();
       "top_proto_both", "top_prior_proto_both": test_proto_both();
       "top_latency": test_latency();
       "top_random", "top_prior_sched": test_random();
