@@ -285,7 +285,7 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
         "h": (addrs[0], h_beats), "y": (addrs[1], y_beats), "llr": addrs[2],
         "prior": (0, 0),
         "memory": [], "errors": [], "counts": None, "legal": not bad,
-        "tones": tones, "symbols": symbols, "drawn": None,
+        "tones": tones, "symbols": symbols, "drawn": None, "agree": [],
     }
     if desc_err:
         job["kind"] |= KIND_DESC_ERR
@@ -379,6 +379,7 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
             if vector.flags[name]:
                 flags |= 1 << bit
         job["records"].append((addrs[2] + RECORD * v, vector.tdata, int(v // 2 not in llr_failed)))
+        job["agree"].append(vector.agree)
     job["status"] |= flags | (vectors << 32)
     job["counts"] = result.counts()
     return job
@@ -443,6 +444,11 @@ def generate(case, out_dir):
         for job in jobs:
             for addr, data, written in job["records"]:
                 f.write(f"{job['index']:x} {addr:010x} {data:064x} {written:x}\n")
+    # Record bytes of bits that no path has at 1, then at 0, for the agreement check of DR19
+    with open(os.path.join(out_dir, "agree.txt"), "w") as f:
+        for job in jobs:
+            for zero, one in job["agree"]:
+                f.write(f"{zero:08x} {one:08x}\n")
     with open(os.path.join(out_dir, "summary.txt"), "w") as f:
         names = ["vectors", "rank_def_tones", "zsat", "ped_sat", "llr_clip", "perr"]
         f.write("job legal kind tones symbols " + " ".join(names) + "\n")

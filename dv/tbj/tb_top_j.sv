@@ -32,6 +32,8 @@ module tb_top_j;
   int unsigned     rate_min = 0;
   int unsigned     rate_total_min = 0;
   bit              trace = 1'b0;
+  string           same_records = "";
+  bit              agree_check = 1'b0;
 
   // Clock and reset
   logic            clk = 1'b0;
@@ -432,6 +434,8 @@ module tb_top_j;
     void'($value$plusargs("rate_min=%d", rate_min));
     void'($value$plusargs("rate_total_min=%d", rate_total_min));
     void'($value$plusargs("trace=%d", trace));
+    void'($value$plusargs("same_records=%s", same_records));
+    void'($value$plusargs("agree_check=%d", agree_check));
     software_random = new(seed, 7);
     u_mem.seed_pending = seed;
     memory_knobs(mem_ready, mem_latency, mem_extra);
@@ -439,6 +443,7 @@ module tb_top_j;
     $display("test %s, seed %0d, memory latency %0d + 0..%0d, ready %0d%%", test_name, seed,
              mem_latency, mem_extra, mem_ready);
     load_vectors();
+    if (agree_check) load_agreement();
     install_write_regions();
     install_errors();
     power_on_reset();
@@ -452,7 +457,9 @@ module tb_top_j;
       "topj_r3": test_r3();
       "topj_reset": test_reset();
       "topj_regs": test_regs();
-      "topj_prior", "topj_prior_random", "topj_prior_rate_full": test_jobs();
+      "topj_prior", "topj_prior_random", "topj_prior_rate_full", "topj_prior_zero",
+      "topj_prior_strong":
+      test_jobs();
       "topj_prior_errors": test_prior_errors();
       "topj_prior_reset": test_prior_reset();
       default: $fatal(1, "unknown test %s", test_name);

@@ -70,6 +70,14 @@ task automatic wait_clocks(int n);
   repeat (n) @(posedge clk);
 endtask
 
+// Bits without a counter-hypothesis in the model's search. agree.txt gives
+// per LLR record the bytes whose bit no path has at 1 and those whose bit no
+// path has at 0, which must hold +CLIP and -CLIP of the job.
+logic [RECORD_BYTES-1:0] agree_zero[$];
+logic [RECORD_BYTES-1:0] agree_one[$];
+int unsigned agree_clipped = 0;
+int unsigned agree_failures = 0;
+
 // Interrupt events: bits that must be set and bits that may be set
 logic [31:0] int_must = '0;
 logic [31:0] int_may = '0;
@@ -218,6 +226,8 @@ task automatic post_jobs(int count, int last);
 endtask
 
 // A retired job: its status word, its records and an untouched descriptor
+logic [63:0] status_seen[int];
+
 task automatic check_retired(int n);
   tb_beat_t         seen;
   logic     [ 63:0] status;
@@ -233,6 +243,7 @@ task automatic check_retired(int n);
   want   = (jobs[n].kind & KIND_STATUS_ERR) ? jobs[n].desc[8*DESC_STATUS+:64] : jobs[n].status;
   check(status === want, $sformatf(
         "job %0d status word in memory 0x%016h, expected 0x%016h", n, status, want));
+  status_seen[n] = status;
   seen[8*DESC_STATUS+:64] = jobs[n].desc[8*DESC_STATUS+:64];
   check(seen === jobs[n].desc, $sformatf("job %0d descriptor untouched outside its status", n));
 
@@ -263,6 +274,7 @@ task automatic check_retired(int n);
     end
     check(bad == 0, $sformatf(
           "job %0d: %0d of %0d LLR records in memory differ", n, bad, jobs[n].records));
+    if (agree_check) check_agreed_bits(n);
     total_vectors += jobs[n].records;
     total_packets++;
     total_rank += jobs[n].rank_def_tones;
@@ -473,6 +485,128 @@ task automatic finish_checks();
   end
   check_interrupts("at the end");
   if (check_counters) check_all_counters();
+  if (same_records != "") check_same_records();
+  if (agree_check) begin
+    $display("STAT %s: %0d record bytes without a counter-hypothesis checked", test_name,
+             agree_clipped + agree_failures);
+    check(agree_failures == 0 && agree_clipped > 0, $sformatf(
+          "bits without a counter-hypothesis at +-CLIP: %0d right, %0d wrong", agree_clipped,
+          agree_failures));
+  end
+endtask
+
+task automatic load_agreement();
+  int fd;
+  int items;
+  logic [RECORD_BYTES-1:0] zero;
+  logic [RECORD_BYTES-1:0] one;
+  fd = open_vector_file("agree.txt");
+  forever begin
+    items = $fscanf(fd, "%h %h\n", zero, one);
+    if (items != 2) break;
+    agree_zero.push_back(zero);
+    agree_one.push_back(one);
+  end
+  $fclose(fd);
+  check(agree_zero.size() == records.size(), $sformatf(
+        "agree.txt holds %0d lines for %0d LLR records", agree_zero.size(), records.size()));
+endtask
+
+// The records of a retired job as memory holds them
+function automatic void check_agreed_bits(int n);
+  logic [7:0] clip;
+  logic [7:0] value;
+  logic [255:0] half;
+  tb_addr_t addr;
+  int index;
+  clip = {1'b0, jobs[n].desc[8*DESC_MODE+16+:7]};
+  for (int r = 0; r < jobs[n].records; r++) begin
+    index = jobs[n].first_record + r;
+    if (index >= agree_zero.size() || !records[index].written) continue;
+    addr = records[index].addr;
+    half = u_mem.peek_beat(addr) >> (256 * addr[5]);
+    for (int i = 0; i < RECORD_BYTES; i++) begin
+      if (!agree_zero[index][i] && !agree_one[index][i]) continue;
+      value = half[8*i+:8];
+      if ((agree_zero[index][i] && value !== clip) || (agree_one[index][i] && value !== -clip)) begin
+        agree_failures++;
+        if (agree_failures <= 10)
+          $error("job %0d record %0d byte %0d: every path has the bit at %0d, LLR 0x%02h, expected 0x%02h",
+                 n, r, i, agree_one[index][i], value, agree_one[index][i] ? -clip : clip);
+      end else begin
+        agree_clipped++;
+      end
+    end
+  end
+endfunction
+
+// Jobs that must leave the same LLR records, such as a job with zero priors
+// and the same job without APRIORI. Their descriptors differ in MODE bit 9
+// alone, besides the addresses, and the status words that they left in
+// memory in EXTR alone.
+task automatic check_same_records();
+  string items[$];
+  string item;
+  int colon;
+  int a;
+  int b;
+  int differ;
+  tb_addr_t addr_a;
+  tb_addr_t addr_b;
+  logic [255:0] record_a;
+  logic [255:0] record_b;
+  logic [63:0] status_a;
+  logic [63:0] status_b;
+
+  item = "";
+  for (int i = 0; i <= same_records.len(); i++) begin
+    if (i == same_records.len() || same_records[i] == ",") begin
+      if (item.len() > 0) items.push_back(item);
+      item = "";
+    end else begin
+      item = {item, string'(same_records[i])};
+    end
+  end
+  foreach (items[i]) begin
+    colon = -1;
+    for (int c = 0; c < items[i].len(); c++) if (items[i][c] == ":") colon = c;
+    if (colon < 0) $fatal(1, "+same_records takes pairs A:B, not %s", items[i]);
+    a = items[i].substr(0, colon - 1).atoi();
+    b = items[i].substr(colon + 1, items[i].len() - 1).atoi();
+    if (a >= jobs.size() || b >= jobs.size()) $fatal(1, "+same_records names job %s", items[i]);
+    check(jobs[a].state == JOB_RETIRED && jobs[b].state == JOB_RETIRED &&
+          (jobs[a].kind & KIND_DATA) && (jobs[b].kind & KIND_DATA), $sformatf(
+          "jobs %0d and %0d retired with data", a, b));
+    check((jobs[a].desc[8*DESC_MODE+:32] ^ jobs[b].desc[8*DESC_MODE+:32]) ==
+          (32'h1 << MODE_APRIORI_BIT) &&
+          jobs[a].desc[8*DESC_QAM+:128] == jobs[b].desc[8*DESC_QAM+:128], $sformatf(
+          "jobs %0d and %0d differ in APRIORI alone", a, b));
+    if (jobs[a].records != jobs[b].records) begin
+      check(1'b0, $sformatf("jobs %0d and %0d: %0d and %0d records", a, b, jobs[a].records,
+                            jobs[b].records));
+      continue;
+    end
+    status_a = status_seen.exists(a) ? status_seen[a] : 'x;
+    status_b = status_seen.exists(b) ? status_seen[b] : 'x;
+    check((status_a ^ status_b) === (64'h1 << STATUS_EXTR_BIT), $sformatf(
+          "jobs %0d and %0d: status words 0x%016h and 0x%016h differ in EXTR alone", a, b,
+          status_a, status_b));
+    differ = 0;
+    for (int r = 0; r < jobs[a].records; r++) begin
+      addr_a = jobs[a].llr_addr + tb_addr_t'(RECORD_BYTES * r);
+      addr_b = jobs[b].llr_addr + tb_addr_t'(RECORD_BYTES * r);
+      record_a = u_mem.peek_beat(addr_a) >> (256 * addr_a[5]);
+      record_b = u_mem.peek_beat(addr_b) >> (256 * addr_b[5]);
+      if (record_a !== record_b) begin
+        differ++;
+        if (differ <= 4)
+          $error("jobs %0d and %0d, record %0d:\n  %064h\n  %064h", a, b, r, record_a, record_b);
+      end
+    end
+    check(differ == 0, $sformatf(
+          "jobs %0d and %0d leave the same LLR records (%0d of %0d differ)", a, b, differ,
+          jobs[a].records));
+  end
 endtask
 
 task automatic report_stats();
