@@ -177,8 +177,8 @@ Findings
        value and compares the float K-best with an exact enumerating
        soft-in soft-out detector.
      - top_prior_strong, top_small_prior_strong, top_eight_prior_strong
-       (bits every path agrees on), LLR unit bench, model tests, make
-       accuracy
+       and topj_prior_strong (bits every path agrees on), LLR unit bench,
+       model tests, make accuracy
    * - DR20
      - With all-zero priors a confident bit clamped to ``+-CLIP`` was thought
        to differ from the LLR without priors. No fault: that LLR is clamped to
@@ -186,7 +186,7 @@ Findings
      - none
      - None needed.
      - top_prior_zero, top_small_prior_zero, top_eight_prior_zero and
-       topj_prior (zero priors bit-exact with the same packet without
+       topj_prior_zero (zero priors bit-exact with the same packet without
        APRIORI, at a clip level below 127), model tests
    * - DR21
      - Build J at 4x4 256-QAM and 8 symbols with priors. While the next job's
@@ -215,8 +215,9 @@ Findings
        the vector, and the interface requires that neither stream waits on
        the LLR output.
      - top_prior_thread, top_small_prior_thread, top_eight_prior_thread
-       (one thread alternating y and prior beats), top_prior_late and
-       top_small_prior_late (prior stream idle, then late), ingest unit bench
+       (one thread alternating y and prior beats), top_prior_late,
+       top_small_prior_late and top_eight_prior_late in make long (prior
+       stream idle, then late), ingest unit bench
    * - DR23
      - The per-path sorting network lengthens every stage, so the 4x4
        admission-to-FIFO latency grows from 175 to 199 clocks, and the 2x2

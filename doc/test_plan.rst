@@ -96,8 +96,10 @@ A priori input
 The a priori tests drive the prior stream from its own thread with its own
 random gaps, unless the test says otherwise, and compare every LLR beat,
 tuser bit 27 included, with the bit-true model. The full-build tests below
-also run at the small size (``top_small_prior_*``), and those marked with an
-asterisk at eight antennas (``top_eight_prior_*``).
+also run at the small size (``top_small_prior_*``) except ``top_prior_sched``,
+and those marked with an asterisk at eight antennas (``top_eight_prior_*``).
+Every reset of these tests is followed by an APB access that the bench checks
+to be set up in the first clock after the reset.
 
 ===================== ==========================================================
 test                  corner
@@ -117,11 +119,16 @@ top_prior_late        the prior stream idle, then late relative to y
 top_prior_thread*     a one-thread source alternating y and prior beats (DR22)
 top_prior_proto*      protocol errors on the prior stream alone
 top_prior_proto_both  protocol errors on the y and the prior stream in the same
-                      clocks
+                      clocks (also ``top_small_prior_proto_both``)
 top_prior_stall       output stalls in mid-packet while the next packet's QRD
                       runs, with priors
 top_prior_reset*      block reset and soft reset in mid-traffic with priors,
                       each followed by an access in the first clock after it
+top_prior_reset_mid   block reset and soft reset once half of an APRIORI
+                      packet's prior beats are in, so that y, the prior stream
+                      and APRIORI vectors in the pipeline are all cut, each
+                      followed by an access in the first clock after it (also
+                      ``top_small_prior_reset_mid``)
 top_prior_sched       a scheduled run with APRIORI packets, resets cutting
                       packets, racing and illegal commits
 topj_prior            build J, APRIORI and ordinary jobs, odd vector counts,
@@ -129,14 +136,25 @@ topj_prior            build J, APRIORI and ordinary jobs, odd vector counts,
 topj_prior_errors     build J, prior reads with error responses and across 4 KB
                       boundaries, an illegal PRIOR_ADDR behind a long legal job,
                       and one that a job without APRIORI ignores
+topj_prior_zero       build J, jobs with zero priors at clip levels 12 to 100
+                      against the same jobs without APRIORI, every K, both
+                      standards, ignored bytes filled, zero forcing and odd
+                      vector counts; the LLR records in memory are equal byte
+                      for byte and the status words equal but for EXTR (DR20)
+topj_prior_strong     build J, strong correct and strong wrong priors; the
+                      record bytes of bits that every path agrees on hold
+                      +-CLIP of the job (DR19), checked from ``agree.txt``
 topj_prior_reset      build J, soft reset with prior reads outstanding
 topj_prior_random     build J, random jobs with priors on a share of them
 ===================== ==========================================================
 
 make long adds the throughput runs with priors (``top_prior_rate_full``,
 ``top_eight_prior_rate_full`` and ``topj_prior_rate_full``) and the
-eight-antenna ``top_eight_prior_mixed`` and ``top_eight_prior_stall``, whose
-bench builds would take CI past its budget.
+eight-antenna ``top_eight_prior_mixed``, ``top_eight_prior_stall``,
+``top_eight_prior_alternate``, ``top_eight_prior_late`` (priors held back
+1,000 clocks, because the QRD takes 359), ``top_eight_prior_proto_both`` and
+``top_eight_prior_reset_mid``, whose bench builds would take CI past its
+budget.
 
 make accuracy runs the APRIORI target: 4x4 64-QAM i.i.d. Rayleigh at the
 no-prior operating point, consistent Gaussian priors of sigma 2 quantized to
@@ -274,6 +292,12 @@ permutation slots), and the entries beyond the antennas of the vector files
 hold zero, so the rows and entries that the RTL drives with zero are compared
 with zero. Every loop is bounded by the array it reads, and a queue of
 expected records is indexed only after the index is checked against its size.
+The same holds for indices that come from the design or from a file. The
+rotator bench compares z with the model's at the tone it expected, never at
+the tone the rotator drives. The QRD benches name a latency only for a matrix
+that was taken. The top-level bench reads a cut packet's row of the model's
+summary only when the row exists. The build J bench reads its agreement masks
+and records only at indices checked against their queues.
 
 Proofs
 ------
