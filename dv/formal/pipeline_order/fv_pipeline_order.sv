@@ -13,7 +13,9 @@ module fv_pipeline_order
     // the priors through their FIFO and the join
     parameter bit          ORDER_CHECKS = 1'b1,
     parameter bit          TAG_CHECKS   = 1'b1,
-    parameter bit          PRIOR_CHECKS = 1'b1
+    parameter bit          PRIOR_CHECKS = 1'b1,
+    // The place of the prior at the FIFO head against the admitted vector
+    parameter bit          PLACE_CHECKS = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -341,9 +343,10 @@ module fv_pipeline_order
     return tag;
   endfunction
 
-  // The rotator takes the bank of the packet order
+  // The rotator takes the bank of the packet order. The place checks leave
+  // it to the other tasks, so their induction need not cover the banks.
   always_comb begin
-    if (started_r && i_rst_n) begin
+    if ((ORDER_CHECKS || TAG_CHECKS || PRIOR_CHECKS) && started_r && i_rst_n) begin
       assert (take_bank == packet_bank_r);
     end
   end
@@ -452,14 +455,48 @@ module fv_pipeline_order
     end
   end
 
+  // Packet numbers of the size pushes. Eight numbers cover every packet that
+  // can be in flight: four queued, the one y frames and the ones whose
+  // priors wait in the prior FIFO or are framed ahead of y.
+  localparam int unsigned PACKET_W = 3;
+  localparam int unsigned PACKETS = 1 << PACKET_W;
+  localparam int unsigned SIZE_DEPTH = 4;
+
+  logic [PACKET_W-1:0] push_packet_r;
+  logic [PACKET_W-1:0] y_pop_packet_r;
+  logic [PACKET_W-1:0] p_pop_packet_r;
+  logic [PACKET_W-1:0] p_packet_r;
+  logic [PACKET_W-1:0] y_packet;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_packet_r  <= '0;
+      y_pop_packet_r <= '0;
+      p_pop_packet_r <= '0;
+      p_packet_r     <= '0;
+    end else begin
+      push_packet_r  <= push_packet_r + PACKET_W'(i_size_push);
+      y_pop_packet_r <= y_pop_packet_r + PACKET_W'(u_ingest_y.size_pop);
+      p_pop_packet_r <= p_pop_packet_r + PACKET_W'(u_ingest_p.size_pop);
+      if (u_ingest_p.size_start) begin
+        p_packet_r <= p_pop_packet_r;
+      end
+    end
+  end
+
+  // y pops every packet it frames, so y's vectors are of the last one popped
+  assign y_packet = y_pop_packet_r - PACKET_W'(1);
+
   // Priors framed and waiting in the prior FIFO, in a shadow of its two
   // entries. The FIFO offers the framed priors in order with their fault
   // flags, a vector of an APRIORI packet is admitted with the prior at the
   // head and a prior is taken with no other vector.
   typedef struct packed {
+    logic [PACKET_W-1:0] packet;
     logic [TONE_W-1:0]   tone;
     logic [SYMBOL_W-1:0] symbol;
     logic                fault;
+    logic                padded;
   } place_t;
 
   logic prior_framed;
@@ -474,9 +511,11 @@ module fv_pipeline_order
 
   always_comb begin
     prior_place        = '0;
+    prior_place.packet = u_ingest_p.size_start ? p_pop_packet_r : p_packet_r;
     prior_place.tone   = u_ingest_p.frame_tone;
     prior_place.symbol = u_ingest_p.frame_symbol;
     prior_place.fault  = u_ingest_p.fifo_in.perr;
+    prior_place.padded = u_ingest_p.pad;
   end
 
   always_ff @(posedge i_clk) begin
@@ -509,6 +548,300 @@ module fv_pipeline_order
       end
       if (admit && yv.apriori) begin
         assert (prior_taken);
+      end
+    end
+  end
+
+  // Places of the priors against the places of the y vectors. We keep each
+  // pushed packet's sizes and APRIORI bit by packet number. A position is a
+  // counted place of an APRIORI packet, or the first place of the next
+  // APRIORI packet when none is pushed yet. Starting at the position of the
+  // next APRIORI vector to be admitted, the prior FIFO holds the following
+  // positions in order and the prior framer stands at the one after them.
+  typedef struct packed {
+    logic [TONE_W-1:0]   tones_m1;
+    logic [SYMBOL_W-1:0] symbols_m1;
+    logic                apriori;
+  } packet_t;
+
+  typedef struct packed {
+    logic                unpushed;
+    logic [PACKET_W-1:0] packet;
+    logic [TONE_W-1:0]   tone;
+    logic [SYMBOL_W-1:0] symbol;
+  } position_t;
+
+  localparam position_t UNPUSHED = '{unpushed: 1'b1, default: '0};
+
+  packet_t [PACKETS-1:0] packets_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_size_push) begin
+      packets_r[push_packet_r] <= '{
+          tones_m1: i_tones_m1,
+          symbols_m1: i_symbols_m1,
+          apriori: i_apriori
+      };
+    end
+  end
+
+  // First place of the first APRIORI packet pushed at or after a number
+  function automatic position_t first_apriori(
+      packet_t [PACKETS-1:0] packets, logic [PACKET_W-1:0] pushed, logic [PACKET_W-1:0] from);
+    position_t                position;
+    logic      [PACKET_W-1:0] span;
+    logic      [PACKET_W-1:0] number;
+    position = UNPUSHED;
+    span = pushed - from;
+    for (int d = PACKETS - 1; d >= 0; d--) begin
+      number = from + PACKET_W'(d);
+      if ((d < int'(span)) && packets[number].apriori) begin
+        position = '{unpushed: 1'b0, packet: number, tone: '0, symbol: '0};
+      end
+    end
+    return position;
+  endfunction
+
+  // Next place in the order of the APRIORI packets, tones inside symbols
+  function automatic position_t next_place(packet_t [PACKETS-1:0] packets,
+                                           logic [PACKET_W-1:0] pushed, position_t position);
+    packet_t   sizes;
+    position_t next;
+    sizes = packets[position.packet];
+    next  = position;
+    if (position.unpushed) begin
+      next = UNPUSHED;
+    end else if (position.tone != sizes.tones_m1) begin
+      next.tone = position.tone + TONE_W'(1);
+    end else if (position.symbol != sizes.symbols_m1) begin
+      next.tone   = '0;
+      next.symbol = position.symbol + SYMBOL_W'(1);
+    end else begin
+      next = first_apriori(packets, pushed, position.packet + PACKET_W'(1));
+    end
+    return next;
+  endfunction
+
+  function automatic position_t slot_position(place_t place);
+    return '{unpushed: 1'b0, packet: place.packet, tone: place.tone, symbol: place.symbol};
+  endfunction
+
+  // The prior data carries its own place. The source writes the packet
+  // number, symbol and tone of the counted place into the low bits of every
+  // beat that the prior framer uses, and a padded place enters the FIFO as
+  // zeros. Ingest never looks at the data, so this removes no behaviour of
+  // the framer or the FIFO, and the tag at the FIFO head is that of the
+  // entry which the FIFO really holds there.
+  localparam int unsigned PRIOR_TAG_W = PACKET_W + SYMBOL_W + TONE_W;
+
+  typedef logic [PRIOR_TAG_W-1:0] prior_tag_t;
+
+  function automatic prior_tag_t place_tag(logic [PACKET_W-1:0] packet, logic [TONE_W-1:0] tone,
+                                           logic [SYMBOL_W-1:0] symbol);
+    return {packet, symbol, tone};
+  endfunction
+
+  function automatic prior_tag_t slot_tag(place_t place);
+    return place.padded ? '0 : place_tag(place.packet, place.tone, place.symbol);
+  endfunction
+
+  always_comb begin
+    if (PLACE_CHECKS && u_ingest_p.fifo_push && !u_ingest_p.pad) begin
+      assume (i_prior_tdata[PRIOR_TAG_W-1:0] ==
+              place_tag(prior_place.packet, prior_place.tone, prior_place.symbol));
+    end
+  end
+
+  // Framer and queue state of both sides
+  logic                   y_busy_frame;
+  logic                   p_busy_frame;
+  packet_t                y_sizes;
+  packet_t                p_sizes;
+  packet_t                y_out_sizes;
+  logic    [PACKET_W-1:0] y_level;
+  logic    [PACKET_W-1:0] p_level;
+  logic    [PACKET_W-1:0] p_behind;
+
+  assign y_busy_frame = u_ingest_y.frame_busy;
+  assign p_busy_frame = u_ingest_p.frame_busy;
+  assign y_sizes = '{
+          tones_m1: u_ingest_y.u_frame.tones_m1_r,
+          symbols_m1: u_ingest_y.u_frame.symbols_m1_r,
+          apriori: u_ingest_y.apriori_r
+      };
+  assign p_sizes = '{
+          tones_m1: u_ingest_p.u_frame.tones_m1_r,
+          symbols_m1: u_ingest_p.u_frame.symbols_m1_r,
+          apriori: 1'b1
+      };
+  assign y_out_sizes = packets_r[y_packet];
+  assign y_level = PACKET_W'(u_ingest_y.size_level_r);
+  assign p_level = PACKET_W'(u_ingest_p.size_level_r);
+  assign p_behind = p_pop_packet_r - p_packet_r;
+
+  // Positions: y's next APRIORI vector to frame and to admit, the place
+  // after each FIFO entry and the prior framer's next place
+  position_t y_frame_at;
+  position_t admit_at;
+  position_t admit_next;
+  position_t slot0_next;
+  position_t slot1_next;
+  position_t prior_frame_at;
+  position_t prior_due;
+  logic      y_out_apriori;
+
+  assign y_out_apriori = u_ingest_y.out_valid_r && u_ingest_y.out_apriori_r;
+
+  always_comb begin
+    if (y_busy_frame && u_ingest_y.apriori_r) begin
+      y_frame_at = '{
+          unpushed: 1'b0,
+          packet: y_packet,
+          tone: u_ingest_y.u_frame.tone_r,
+          symbol: u_ingest_y.u_frame.symbol_r
+      };
+    end else begin
+      y_frame_at = first_apriori(packets_r, push_packet_r, y_pop_packet_r);
+    end
+    if (y_out_apriori) begin
+      admit_at = '{
+          unpushed: 1'b0,
+          packet: y_packet,
+          tone: u_ingest_y.out_tone_r,
+          symbol: u_ingest_y.out_symbol_r
+      };
+    end else begin
+      admit_at = y_frame_at;
+    end
+    admit_next = next_place(packets_r, push_packet_r, admit_at);
+    slot0_next = next_place(packets_r, push_packet_r, slot_position(slot0_r));
+    slot1_next = next_place(packets_r, push_packet_r, slot_position(slot1_r));
+    if (p_busy_frame) begin
+      prior_frame_at = '{
+          unpushed: 1'b0,
+          packet: p_packet_r,
+          tone: u_ingest_p.u_frame.tone_r,
+          symbol: u_ingest_p.u_frame.symbol_r
+      };
+    end else begin
+      prior_frame_at = first_apriori(packets_r, push_packet_r, p_pop_packet_r);
+    end
+    unique case (slots_r)
+      2'd0: prior_due = admit_at;
+      2'd1: prior_due = slot0_next;
+      default: prior_due = slot1_next;
+    endcase
+  end
+
+  // A vector of an APRIORI packet is admitted with the prior framed for its
+  // own packet, tone and symbol
+  always_comb begin
+    if (PLACE_CHECKS && started_r && i_rst_n && admit && yv.apriori) begin
+      assert (prior_taken);
+      assert (slot0_r.packet == y_packet);
+      assert (slot0_r.tone == yv.tone);
+      assert (slot0_r.symbol == yv.symbol);
+      assert (pv.perr == slot0_r.fault);
+      if (!slot0_r.padded) begin
+        assert (prior_tag_t'(pv.bytes[0]) == place_tag(y_packet, yv.tone, yv.symbol));
+      end
+    end
+  end
+
+  // The cases that make the place proof worth having: a used prior beat past
+  // the first tone and symbol, the next packet's first prior waiting behind a
+  // packet's last one, and an ordinary packet's vector admitted while the
+  // priors of a later APRIORI packet wait
+  always_comb begin
+    if (PLACE_CHECKS && started_r && i_rst_n) begin
+      cover (admit && yv.apriori && !slot0_r.padded && (yv.tone == TONE_W'(1)) &&
+             (yv.symbol == SYMBOL_W'(1)));
+      cover (admit && yv.apriori && yv.last && (slots_r == 2'd2) &&
+             (slot1_r.packet != slot0_r.packet));
+      cover (admit && !yv.apriori && (slots_r != 2'd0));
+    end
+  end
+
+  // Lemmas: both size queues hold the pushed packets in order
+  always_comb begin
+    if (PLACE_CHECKS && started_r && i_rst_n) begin
+      assert (u_ingest_y.size_level_r <= 3'(SIZE_DEPTH));
+      assert (u_ingest_p.size_level_r <= 3'(SIZE_DEPTH));
+      assert (y_level == push_packet_r - y_pop_packet_r);
+      assert (p_level == push_packet_r - p_pop_packet_r);
+      assert (u_ingest_y.size_head_r == 2'(y_pop_packet_r));
+      assert (u_ingest_p.size_head_r == 2'(p_pop_packet_r));
+      for (int n = 0; n < PACKETS; n++) begin
+        if (PACKET_W'(n) - y_pop_packet_r < y_level) begin
+          assert (u_ingest_y.size_r[n%SIZE_DEPTH] == packets_r[n]);
+        end
+        if (PACKET_W'(n) - p_pop_packet_r < p_level) begin
+          assert (u_ingest_p.size_r[n%SIZE_DEPTH] == packets_r[n]);
+        end
+      end
+    end
+  end
+
+  // Lemmas: each framer counts within its own packet's sizes
+  always_comb begin
+    if (PLACE_CHECKS && started_r && i_rst_n) begin
+      assert (u_ingest_y.u_frame.sub_r == '0);
+      assert (u_ingest_p.u_frame.sub_r == '0);
+      if (y_busy_frame) begin
+        assert (y_sizes == packets_r[y_packet]);
+        assert (u_ingest_y.u_frame.tone_r <= y_sizes.tones_m1);
+        assert (u_ingest_y.u_frame.symbol_r <= y_sizes.symbols_m1);
+      end
+      if (u_ingest_y.out_valid_r) begin
+        assert (u_ingest_y.out_apriori_r == y_out_sizes.apriori);
+        assert (u_ingest_y.out_tone_r <= y_out_sizes.tones_m1);
+        assert (u_ingest_y.out_symbol_r <= y_out_sizes.symbols_m1);
+      end
+      if (p_busy_frame) begin
+        assert (p_sizes == packets_r[p_packet_r]);
+        assert (u_ingest_p.u_frame.tone_r <= p_sizes.tones_m1);
+        assert (u_ingest_p.u_frame.symbol_r <= p_sizes.symbols_m1);
+        // The prior framer's packet is out of its queue, and the packets
+        // popped after it were skipped for want of APRIORI
+        assert (p_behind != '0);
+        assert (4'(p_level) + 4'(p_behind) <= 4'(y_level) + 4'd1);
+        for (int d = 1; d < PACKETS; d++) begin
+          if (d < int'(p_behind)) begin
+            assert (!packets_r[PACKET_W'(p_packet_r+PACKET_W'(d))].apriori);
+          end
+        end
+      end
+    end
+  end
+
+  // Lemmas: the prior FIFO and the prior framer run ahead of admission along
+  // the same positions, and y's framer stands one after its waiting vector
+  logic       head_entry;
+  prior_tag_t head_tag;
+  prior_tag_t next_tag;
+
+  assign head_entry = u_ingest_p.fifo_head_r;
+  assign head_tag   = prior_tag_t'(u_ingest_p.fifo_r[head_entry].bytes[0]);
+  assign next_tag   = prior_tag_t'(u_ingest_p.fifo_r[!head_entry].bytes[0]);
+
+  always_comb begin
+    if (PLACE_CHECKS && started_r && i_rst_n) begin
+      assert (slots_r <= 2'd2);
+      assert (slots_r == u_ingest_p.fifo_level_r);
+      assert (u_ingest_p.fifo_tail_r == (head_entry ^ slots_r[0]));
+      if (slots_r >= 2'd1) begin
+        assert (u_ingest_p.fifo_r[head_entry].perr == slot0_r.fault);
+        assert (head_tag == slot_tag(slot0_r));
+        assert (slot_position(slot0_r) == admit_at);
+      end
+      if (slots_r >= 2'd2) begin
+        assert (u_ingest_p.fifo_r[!head_entry].perr == slot1_r.fault);
+        assert (next_tag == slot_tag(slot1_r));
+        assert (slot_position(slot1_r) == slot0_next);
+      end
+      assert (prior_frame_at == prior_due);
+      if (y_out_apriori) begin
+        assert (y_frame_at == admit_next);
       end
     end
   end

@@ -11,9 +11,21 @@
 # The prior task proves, unbounded, that the prior FIFO offers the framed
 # priors once and in order with their fault flags, that a vector of an
 # APRIORI packet is admitted with the prior at the FIFO head and that a prior
-# is taken with no other vector. That the head's place is the vector's own
-# is checked in simulation only (pipeline_order_sva.sv), because the proof of
-# that relation between the two framers stayed undecided after 15 minutes.
+# is taken with no other vector.
+# The place task proves by k-induction that a vector of an APRIORI packet is
+# admitted with the prior framed for its own packet, tone and symbol. The
+# harness numbers the size pushes, and the source writes each used prior
+# beat's packet, symbol and tone into its data, so the check reads the entry
+# that the FIFO really holds at its head. The lemmas say that both size
+# queues hold the pushed packets in order, that each framer counts within its
+# packet's sizes, and that, from the place of the next APRIORI vector to be
+# admitted, the prior FIFO holds the places that follow and the prior framer
+# stands at the next one. They are inductive in one step. Depth 8 lets the
+# base case reach a lost prior beat (6 steps) and a dropped FIFO entry (8
+# steps) as real counterexamples. place_cover reaches a used prior past the
+# first tone and symbol, the next packet's first prior waiting behind a
+# packet's last one, and an ordinary vector admitted while priors of a later
+# packet wait.
 # The arithmetic is cut. The metric units, the sorter's merge nodes and the
 # LLR minimum and scaling units are black boxes turned into free values, the
 # rotator's z and saturation flag are free, and every layer stage and the LLR
@@ -26,22 +38,31 @@
 order
 tags
 prior
+place places
+place_cover places
 
 [options]
 order: mode prove
 tags: mode prove
 tags: depth 25
 prior: mode prove
+place: mode prove
+place: depth 8
+place_cover: mode cover
+place_cover: depth 16
 
 [engines]
 order: abc pdr
 tags: smtbmc yices
 prior: abc pdr
+place: smtbmc bitwuzla
+place_cover: smtbmc bitwuzla
 
 [script]
-order: read_slang --unroll-limit=100000 -D SYNTHESIS -G TAG_CHECKS=0 -G PRIOR_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
-tags: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G PRIOR_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
-prior: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G TAG_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+order: read_slang --unroll-limit=100000 -D SYNTHESIS -G TAG_CHECKS=0 -G PRIOR_CHECKS=0 -G PLACE_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+tags: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G PRIOR_CHECKS=0 -G PLACE_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+prior: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G TAG_CHECKS=0 -G PLACE_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+places: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G TAG_CHECKS=0 -G PRIOR_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
 hierarchy -top fv_pipeline_order
 cutpoint -blackbox
 cutpoint w:u_rotate.z_nxt w:u_rotate.zsat_nxt
