@@ -2,8 +2,11 @@
 module pipeline_order_sva
   import ank_pkg::*;
 #(
-    parameter int unsigned N_ANT = 4,
-    parameter int unsigned KMAX  = 16
+    parameter int unsigned N_ANT   = 4,
+    parameter int unsigned QAM_MAX = 3,
+    parameter int unsigned KMAX    = 16,
+    // A prior FIFO entry: the kept bytes of every stream and the fault flag
+    parameter int unsigned PRIOR_ENTRY_W = N_ANT * 2 * (QAM_MAX + 1) * LLR_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -13,12 +16,17 @@ module pipeline_order_sva
     input y_vec_t i_admit_y,
     input logic   i_admit_prior_perr,
 
-    input logic                    i_prior_framed,
-    input logic     [  TONE_W-1:0] i_prior_tone,
-    input logic     [SYMBOL_W-1:0] i_prior_symbol,
-    input logic                    i_prior_fault,
-    input logic                    i_prior_taken,
-    input ctx_der_t [         1:0] i_bank_ctx,
+    input logic                         i_y_packet_start,
+    input logic                         i_prior_packet_pop,
+    input logic                         i_prior_packet_start,
+    input logic                         i_prior_framed,
+    input logic     [       TONE_W-1:0] i_prior_tone,
+    input logic     [     SYMBOL_W-1:0] i_prior_symbol,
+    input logic                         i_prior_fault,
+    input logic     [PRIOR_ENTRY_W-1:0] i_prior_entry,
+    input logic     [PRIOR_ENTRY_W-1:0] i_prior_head,
+    input logic                         i_prior_taken,
+    input ctx_der_t [              1:0] i_bank_ctx,
 
     input logic    [2*N_ANT:0] i_chain_valid,
     input logic    [2*N_ANT:0] i_chain_half,
@@ -209,15 +217,42 @@ module pipeline_order_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid |-> head_match)
   else $error("pipeline_order: port beat is not the oldest vector admitted");
 
+  // Packets in the order of the size pushes. y frames every packet, and the
+  // prior framer starts the APRIORI ones and skips the others.
+  int unsigned y_packets_r;
+  int unsigned prior_pops_r;
+  int unsigned prior_packet_r;
+  int unsigned y_packet;
+  int unsigned prior_place_packet;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      y_packets_r    <= 0;
+      prior_pops_r   <= 0;
+      prior_packet_r <= 0;
+    end else begin
+      y_packets_r  <= y_packets_r + int'(i_y_packet_start);
+      prior_pops_r <= prior_pops_r + int'(i_prior_packet_pop);
+      if (i_prior_packet_start) begin
+        prior_packet_r <= prior_pops_r;
+      end
+    end
+  end
+
+  assign y_packet = y_packets_r - 1;
+  assign prior_place_packet = i_prior_packet_start ? prior_pops_r : prior_packet_r;
+
   // Priors framed and waiting in ingest's FIFO, by place. A vector of an
-  // APRIORI packet is admitted with the prior framed for its own place, and
-  // the prior's fault flag reaches the rotator with it.
+  // APRIORI packet is admitted with the prior framed for its own packet, tone
+  // and symbol, and the FIFO head holds exactly the entry framed there.
   localparam int unsigned PRIOR_SLOTS = 2;
 
   typedef struct packed {
-    logic [TONE_W-1:0]   tone;
-    logic [SYMBOL_W-1:0] symbol;
-    logic                fault;
+    int unsigned              packet;
+    logic [TONE_W-1:0]        tone;
+    logic [SYMBOL_W-1:0]      symbol;
+    logic                     fault;
+    logic [PRIOR_ENTRY_W-1:0] entry;
   } place_t;
 
   place_t      prior_slot_r  [PRIOR_SLOTS];
@@ -234,9 +269,11 @@ module pipeline_order_sva
       end
       if (i_prior_framed) begin
         prior_slot_r[prior_count_r-int'(i_prior_taken)] <= '{
+            packet: prior_place_packet,
             tone: i_prior_tone,
             symbol: i_prior_symbol,
-            fault: i_prior_fault
+            fault: i_prior_fault,
+            entry: i_prior_entry
         };
       end
       prior_count_r <= prior_count_r + int'(i_prior_framed) - int'(i_prior_taken);
@@ -250,14 +287,16 @@ module pipeline_order_sva
 
   a_prior_with_its_vector :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_admit && i_admit_y.apriori |-> i_prior_taken &&
+    i_admit && i_admit_y.apriori |-> i_prior_taken && (prior_slot_r[0].packet == y_packet) &&
       (prior_slot_r[0].tone == i_admit_y.tone) && (prior_slot_r[0].symbol == i_admit_y.symbol) &&
-      (prior_slot_r[0].fault == i_admit_prior_perr))
+      (prior_slot_r[0].fault == i_admit_prior_perr) && (prior_slot_r[0].entry == i_prior_head))
   else
     $error(
-        "pipeline_order: vector of tone %0d symbol %0d admitted with the prior of %0d %0d",
+        "pipeline_order: vector of packet %0d tone %0d symbol %0d admitted with the prior of %0d %0d %0d or other data",
+        y_packet,
         i_admit_y.tone,
         i_admit_y.symbol,
+        prior_slot_r[0].packet,
         prior_slot_r[0].tone,
         prior_slot_r[0].symbol
     );
