@@ -795,10 +795,21 @@ of an APRIORI packet. The harness also frames the prior stream, with the
 APRIORI bit of each packet free, and proves by property-directed reachability
 that the prior FIFO offers the framed priors once and in order with their
 fault flags, that a vector of an APRIORI packet is admitted with the prior at
-the FIFO head and that no prior is taken with any other vector. That the
-head's prior was framed for the vector's own tone and symbol is checked by a
-concurrent assertion in the top-level testbenches and by the ingest unit
-bench, not by the proof. We cut the arithmetic. The metric units (``ank_mcu_u``, ``ank_mcu_scale``,
+the FIFO head and that no prior is taken with any other vector. A fourth
+task proves, by k-induction of depth 8, that this prior was framed for the
+vector's own packet, tone and symbol. The harness numbers the packets as their
+sizes are pushed, and lets the prior source write each used beat's packet
+number, symbol and tone into its data. The check therefore reads the entry
+that the FIFO really holds, and because ingest never looks at that data, no
+behaviour of the framers or the FIFO is lost. The lemmas of the induction
+state that both size queues hold the pushed packets in order, that each
+framer counts within its own packet's sizes, and that, from the place of the
+next APRIORI vector to be admitted, the FIFO holds the places that follow and
+the prior framer stands at the next one. The same check runs as a concurrent
+assertion in the top-level testbenches, which also compare the whole FIFO
+entry at admission with the one framed.
+
+We cut the arithmetic. The metric units (``ank_mcu_u``, ``ank_mcu_scale``,
 ``ank_mcu_region``, ``ank_mcu_order``, ``ank_mcu_branch``), the merge nodes of
 the sorter (``ank_merge``), the LLR minimum and scaling units
 (``ank_llr_min``, ``ank_llr_scale``) and the rotator's z and saturation flag

@@ -342,10 +342,12 @@ rotate_credit       no admission without a credit, also with    unbounded       
 pipeline_order      y input to LLR unit: each vector once, at   unbounded, the   ``tb_top``, ``tb_top_j``:
                     its latency, with its place and bank, K=16  tags by          ``pipeline_order/pipeline_order_bind.sv``
                     halves paired (2 antennas, 16-QAM, K up to  k-induction of   into ``ank_core`` and ``ank_ingest_y``,
-                    16), and the prior FIFO and join: framed    depth 25         with the order at the LLR port and the
-                    priors offered once, in order, with their                    prior's place at admission
-                    fault flags, and a prior taken with each
-                    vector of an APRIORI packet and no other
+                    16), and the prior FIFO and join: framed    depth 25, the    with the order at the LLR port and, at
+                    priors offered once, in order, with their   prior's place by admission, the prior's packet, place and
+                    fault flags, a prior taken with each vector k-induction of   FIFO entry
+                    of an APRIORI packet and no other, and that depth 8
+                    prior framed for the vector's own packet,
+                    tone and symbol
 jobdma_axi/limits   at most 16 reads and 16 writes outstanding, unbounded        ``tb_jobdma`` at both sizes, ``tb_top_j``:
                     no address in a soft reset, drained report                   ``jobdma_sva/jobdma_bind.sv`` into
                                                                                  ``ank_jobdma``

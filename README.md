@@ -205,7 +205,6 @@ database of make pnr.
 | issue | reason |
 |---|---|
 | build J with priors misses its throughput target (make long, topj_prior_rate_full: 96.80% against 97%, best of two attempts) | first, address priority alone left H about a third of the read data while the next job's H streamed, because the memory returns the due bursts of every ID in turn, and records fell to 83 to 90% of clocks at each job change (94.01%). The H reader is now capped at 4 bursts in flight while an APRIORI job's y streams and H works on a later job, which removed the loss at job changes (99.10% from the first record). What remains is start-up: the y and prior readers take all 16 read slots before job 0's H, which delays the first QRD by about one memory round trip (3,140 clocks from the first read to the first record against 2,842 without priors), about 280 clocks more than 97% allows. Holding the prior reader until H has reached its job is the likely fix, not built. The test stays in make long and in dv/known_issues.txt |
-| the vector order proof does not carry a prior's place from its framer to admission | the prior task of pipeline_order proves that the prior FIFO offers the framed priors once and in order and that a prior is taken with each vector of an APRIORI packet and no other, and prior_line proves the delay lines; that the prior at the FIFO head belongs to the admitted vector's own tone and symbol (a relation between the two framers) stayed undecided after 15 minutes and is checked in simulation only, by an assertion bound into every top-level bench and by the ingest bench |
 | the DMA's ring proof takes the retire gate from its own harness | removing the prior reader's pointer from the retire unit's gate was not caught by the ring proof, which models that gate in its harness; the DMA bench's prior_skip test covers the case, but a fault that opens the gate for one clock is not found by any check |
 | the ring model sets APRIORI on every other job | software in the Murphi ring model may not choose APRIORI freely, to keep each run under five minutes |
 | make synth of the full build J, ank_jobdma and the eight-stream units, and make synth-eight, were not run on the RTL of this commit | only the full and small build S tops were synthesized after the a priori merge within this landing's time; the other figures in the results are from before it or from the feature's development branches |
