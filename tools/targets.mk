@@ -7,7 +7,7 @@ SYNTH_THREADS ?= $(JOBS)
 # the DMA, then the whole full-size tops. Parameters follow the module name
 # after @, so ank_mcu@STAGE=7 is the MCU of stage 7.
 SMALL_SYNTH  = @N_ANT=2@QAM_MAX=1@KMAX=4
-SYNTH_UNITS ?= ank_regs ank_ingest ank_qrd ank_qrd@N_ANT=2 ank_rstore ank_rotate \
+SYNTH_UNITS ?= ank_regs ank_ingest ank_qrd ank_qrd@N_ANT=2 ank_rstore ank_rotate ank_prior_line \
                ank_mcu@STAGE=1 ank_mcu@STAGE=2 ank_mcu@STAGE=7 \
                ank_sorter ank_paths@STAGE=7 ank_layer@STAGE=7 \
                ank_llr ank_out ank_jobdma ank_mimo_s$(SMALL_SYNTH) ank_mimo_s ank_mimo_j
@@ -17,7 +17,7 @@ SYNTH_UNITS ?= ank_regs ank_ingest ank_qrd ank_qrd@N_ANT=2 ank_rstore ank_rotate
 # (tools/README.rst), so run this list one unit at a time.
 EIGHT_SYNTH  = @N_ANT=8
 SYNTH_EIGHT ?= ank_regs$(EIGHT_SYNTH) ank_ingest$(EIGHT_SYNTH) ank_qrd$(EIGHT_SYNTH) \
-               ank_rstore$(EIGHT_SYNTH) ank_rotate$(EIGHT_SYNTH) \
+               ank_rstore$(EIGHT_SYNTH) ank_rotate$(EIGHT_SYNTH) ank_prior_line$(EIGHT_SYNTH) \
                ank_layer@STAGE=1$(EIGHT_SYNTH) ank_layer@STAGE=2$(EIGHT_SYNTH) \
                ank_layer@STAGE=15$(EIGHT_SYNTH) ank_layer@STAGE=16$(EIGHT_SYNTH) \
                ank_llr$(EIGHT_SYNTH) ank_out$(EIGHT_SYNTH)
