@@ -194,11 +194,11 @@ database of make pnr.
 | layout, ank_jobdma | as above | 51,166 cells, 58% utilization, 0 DRC, 0 unrouted; setup WNS +234.9 ps and hold WNS +23.1 ps at WC, +657.6 ps and +13.6 ps at BC, before the a priori input; not laid out on the RTL of this commit, whose DMA has the prior reader | make pnr |
 | routed netlists equal to the RTL | each proved | make pnr now synthesizes each block with its units kept as modules and proves the RTL against it unit by unit, then the flat netlist against the hierarchical one and the routed one against the flat one; those unit-by-unit runs of the small build and ank_qrd were still running when this landing closed, so no block is proved equal in this landing; ank_jobdma's routed netlist was proved equal to its RTL in one step at release 1.0 | make pnr |
 | gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of release 1.0 (3,617 checks bit-exact, control outputs known in all 10,646 clocks after reset); not run again on later netlists | make gatesim, make gatesim-routed |
-| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 12 ps to spare: 1,501,903 cells and 348,756 registers, +14.8% cells and +17.0% registers against the eight-stream landing's 1,307,737 and 298,014, with 11 more fakeregfile_128x64 for the prior delay lines (176 fakeram7_128x64, 40 fakeram7_256x32, 21 fakeregfile_128x64) | make synth |
-| clock, slow corner, small build S | 384 MHz | met with 21 ps to spare: 218,968 cells and 51,772 registers, +23.9% cells and +35.8% registers against 176,728 and 38,113 before the a priori input (the prior delay lines are flops at this size, the sorting networks and the longer stage delays add the rest), with the same RAM macros (48, 16 and 4) | make synth |
-| clock, slow corner, ank_qrd at four and at two antennas | 384 MHz | met with 17 ps (593,759 cells, 128,489 registers as in release 1.0) and 48 ps (92,543 cells, 16,916 registers as in release 1.0; the cells above release 1.0 are buffers on the unit's wider ports, which a whole top does not have) to spare; under the release's constraints and RTL the same runs gave 20 ps (591,016 cells) and 7 ps (88,405 cells) | make synth |
-| clock, slow corner, full build J and ank_jobdma | 384 MHz | met with 8 ps (1,349,191 cells) and 4 ps to spare at release 1.0; not synthesized on the RTL of this commit (the a priori input changed the core and the DMA), see the known issues | make synth |
-| clock, slow corner, eight-stream build S | 384 MHz | before the a priori input every unit met 2,604 ps on its own (ank_qrd 2,490,500 cells +12 ps, ank_ingest +17, ank_rotate +5, ank_rstore +547, ank_layer stages 1, 2, 15 and 16 +1, +10, 0 and +3, ank_llr +10, ank_out +512, ank_regs +101) with every path between units fitting by [syn/eight_boundaries.rst](syn/eight_boundaries.rst). On the RTL of this commit make synth-eight was not run as a whole; the units that the feature changed were synthesized alone at eight antennas from their development branches before the merge, not from this commit: ank_rotate +4 ps (174,924 cells), ank_ingest +9 ps (82,675 cells), layer stage 15 +8 ps (155,014 cells), ank_llr +42 ps | make synth (units at N_ANT=8) |
+| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 12 ps to spare: 1,501,903 cells and 348,756 registers, +14.8% cells and +17.0% registers against the eight-stream landing's 1,307,737 and 298,014, with 11 more fakeregfile_128x64 for the prior delay lines (176 fakeram7_128x64, 40 fakeram7_256x32, 21 fakeregfile_128x64); the same figures again from a fresh clone with an empty HOME on eight threads beside other jobs (18 minutes, 6.6 GB) | make synth |
+| clock, slow corner, small build S | 384 MHz | met with 21 ps to spare: 218,968 cells and 51,772 registers, +23.9% cells and +35.8% registers against 176,728 and 38,113 before the a priori input (the prior delay lines are flops at this size, the sorting networks and the longer stage delays add the rest), with the same RAM macros (48, 16 and 4); the same figures again from a fresh clone with an empty HOME | make synth |
+| clock, slow corner, ank_qrd at four and at two antennas | 384 MHz | met with 22 ps (595,069 cells, 128,490 registers) and 28 ps (91,847 cells, 16,917 registers) to spare, from a fresh clone with an empty HOME; the earlier runs on the same RTL gave 17 ps (593,759 cells) and 48 ps (92,543 cells), and under the release's constraints and RTL 20 ps (591,016 cells) and 7 ps (88,405 cells) | make synth |
+| clock, slow corner, full build J and ank_jobdma | 384 MHz | met with 7 ps to spare: 1,543,820 cells and 358,956 registers, +14.4% cells against release 1.0's 1,349,191 (+8 ps then), with 176 fakeram7_128x64, 40 fakeram7_256x32, 45 fakeregfile_128x64 and 8 fakeregfile_64x64 (29 minutes, 6.2 GB). ank_jobdma alone met with 7 ps to spare (40,659 cells, 10,292 registers, 24 fakeregfile_128x64 and 8 fakeregfile_64x64; +4 ps at release 1.0). Every other unit of the list meets 2,604 ps, ank_prior_line with 847 ps to spare (18,570 cells, 11 fakeregfile_128x64). From a fresh clone with an empty HOME on eight threads beside other jobs | make synth |
+| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit, and every path between units fits by [syn/eight_boundaries.rst](syn/eight_boundaries.rst), which splits the period between the two units for the connections that the unit figures alone do not show to fit (every split run met, 0 to +50 ps). Units, with the figures before the a priori input in parentheses: ank_qrd 2,483,636 cells and 612,813 registers +8 ps (2,490,500, +12), ank_ingest 82,675 +9 (+17), ank_rotate 174,213 +5 (+5), ank_rstore 16,743 +529 (+547), ank_prior_line 22,439 +596 (new), ank_layer stages 1, 2, 15 and 16 at 39,136 +22, 109,759 +1, 155,612 +23 and 109,594 +8 cells (+1, +10, 0 and +3; stage 15 had 129,347 cells), ank_llr 182,614 +42 (+10), ank_out 5,980 +64 (+512), ank_regs 2,004 +111 (+101). From a fresh clone with an empty HOME; ank_qrd took 27 minutes and 9.9 GB | make synth-eight |
 
 ## Known issues
 
@@ -207,11 +207,10 @@ database of make pnr.
 | build J with priors misses its throughput target (make long, topj_prior_rate_full: 96.80% against 97%, best of two attempts) | first, address priority alone left H about a third of the read data while the next job's H streamed, because the memory returns the due bursts of every ID in turn, and records fell to 83 to 90% of clocks at each job change (94.01%). The H reader is now capped at 4 bursts in flight while an APRIORI job's y streams and H works on a later job, which removed the loss at job changes (99.10% from the first record). What remains is start-up: the y and prior readers take all 16 read slots before job 0's H, which delays the first QRD by about one memory round trip (3,140 clocks from the first read to the first record against 2,842 without priors), about 280 clocks more than 97% allows. Holding the prior reader until H has reached its job is the likely fix, not built. The test stays in make long and in dv/known_issues.txt |
 | the DMA's ring proof takes the retire gate from its own harness | removing the prior reader's pointer from the retire unit's gate was not caught by the ring proof, which models that gate in its harness; the DMA bench's prior_skip test covers the case, but a fault that opens the gate for one clock is not found by any check |
 | the ring model sets APRIORI on every other job | software in the Murphi ring model may not choose APRIORI freely, to keep each run under five minutes |
-| make synth of the full build J, ank_jobdma and the eight-stream units, and make synth-eight, were not run on the RTL of this commit | only the full and small build S tops were synthesized after the a priori merge within this landing's time; the other figures in the results are from before it or from the feature's development branches |
 | two eight-antenna tests with priors run only under make long (top_eight_prior_mixed, top_eight_prior_stall) | each eight-antenna top-level run rebuilds the large bench, which would take CI past its budget |
 | no routed netlist of this landing is proved equal to its RTL (make pnr) | make pnr takes the RTL-to-netlist step unit by unit now, with the units kept as modules in synthesis; its runs for the small build and ank_qrd had not finished when this landing closed, so the steps are neither proved nor refuted here |
 | the small build S, ank_jobdma and the build J top are not laid out on the RTL of this commit (make pnr) | the layouts with the scripted macro placement ran on the RTL before the a priori input, and the small build and ank_qrd then routed clean; the a priori input adds about 42,000 cells to the small build (make synth) and was not laid out within this landing's time |
-| the eight-stream top is synthesized unit by unit, not in one piece | a run of the whole top was killed by the machine's out-of-memory killer at 10 GB beside other jobs, and 20 GB were never free for another; ank_qrd alone at eight antennas needs about 10 GB. The paths between units are checked from the units' estimates, without the wires between units, and layer stages 3 to 14 take the figures of the synthesized stages of their parity |
+| the eight-stream top is synthesized unit by unit, not in one piece | ank_qrd alone at eight antennas needs 10 GB and took 27 minutes, and runs of it were killed by the out-of-memory killer at 10 GB beside other jobs; the whole top would need about 20 GB free. The paths between units are checked from the units' estimates and, where those do not show a fit, by splitting the period between the two units (syn/eight_boundaries.rst); layer stages 3 to 14 take the figures of the synthesized stages of their parity, and stage 3 was synthesized in the splits |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
 | the coverage figures and CI times in the results are from before the a priori input | make coverage now builds the eight-antenna top-level tests too, with its modules kept apart and the C++ joined into groups; its run on the RTL of this commit was not seen within this landing |
 | seven files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit and lane_slots, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
@@ -219,7 +218,7 @@ database of make pnr.
 | the four-antenna ownership proof runs only under make formal-long | it takes about 41 CPU-minutes; make formal proves it at two antennas |
 | the DMA's ring-order proof takes RING_SIZE as written only while the ring is idle | RING_SIZE writes during a drain are covered by the DMA testbench |
 | the equivalence proof of mutant 13 ends near its 600 s limit on a loaded machine | it passed in 596 s wall (101 s CPU) when rerun alone beside other jobs; on a quiet machine it takes under two minutes |
-| slack on an ideal clock before buffering is negative on the full-size tops (make synth) | the path runs from a q16 register of a QRD pass to the squarer register of its stage, where one inverter drives a large fan-out with no buffer. The synthesis estimate with buffering meets it, and the routed small build and ank_qrd meet their copies of the path; the full-size tops are not laid out |
+| slack on an ideal clock before buffering is negative on the full-size tops and most units (make synth) | on the full tops (build S -587 ps, build J -554 ps) the path runs from a q16 register of a QRD pass to the squarer register of its stage, where one inverter drives a large fan-out with no buffer; the worst unit is ank_prior_line at eight antennas (-1,679 ps), where one inverter drives 55 pins of its slot registers. The synthesis estimate with buffering meets every one of them, and the routed small build and ank_qrd meet their copies of the path; the full-size tops are not laid out |
 | build J's job records carry no per-vector tuser flags | a record is exactly the 32 LLR bytes of a vector, so the flags of a job's vectors are ORed into its status word |
 | a PROTO_ERR interrupt and count appear one clock after the faulty beat | the per-clock count is registered in ingest before it reaches the register file; the interface states the timing |
 | mutant 33 (the DMA's read-data valid reset value) is waived | its reset value is never sampled because the DMA's readers leave reset a clock later; the equivalence flow here cannot prove a difference across reset |
