@@ -19,6 +19,8 @@ import sys
 import time
 from pathlib import Path
 
+from jobserver import JobSlots, job_environment
+
 ROOT = Path(__file__).resolve().parent.parent
 RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
 ACCURACY_RE = re.compile(r"^(RTL BER over float BER [0-9.]+|RTL sign agreement [0-9.]+)", re.M)
@@ -126,38 +128,82 @@ def top_tests(listing):
     return tests
 
 
-def run(cmd, log, timeout):
+def case_vectors(keys):
+    """Vectors of a case's packets or jobs."""
+    items = keys.get("packets", []) + keys.get("jobs", [])
+    return sum(item.get("tones", 0) * item.get("symbols", 0) * item.get("repeat", 1)
+               for item in items if isinstance(item, dict))
+
+
+def expected_length(test):
+    """Sort key that puts the longest simulations first: accuracy, random and long cases,
+    eight-antenna ones first, then the other eight-antenna cases, the other top-level cases
+    by their vectors, and the unit benches, eight-antenna ones first."""
+    case = test.get("case")
+    if case is None:
+        return (3 if test["name"].endswith("_eight") else 4, 0, 0, test["name"])
+    keys = case_keys(case)
+    vectors = case_vectors(keys)
+    eight = test.get("build") == "eight"
+    if keys.get("accuracy") or keys.get("random") or vectors >= 1000:
+        return (0, not eight, -vectors, test["name"])
+    return (1 if eight else 2, 0, -vectors, test["name"])
+
+
+def run(cmd, log, timeout, usage=None):
+    """Exit code of one command, its output added to the log; a time-out gives -1.
+
+    The command's CPU seconds are added to usage["cpu"] where usage is given."""
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(str(c) for c in cmd) + "\n")
         handle.flush()
-        try:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-            return proc.returncode
-        except subprocess.TimeoutExpired:
-            handle.write(f"\ntime-out after {timeout} s\n")
-            return -1
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                env=job_environment())
+        start = time.monotonic()
+        while True:
+            pid, status, rusage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if timeout is not None and time.monotonic() - start > timeout:
+                proc.kill()
+                pid, status, rusage = os.wait4(proc.pid, 0)
+                handle.write(f"\ntime-out after {timeout} s\n")
+                status = None
+                break
+            time.sleep(0.1)
+        # Popen must not wait for the process again
+        proc.returncode = -1 if status is None else os.waitstatus_to_exitcode(status)
+        if usage is not None:
+            usage["cpu"] = usage.get("cpu", 0.0) + rusage.ru_utime + rusage.ru_stime
+        return proc.returncode
 
 
 def run_sim_test(test, sim, build, seed, timeout, gen_jobs=1):
+    """Name, verdict, note, wall seconds and CPU seconds of one simulation test."""
+    start = time.time()
+    usage = {"cpu": 0.0}
+    verdict, note = simulate(test, sim, build, seed, timeout, gen_jobs, usage)
+    return test["name"], verdict, note, time.time() - start, usage["cpu"]
+
+
+def simulate(test, sim, build, seed, timeout, gen_jobs, usage):
     out = build / test["name"]
     out.mkdir(parents=True, exist_ok=True)
     log = out / "run.log"
     log.write_text("")
-    start = time.time()
     gen = test.get("gen")
     if gen is not None and gen.exists():
-        if run([sys.executable, str(gen), "--out", str(out)], log, timeout) != 0:
-            return test["name"], "FAIL", "vector generation failed", time.time() - start
+        if run([sys.executable, str(gen), "--out", str(out)], log, timeout, usage) != 0:
+            return "FAIL", "vector generation failed"
     case = test.get("case")
     if case is not None:
         if not case.exists():
-            return test["name"], "FAIL", f"missing case file {case.name}", 0.0
+            return "FAIL", f"missing case file {case.name}"
         generator = test["generator"]
         jobs = ["--jobs", str(gen_jobs)] if gen_jobs > 1 and generator.name == "gen_top.py" else []
         if run([sys.executable, str(generator), "--case", str(case), "--out", str(out)] + jobs,
-               log, timeout) != 0:
-            return test["name"], "FAIL", "model generation failed", time.time() - start
+               log, timeout, usage) != 0:
+            return "FAIL", "model generation failed"
     cmd = shlex.split(sim) + ["-f", str(test["files"]), "--top", test["top"],
                               "--seed", str(seed), f"+vecdir={out}"] + test["args"]
     # The benches draw their schedule from +seed, so it must not depend on how they elaborate
@@ -165,7 +211,7 @@ def run_sim_test(test, sim, build, seed, timeout, gen_jobs=1):
         cmd.append(f"+seed={seed}")
     if test.get("accuracy"):
         (out / ACCURACY_DUMP).unlink(missing_ok=True)
-    code = run(cmd, log, timeout)
+    code = run(cmd, log, timeout, usage)
     text = log.read_text(errors="replace")
     results = RESULT_RE.findall(text)
 
@@ -174,21 +220,20 @@ def run_sim_test(test, sim, build, seed, timeout, gen_jobs=1):
     accuracy_failed = False
     if test.get("accuracy"):
         score = run([sys.executable, str(ROOT / "dv" / "model" / "accuracy.py"), "--score", str(out)],
-                    log, timeout)
+                    log, timeout, usage)
         found = ACCURACY_RE.findall(log.read_text(errors="replace"))
         figures = ", " + "; ".join(found) if found else ", no accuracy figures"
         accuracy_failed = score != 0 or len(found) != 2
-    elapsed = time.time() - start
     if code != 0:
-        return test["name"], "FAIL", f"exit code {code}{figures}", elapsed
+        return "FAIL", f"exit code {code}{figures}"
     if not results:
-        return test["name"], "FAIL", f"no RESULT line{figures}", elapsed
+        return "FAIL", f"no RESULT line{figures}"
     passed, failed = (int(v) for v in results[-1])
     if failed or passed == 0:
-        return test["name"], "FAIL", f"{passed} passed, {failed} failed{figures}", elapsed
+        return "FAIL", f"{passed} passed, {failed} failed{figures}"
     if accuracy_failed:
-        return test["name"], "FAIL", f"{passed} checks, accuracy missed{figures}", elapsed
-    return test["name"], "PASS", f"{passed} checks{figures}", elapsed
+        return "FAIL", f"{passed} checks, accuracy missed{figures}"
+    return "PASS", f"{passed} checks{figures}"
 
 
 def run_model_tests(build, timeout):
@@ -197,18 +242,19 @@ def run_model_tests(build, timeout):
     log = out / "run.log"
     log.write_text("")
     start = time.time()
+    usage = {"cpu": 0.0}
     if not (ROOT / "dv" / "model" / "tests").is_dir():
-        return "model", "FAIL", "no model tests", 0.0
+        return "model", "FAIL", "no model tests", 0.0, 0.0
     code = run([sys.executable, "-m", "unittest", "discover", "-s", "dv/model/tests",
-                "-t", "dv/model"], log, timeout)
+                "-t", "dv/model"], log, timeout, usage)
     text = log.read_text(errors="replace")
     match = UNITTEST_RE.search(text)
     elapsed = time.time() - start
     if code != 0 or match is None or not match.group(2).startswith("OK"):
-        return "model", "FAIL", f"exit code {code}", elapsed
+        return "model", "FAIL", f"exit code {code}", elapsed, usage["cpu"]
     if int(match.group(1)) == 0:
-        return "model", "FAIL", "no test ran", elapsed
-    return "model", "PASS", f"{match.group(1)} tests", elapsed
+        return "model", "FAIL", "no test ran", elapsed, usage["cpu"]
+    return "model", "PASS", f"{match.group(1)} tests", elapsed, usage["cpu"]
 
 
 def main():
@@ -246,16 +292,23 @@ def main():
     if only:
         tests = [t for t in tests if t["name"] in only]
 
+    # Longest first, so that none of them starts last
+    tests.sort(key=expected_length)
     results = []
+    cpu_total = 0.0
+    start = time.time()
+    slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_sim_test, t, sim, build, args.seed, args.timeout, args.gen_jobs)
+        futures = [pool.submit(slots.run, run_sim_test, t, sim, build, args.seed, args.timeout,
+                               args.gen_jobs)
                    for t in tests]
         if run_model:
-            futures.append(pool.submit(run_model_tests, build, args.timeout))
+            futures.append(pool.submit(slots.run, run_model_tests, build, args.timeout))
         for future in concurrent.futures.as_completed(futures):
-            name, status, note, elapsed = future.result()
-            print(f"{status:5} {name:24} {elapsed:7.1f} s  {note}", flush=True)
+            name, status, note, elapsed, cpu = future.result()
+            print(f"{status:5} {name:24} {elapsed:7.1f} s {cpu:7.1f} s CPU  {note}", flush=True)
             results.append((name, status, note))
+            cpu_total += cpu
 
     listed = known_issues()
     passed = [r for r in results if r[1] == "PASS"]
@@ -271,7 +324,9 @@ def main():
     for name, _, note in sorted(failed):
         print(f"failed: {name} ({note}), log in {build / name / 'run.log'}")
     print(f"{len(known)} known issues failing, not counted below")
-    print(f"test: {len(passed)} passed, {len(failed)} failed")
+    sharing = " in make's job slots" if slots.shared else ""
+    print(f"test: {len(passed)} passed, {len(failed)} failed, {time.time() - start:.0f} s wall, "
+          f"{cpu_total / 60:.1f} CPU-minutes, at most {args.jobs} at a time{sharing}")
     if not results:
         print("no test ran")
         return 1

@@ -24,13 +24,16 @@ COV_VERILATOR  = verilator --cc --exe --main --timing --assert --coverage-line \
                  --prefix Vtb -o Vtb
 COV_CXX        = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
+# Under make -j the builds and runs take the caller's job slots, else COVERAGE_JOBS
+COV_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(COVERAGE_JOBS))
+
 .PHONY: coverage coverage-runs
 
 coverage:
 	mkdir -p $(COV_DIR)
 	$(COV_SCRIPT) exclusions --out $(COV_DIR)/exclusions.vlt
 	$(COV_SCRIPT) rules --out $(COV_DIR) > $(COV_DIR)/rules.mk
-	$(MAKE) -k -j $(COVERAGE_JOBS) COV_RULES=$(COV_DIR)/rules.mk coverage-runs; \
+	$(MAKE) -k $(COV_JOBS) COV_RULES=$(COV_DIR)/rules.mk coverage-runs; \
 		runs=$$?; $(COV_SCRIPT) check --out $(COV_DIR) && exit $$runs
 
 ifdef COV_RULES

@@ -44,11 +44,11 @@ def rules(out):
             raise SystemExit(f"{test['name']}: no Verilator parameters for build {test['build']}")
         benches[bench(test)] = (test["top"], test["files"], PARAMETERS[test.get("build", "full")])
 
-    # Top-level benches and random runs first, because they take longest, and of
-    # those the eight-antenna bench, whose build is the largest
+    # Top-level benches first, because they take longest, and of those the eight-antenna
+    # bench, whose build is the largest; the longest runs of each bench first
     order = sorted(benches, key=lambda name: (not name.startswith("tb_top"),
                                               not name.endswith("_eight"), name))
-    tests.sort(key=lambda test: (order.index(bench(test)), "random" not in test["name"]))
+    tests.sort(key=lambda test: (order.index(bench(test)), run_tests.expected_length(test)))
     lines = [f"COV_TESTS := {' '.join(test['name'] for test in tests)}", ""]
     for name in order:
         top, files, params = benches[name]

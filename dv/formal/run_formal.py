@@ -14,6 +14,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from jobserver import JobSlots, job_environment  # noqa: E402
 
 
 def read_listing(path):
@@ -86,7 +89,7 @@ def run_task(name, job, task, build, timeout):
     log = work.parent / (work.name + ".log")
 
     # One solver process at a time per task, so the pool alone sets the load
-    env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
+    env = job_environment()
     cmd = ["sby", "-f", "-j", "1", "-d", str(work), str(job)] + ([task] if task else [])
     start = time.monotonic()
     with open(log, "w") as handle:
@@ -156,8 +159,10 @@ def main():
     known = read_listing(HERE / "known_issues.txt")
     results = []
     start = time.monotonic()
+    slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(prove, job, task, build, args.timeout) for job, task in jobs]
+        futures = [pool.submit(slots.run, prove, job, task, build, args.timeout)
+                   for job, task in jobs]
         for future in concurrent.futures.as_completed(futures):
             name, kind, verdict, note, wall, cpu = future.result()
             print(f"{verdict:5} {name:36} {kind:34} {wall:6.0f} s wall {cpu:6.0f} s CPU  {note}",
@@ -181,8 +186,10 @@ def main():
     for name in failed:
         print(f"failed: {name}")
     print(f"{len(issues)} known issues failing, not counted below")
-    print(f"formal: {passed} passed, {len(failed)} failed, {len(results)} tasks, {args.jobs} at "
-          f"a time, {wall_total:.0f} s wall, {cpu_total / 60:.1f} CPU-minutes")
+    sharing = " in make's job slots" if slots.shared else ""
+    print(f"formal: {passed} passed, {len(failed)} failed, {len(results)} tasks, at most "
+          f"{args.jobs} at a time{sharing}, {wall_total:.0f} s wall, "
+          f"{cpu_total / 60:.1f} CPU-minutes")
     return 1 if failed else 0
 
 

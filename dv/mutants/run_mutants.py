@@ -10,10 +10,15 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from jobserver import JobSlots, children_cpu, job_environment  # noqa: E402
+
 RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
 
 
@@ -155,7 +160,8 @@ def prove_equivalent(row, work, setup, timeout):
         matching=PORTS_ONLY if setup["ports"] else "", collect=JOIN_NETS if setup["join"] else ""))
     with open(work / "equiv.log", "w") as handle:
         proc = subprocess.Popen(["eqy", "-f", "-d", str(work / "equiv"), str(job)], cwd=work,
-                                stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+                                stdout=handle, stderr=subprocess.STDOUT, env=job_environment(),
+                                start_new_session=True)
         try:
             code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -179,7 +185,7 @@ def run_one(row, sim, build, timeout):
     out = work / "out"
     out.mkdir()
     log = work / "run.log"
-    env = dict(os.environ)
+    env = job_environment()
     with open(log, "w") as handle:
         if row["test"].startswith("unit_"):
             unit = row["test"].removeprefix("unit_")
@@ -246,9 +252,15 @@ def main():
         print("no mutant rows for the units in CI")
         return 1
 
+    # Proofs and the longer benches first, so that none of them starts last
+    equivalent = listed("equivalent.txt")
+    rows.sort(key=lambda row: (row["id"] not in equivalent, not row["test"].startswith("top_"),
+                               not row["test"].endswith("_eight"), int(row["id"])))
     outcome = []
+    start = time.monotonic()
+    slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, r, sim, build, args.timeout) for r in rows]
+        futures = [pool.submit(slots.run, run_one, r, sim, build, args.timeout) for r in rows]
         for future in concurrent.futures.as_completed(futures):
             row, status, note = future.result()
             print(f"{status:8} {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']}  "
@@ -261,7 +273,9 @@ def main():
     for row, status in outcome:
         if row["id"] in waived:
             print(f"waived: mutant {row['id']} ({status}): {waived[row['id']]}")
-    print(f"mutants: {killed} passed, {len(bad)} failed")
+    sharing = " in make's job slots" if slots.shared else ""
+    print(f"mutants: {killed} passed, {len(bad)} failed, {time.monotonic() - start:.0f} s wall, "
+          f"{children_cpu() / 60:.1f} CPU-minutes, at most {args.jobs} at a time{sharing}")
     return 1 if bad else 0
 
 
