@@ -1,11 +1,13 @@
 # Ankogel-MIMO build and test entry points
 
-TOP    ?= ank_mimo_s
-RTL_F  ?= rtl/ank_mimo_s.f
-SEED   ?= 1
-BUILD  ?= build
-ONLY   ?=
-JOBS   ?= $(shell nproc)
+TOP     ?= ank_mimo_s
+RTL_F   ?= rtl/ank_mimo_s.f
+SEED    ?= 1
+BUILD   ?= build
+ONLY    ?=
+JOBS    ?= $(shell nproc)
+# Generated vectors, kept for every stage and test that runs the same case
+VECTORS ?= $(BUILD)/vectors
 
 include tools/tools.mk
 include tools/targets.mk
@@ -49,7 +51,7 @@ lint-slang:
 # Model tests, unit benches and top-level tests
 test:
 	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" SIM_EIGHT="$(EIGHT_PARAMS)" python3 dv/run_tests.py --build $(BUILD)/test --seed $(SEED) \
-		--jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+		--jobs $(JOBS) --vectors $(VECTORS) $(if $(ONLY),--only $(ONLY))
 
 # Long runs outside CI: the throughput measurement over 16 full packets
 long:
@@ -94,7 +96,7 @@ model:
 # Planted faults, each on a copy of the RTL
 mutants:
 	SIM="$(SIM)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) \
-		$(if $(ONLY),--only $(ONLY))
+		--vectors $(VECTORS) $(if $(ONLY),--only $(ONLY))
 
 clean:
 	rm -rf $(BUILD)

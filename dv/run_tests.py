@@ -10,10 +10,13 @@ simulation by dv/model/accuracy.py on the LLR beats the bench saw.
 
 import argparse
 import concurrent.futures
+import fcntl
+import hashlib
 import json
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -26,6 +29,8 @@ RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
 ACCURACY_RE = re.compile(r"^(RTL BER over float BER [0-9.]+|RTL sign agreement [0-9.]+)", re.M)
 ACCURACY_DUMP = "llr_seen.hex"
 UNITTEST_RE = re.compile(r"^Ran (\d+) tests? in .*\n\n(OK.*|FAILED.*)$", re.M)
+# What the vector generators read: a change to any of these starts the vector cache afresh
+GENERATOR_INPUTS = ("dv/model/**/*.py", "dv/unit/**/*.py", "dv/tests/cases/*.json")
 
 
 def known_issues():
@@ -178,22 +183,72 @@ def run(cmd, log, timeout, usage=None):
         return proc.returncode
 
 
-def run_sim_test(test, sim, build, seed, timeout, gen_jobs=1):
+def generator_digest():
+    """Digest of every file the vector generators read, taken once per process."""
+    if not hasattr(generator_digest, "value"):
+        digest = hashlib.sha256()
+        for path in sorted({path for pattern in GENERATOR_INPUTS for path in ROOT.glob(pattern)}):
+            digest.update(path.relative_to(ROOT).as_posix().encode() + b"\0")
+            digest.update(path.read_bytes())
+        generator_digest.value = digest.hexdigest()
+    return generator_digest.value
+
+
+def generate(command, out, log, timeout, usage=None, cache=None):
+    """Runs a vector generator, command followed by --out OUT, and gives its exit code.
+
+    With a cache folder, each command's vectors are made once for every stage and test
+    that asks for them: the first caller generates them into the cache under a lock,
+    and every caller copies them into its own folder."""
+    if cache is None:
+        return run(command + ["--out", str(out)], log, timeout, usage)
+    words = [Path(word).resolve().relative_to(ROOT).as_posix()
+             if Path(word).is_absolute() and Path(word).resolve().is_relative_to(ROOT) else word
+             for word in map(str, command[1:])]
+    key = hashlib.sha256("\0".join([generator_digest()] + words).encode()).hexdigest()[:20]
+    cache.mkdir(parents=True, exist_ok=True)
+    vectors = cache / key
+    generator_log = cache / f"{key}.log"
+    with open(cache / f"{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        reused = generator_log.exists()
+        if not reused:
+            shutil.rmtree(vectors, ignore_errors=True)
+            vectors.mkdir()
+            partial = cache / f"{key}.part"
+            partial.write_text("")
+            code = run(command + ["--out", str(vectors)], partial, timeout, usage)
+            if code != 0:
+                with open(log, "a") as handle:
+                    handle.write(partial.read_text(errors="replace"))
+                shutil.rmtree(vectors, ignore_errors=True)
+                return code
+            partial.rename(generator_log)
+    with open(log, "a") as handle:
+        handle.write(generator_log.read_text(errors="replace"))
+        if reused:
+            handle.write(f"(vectors reused from {vectors})\n")
+    out.mkdir(parents=True, exist_ok=True)
+    shutil.copytree(vectors, out, dirs_exist_ok=True)
+    return 0
+
+
+def run_sim_test(test, sim, build, seed, timeout, gen_jobs=1, cache=None):
     """Name, verdict, note, wall seconds and CPU seconds of one simulation test."""
     start = time.time()
     usage = {"cpu": 0.0}
-    verdict, note = simulate(test, sim, build, seed, timeout, gen_jobs, usage)
+    verdict, note = simulate(test, sim, build, seed, timeout, gen_jobs, usage, cache)
     return test["name"], verdict, note, time.time() - start, usage["cpu"]
 
 
-def simulate(test, sim, build, seed, timeout, gen_jobs, usage):
+def simulate(test, sim, build, seed, timeout, gen_jobs, usage, cache):
     out = build / test["name"]
     out.mkdir(parents=True, exist_ok=True)
     log = out / "run.log"
     log.write_text("")
     gen = test.get("gen")
     if gen is not None and gen.exists():
-        if run([sys.executable, str(gen), "--out", str(out)], log, timeout, usage) != 0:
+        if generate([sys.executable, str(gen)], out, log, timeout, usage, cache) != 0:
             return "FAIL", "vector generation failed"
     case = test.get("case")
     if case is not None:
@@ -201,8 +256,8 @@ def simulate(test, sim, build, seed, timeout, gen_jobs, usage):
             return "FAIL", f"missing case file {case.name}"
         generator = test["generator"]
         jobs = ["--jobs", str(gen_jobs)] if gen_jobs > 1 and generator.name == "gen_top.py" else []
-        if run([sys.executable, str(generator), "--case", str(case), "--out", str(out)] + jobs,
-               log, timeout, usage) != 0:
+        if generate([sys.executable, str(generator), "--case", str(case)] + jobs, out, log,
+                    timeout, usage, cache) != 0:
             return "FAIL", "model generation failed"
     cmd = shlex.split(sim) + ["-f", str(test["files"]), "--top", test["top"],
                               "--seed", str(seed), f"+vecdir={out}"] + test["args"]
@@ -271,6 +326,9 @@ def main():
     parser.add_argument("--no-units", action="store_true", help="only the listed top-level tests")
     parser.add_argument("--files", default="",
                         help="file list in place of each bench's files.f, such as a netlist's")
+    parser.add_argument("--vectors", default="",
+                        help="folder where the generated vectors are kept for every test and "
+                             "stage that asks for the same")
     args = parser.parse_args()
 
     sim = os.environ.get("SIM")
@@ -279,6 +337,7 @@ def main():
         return 2
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    cache = (ROOT / args.vectors).resolve() if args.vectors else None
 
     tests = [] if args.no_units else unit_tests()
     for listing in args.list.split(","):
@@ -300,7 +359,7 @@ def main():
     slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(slots.run, run_sim_test, t, sim, build, args.seed, args.timeout,
-                               args.gen_jobs)
+                               args.gen_jobs, cache)
                    for t in tests]
         if run_model:
             futures.append(pool.submit(slots.run, run_model_tests, build, args.timeout))

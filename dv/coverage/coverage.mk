@@ -53,6 +53,6 @@ endef
 
 # Run of one test on its bench's build
 define cov_run
-	$(COV_SCRIPT) run --test $(1) --binary $< --out $(@D) --seed $(SEED)
+	$(COV_SCRIPT) run --test $(1) --binary $< --out $(@D) --seed $(SEED) --vectors $(VECTORS)
 endef
 endif

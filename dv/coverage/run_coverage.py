@@ -60,7 +60,7 @@ def rules(out):
     return "\n".join(lines)
 
 
-def run(name, binary, out, seed):
+def run(name, binary, out, seed, cache=None):
     """Runs one test on its Verilator build and writes its result line."""
     tests = [t for t in all_tests() if t["name"] == name]
     if not tests:
@@ -72,11 +72,11 @@ def run(name, binary, out, seed):
     (out / "coverage.dat").unlink(missing_ok=True)
     note = ""
     if test.get("gen") is not None and test["gen"].exists():
-        if run_tests.run([sys.executable, str(test["gen"]), "--out", str(out)], log, None):
+        if run_tests.generate([sys.executable, str(test["gen"])], out, log, None, cache=cache):
             note = "vector generation failed"
     if not note and test.get("case") is not None:
-        if run_tests.run([sys.executable, str(test["generator"]), "--case", str(test["case"]),
-                          "--out", str(out)], log, None):
+        if run_tests.generate([sys.executable, str(test["generator"]), "--case", str(test["case"])],
+                              out, log, None, cache=cache):
             note = "model generation failed"
     if not note:
         # Verilator's random reset stands in for the simulator's random-start option
@@ -240,6 +240,7 @@ def main():
     parser.add_argument("--test", help="test of the run step")
     parser.add_argument("--binary", type=Path, help="Verilator build of the run step")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--vectors", type=Path, help="vector cache of the run step, as make test's")
     args = parser.parse_args()
     if args.step == "rules":
         print(rules(args.out))
@@ -247,7 +248,7 @@ def main():
     if args.step == "exclusions":
         return exclusions(args.out)
     if args.step == "run":
-        return run(args.test, args.binary, args.out, args.seed)
+        return run(args.test, args.binary, args.out, args.seed, args.vectors)
     return check(args.out)
 
 

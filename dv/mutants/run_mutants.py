@@ -17,6 +17,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT / "dv"))
 
+import run_tests  # noqa: E402
 from jobserver import JobSlots, children_cpu, job_environment  # noqa: E402
 
 RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
@@ -171,7 +172,7 @@ def prove_equivalent(row, work, setup, timeout):
     return code == 0 and "DONE (PASS" in (work / "equiv.log").read_text(errors="replace")
 
 
-def run_one(row, sim, build, timeout):
+def run_one(row, sim, build, timeout, cache):
     work = mirror(row, build)
     if work is None:
         return row, "GONE", "line no longer holds the old text"
@@ -185,22 +186,23 @@ def run_one(row, sim, build, timeout):
     out = work / "out"
     out.mkdir()
     log = work / "run.log"
+    log.write_text("")
     env = job_environment()
-    with open(log, "w") as handle:
-        if row["test"].startswith("unit_"):
-            unit = row["test"].removeprefix("unit_")
-            gen = [sys.executable, str(ROOT / "dv" / "unit" / unit / "gen.py"), "--out", str(out)]
-            files, top, extra = f"dv/unit/{unit}/files.f", f"tb_{unit}", []
-            if not (ROOT / "dv" / "unit" / unit / "gen.py").exists():
-                gen = None
-        else:
-            gen = [sys.executable, str(ROOT / "dv" / "model" / "gen_top.py"), "--case",
-                   str(ROOT / "dv" / "tests" / "cases" / f"{row['test']}.json"), "--out", str(out)]
-            files, top = "dv/tb/files.f", "tb_top"
-            extra = [f"+test={row['test']}"] + top_knobs(row["test"])
-        if gen is not None:
-            subprocess.run(gen, cwd=work, stdout=handle, stderr=subprocess.STDOUT, env=env,
-                           check=False)
+    if row["test"].startswith("unit_"):
+        unit = row["test"].removeprefix("unit_")
+        gen = [sys.executable, str(ROOT / "dv" / "unit" / unit / "gen.py")]
+        files, top, extra = f"dv/unit/{unit}/files.f", f"tb_{unit}", []
+        if not (ROOT / "dv" / "unit" / unit / "gen.py").exists():
+            gen = None
+    else:
+        gen = [sys.executable, str(ROOT / "dv" / "model" / "gen_top.py"), "--case",
+               str(ROOT / "dv" / "tests" / "cases" / f"{row['test']}.json")]
+        files, top = "dv/tb/files.f", "tb_top"
+        extra = [f"+test={row['test']}"] + top_knobs(row["test"])
+    # The generators read no RTL, so the tree's vectors serve every faulty copy
+    if gen is not None and run_tests.generate(gen, out, log, timeout, cache=cache) != 0:
+        return row, "NOVECTORS", "the test's vectors could not be generated"
+    with open(log, "a") as handle:
         build_cmd = shlex.split(sim) + ["-f", files, "--top", top, "--lint-only"]
         if subprocess.run(build_cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
                           env=env).returncode != 0:
@@ -230,6 +232,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--all", action="store_true", help="also units not yet in CI")
     parser.add_argument("--only", default="", help="comma-separated row ids")
+    parser.add_argument("--vectors", default="", help="vector cache, as make test's")
     args = parser.parse_args()
 
     sim = os.environ.get("SIM")
@@ -238,6 +241,7 @@ def main():
         return 2
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    cache = (ROOT / args.vectors).resolve() if args.vectors else None
     enabled = listed("ci_units.txt")
     waived = listed("waived.txt")
     rows = [r for r in read_table() if args.all or r["unit"] in enabled]
@@ -260,7 +264,8 @@ def main():
     start = time.monotonic()
     slots = JobSlots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(slots.run, run_one, r, sim, build, args.timeout) for r in rows]
+        futures = [pool.submit(slots.run, run_one, r, sim, build, args.timeout, cache)
+                   for r in rows]
         for future in concurrent.futures.as_completed(futures):
             row, status, note = future.result()
             print(f"{status:8} {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']}  "
@@ -268,8 +273,8 @@ def main():
             outcome.append((row, status))
 
     killed = sum(1 for _, s in outcome if s in ("KILLED", "EQUIV"))
-    bad = [(r, s) for r, s in outcome if s in ("SURVIVED", "TIMEOUT", "GONE", "NOBUILD")
-           and r["id"] not in waived]
+    failing = ("SURVIVED", "TIMEOUT", "GONE", "NOBUILD", "NOVECTORS")
+    bad = [(r, s) for r, s in outcome if s in failing and r["id"] not in waived]
     for row, status in outcome:
         if row["id"] in waived:
             print(f"waived: mutant {row['id']} ({status}): {waived[row['id']]}")
