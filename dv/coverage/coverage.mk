@@ -41,13 +41,29 @@ include $(COV_RULES)
 
 coverage-runs: $(addsuffix /result,$(addprefix $(COV_DIR)/,$(COV_TESTS)))
 
-# Build of one bench and parameter set: top, file list, parameters
-define cov_build
+# The simulator's runtime is the same for every bench, so it is compiled once, from the
+# makefile of one bench, and every bench links that copy in place of its own
+define cov_runtime
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	+$(MAKE) -C $(<D) -f Vtb.mk -f $(abspath dv/coverage/runtime.mk) $(COV_CXX) \
+		RUNTIME_DIR=$(abspath $(@D)) runtime > $(@D)/build.log 2>&1 \
+		|| { tail -20 $(@D)/build.log; exit 1; }
+	touch $@
+endef
+
+# C++ of one bench and parameter set: top, file list, parameters
+define cov_verilate
 	rm -rf $(@D)
 	mkdir -p $(@D)
 	$(COV_VERILATOR) --top-module $(1) -f $(2) $(3) $(COV_DIR)/exclusions.vlt \
 		--Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
-	+$(MAKE) -C $(@D) -f Vtb.mk $(COV_CXX) >> $(@D)/build.log 2>&1 \
+endef
+
+# Its build, with the shared runtime
+define cov_compile
+	+$(MAKE) -C $(@D) -f Vtb.mk $(COV_CXX) VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
+		VK_USER_OBJS="$$(echo $(abspath $(COV_DIR))/runtime/*.o)" >> $(@D)/build.log 2>&1 \
 		|| { tail -20 $(@D)/build.log; exit 1; }
 endef
 

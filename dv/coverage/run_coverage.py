@@ -36,7 +36,8 @@ def bench(test):
 
 
 def rules(out):
-    """Make rules: one Verilator build per bench and parameter set, one run per test."""
+    """Make rules: the simulator runtime once, one Verilator build per bench and parameter
+    set, one run per test."""
     tests = all_tests()
     benches = {}
     for test in tests:
@@ -50,10 +51,16 @@ def rules(out):
                                               not name.endswith("_eight"), name))
     tests.sort(key=lambda test: (order.index(bench(test)), run_tests.expected_length(test)))
     lines = [f"COV_TESTS := {' '.join(test['name'] for test in tests)}", ""]
+
+    # The runtime is compiled in the folder of the last bench, a small unit bench
+    lines += [f"{out}/runtime/done: {out}/build/{order[-1]}/Vtb.mk",
+              "\t$(call cov_runtime)", ""]
     for name in order:
         top, files, params = benches[name]
-        lines += [f"{out}/build/{name}/Vtb: $(COV_SOURCES)",
-                  f"\t$(call cov_build,{top},{files},{params})", ""]
+        lines += [f"{out}/build/{name}/Vtb.mk: $(COV_SOURCES)",
+                  f"\t$(call cov_verilate,{top},{files},{params})", "",
+                  f"{out}/build/{name}/Vtb: {out}/build/{name}/Vtb.mk {out}/runtime/done",
+                  "\t$(call cov_compile)", ""]
     for test in tests:
         lines += [f"{out}/{test['name']}/result: {out}/build/{bench(test)}/Vtb $(COV_RUN_INPUTS)",
                   f"\t$(call cov_run,{test['name']})", ""]
