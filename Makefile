@@ -23,30 +23,35 @@ SIM_RANDOM_J = $(subst $(TOP),ank_mimo_j,$(SIM_RANDOM))
 all: lint test elab
 
 # Lint: Verilator with every warning, then slang, on the full and the small build of
-# build S and build J, and on the eight-antenna build S
+# build S and build J, and on the eight-antenna build S. Each run is a target of its
+# own, so make -j runs them side by side, the longest first.
 SMALL_BUILD = N_ANT=2 QAM_MAX=1 KMAX=4
 EIGHT_BUILD = N_ANT=8
 TOP_J       = ank_mimo_j
 RTL_F_J     = rtl/ank_mimo_j.f
+LINT_BUILDS = eight full j small j_small
+
+lint_top    = $(if $(filter j%,$(1)),$(TOP_J),$(TOP))
+lint_files  = $(if $(filter j%,$(1)),$(RTL_F_J),$(RTL_F))
+lint_params = $(if $(filter eight,$(1)),$(EIGHT_BUILD),$(if $(filter %small,$(1)),$(SMALL_BUILD)))
+
+LINT_VERILATOR = $(addprefix lint-verilator-,$(LINT_BUILDS))
+LINT_SLANG     = $(addprefix lint-slang-,$(LINT_BUILDS))
+
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) rtl/lint.vlt
-	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(SMALL_BUILD)) \
-		-f $(RTL_F) rtl/lint.vlt
-	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(EIGHT_BUILD)) \
-		-f $(RTL_F) rtl/lint.vlt
-	verilator --lint-only -Wall --top-module $(TOP_J) -f $(RTL_F_J) rtl/lint.vlt
-	verilator --lint-only -Wall --top-module $(TOP_J) $(addprefix -G,$(SMALL_BUILD)) \
-		-f $(RTL_F_J) rtl/lint.vlt
+lint-verilator: $(LINT_VERILATOR)
 
-lint-slang:
-	slang --top $(TOP) -f $(RTL_F)
-	slang --top $(TOP) $(addprefix -G ,$(SMALL_BUILD)) -f $(RTL_F)
-	slang --top $(TOP) $(addprefix -G ,$(EIGHT_BUILD)) -f $(RTL_F)
-	slang --top $(TOP_J) -f $(RTL_F_J)
-	slang --top $(TOP_J) $(addprefix -G ,$(SMALL_BUILD)) -f $(RTL_F_J)
+lint-slang: $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	verilator --lint-only -Wall --top-module $(call lint_top,$*) \
+		$(addprefix -G,$(call lint_params,$*)) -f $(call lint_files,$*) rtl/lint.vlt
+
+$(LINT_SLANG): lint-slang-%:
+	slang --top $(call lint_top,$*) $(addprefix -G ,$(call lint_params,$*)) -f $(call lint_files,$*)
 
 # Model tests, unit benches and top-level tests
 test:
