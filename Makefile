@@ -106,6 +106,19 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
+# CI stages side by side under one jobserver, so that each stage's tail overlaps the
+# others' work: make -k -j N --output-sync=recurse ci. Each stage prints its output
+# whole when it ends, then its time; a failed stage fails ci.
+CI_STAGES = coverage formal test mutants lint elab
+CI_TARGETS = $(addprefix ci-,$(CI_STAGES))
+
+.PHONY: ci $(CI_TARGETS)
+
+ci: $(CI_TARGETS)
+
+$(CI_TARGETS): ci-%:
+	@python3 .ci/stage.py $* $(MAKE) --no-print-directory $*
+
 # Commands the flow needs on the machine
 print-tools:
 	@echo verilator verilator_coverage lcov g++ slang sby yosys eqy python3 $(firstword $(SIM)) $(ELAB_TOOL)
