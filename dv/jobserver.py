@@ -1,8 +1,10 @@
 """Job slots of the runners, shared with make's jobserver when make -j starts them."""
 
 import os
+import queue
 import re
 import resource
+import select
 import stat
 import threading
 
@@ -34,6 +36,7 @@ class JobSlots:
         self.jobs = max(1, jobs)
         self.read_fd = None
         self.write_fd = None
+        self.polled = False
         self.own_free = True
         self.lock = threading.Lock()
         match = re.search(r"--jobserver-auth=(\S+)", os.environ.get("MAKEFLAGS", ""))
@@ -42,12 +45,14 @@ class JobSlots:
 
     def _open(self, auth):
         if auth.startswith("fifo:"):
-            self.read_fd = self.write_fd = os.open(auth.removeprefix("fifo:"), os.O_RDWR)
+            # Our own open of the fifo, so it alone reads without blocking
+            fd = os.open(auth.removeprefix("fifo:"), os.O_RDWR | os.O_NONBLOCK)
+            self.read_fd = self.write_fd = fd
+            self.polled = True
             return
         # The pipe form reaches only commands that make starts as recursive
-        fds = auth.split(",")
         try:
-            read_fd, write_fd = (int(fd) for fd in fds)
+            read_fd, write_fd = (int(fd) for fd in auth.split(","))
             if all(stat.S_ISFIFO(os.fstat(fd).st_mode) for fd in (read_fd, write_fd)):
                 self.read_fd, self.write_fd = read_fd, write_fd
         except (ValueError, OSError):
@@ -57,16 +62,32 @@ class JobSlots:
     def shared(self):
         return self.read_fd is not None
 
-    def acquire(self):
-        """None for the runner's own slot, or make's token; without make, the pool alone
-        sets the count."""
-        if not self.shared:
-            return None
+    def _take_own(self):
         with self.lock:
             if self.own_free:
                 self.own_free = False
+                return True
+        return False
+
+    def acquire(self):
+        """None for the runner's own slot or without make, else make's token."""
+        if not self.shared or self._take_own():
+            return None
+        if not self.polled:
+            return os.read(self.read_fd, 1)
+
+        # Wait for a token, or for the own slot to come free
+        while True:
+            ready, _, _ = select.select([self.read_fd], [], [], 0.2)
+            if ready:
+                try:
+                    token = os.read(self.read_fd, 1)
+                    if token:
+                        return token
+                except BlockingIOError:
+                    pass
+            if self._take_own():
                 return None
-        return os.read(self.read_fd, 1)
 
     def release(self, token):
         if not self.shared:
@@ -77,10 +98,35 @@ class JobSlots:
         else:
             os.write(self.write_fd, token)
 
-    def run(self, function, *args):
-        """Runs one job in a slot; called from a pool of self.jobs threads."""
-        token = self.acquire()
-        try:
-            return function(*args)
-        finally:
-            self.release(token)
+    def run_all(self, jobs):
+        """Yields the result of every job, a function and its arguments, as each ends.
+
+        The jobs start strictly in the order given, each once it holds a slot, so the
+        longest can be put first. An exception in a job is raised here."""
+        items = list(jobs)
+        results = queue.Queue()
+        start_lock = threading.Lock()
+        position = [0]
+
+        def worker():
+            while True:
+                with start_lock:
+                    if position[0] >= len(items):
+                        return
+                    token = self.acquire()
+                    item = items[position[0]]
+                    position[0] += 1
+                try:
+                    results.put((True, item[0](*item[1:])))
+                except BaseException as error:
+                    results.put((False, error))
+                finally:
+                    self.release(token)
+
+        for _ in range(min(self.jobs, len(items))):
+            threading.Thread(target=worker, daemon=True).start()
+        for _ in items:
+            ok, value = results.get()
+            if not ok:
+                raise value
+            yield value

@@ -9,7 +9,6 @@ simulation by dv/model/accuracy.py on the LLR beats the bench saw.
 """
 
 import argparse
-import concurrent.futures
 import fcntl
 import hashlib
 import json
@@ -357,17 +356,14 @@ def main():
     cpu_total = 0.0
     start = time.time()
     slots = JobSlots(args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(slots.run, run_sim_test, t, sim, build, args.seed, args.timeout,
-                               args.gen_jobs, cache)
-                   for t in tests]
-        if run_model:
-            futures.append(pool.submit(slots.run, run_model_tests, build, args.timeout))
-        for future in concurrent.futures.as_completed(futures):
-            name, status, note, elapsed, cpu = future.result()
-            print(f"{status:5} {name:24} {elapsed:7.1f} s {cpu:7.1f} s CPU  {note}", flush=True)
-            results.append((name, status, note))
-            cpu_total += cpu
+    jobs = [(run_sim_test, t, sim, build, args.seed, args.timeout, args.gen_jobs, cache)
+            for t in tests]
+    if run_model:
+        jobs.append((run_model_tests, build, args.timeout))
+    for name, status, note, elapsed, cpu in slots.run_all(jobs):
+        print(f"{status:5} {name:24} {elapsed:7.1f} s {cpu:7.1f} s CPU  {note}", flush=True)
+        results.append((name, status, note))
+        cpu_total += cpu
 
     listed = known_issues()
     passed = [r for r in results if r[1] == "PASS"]

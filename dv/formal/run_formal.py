@@ -2,7 +2,6 @@
 """Runs the proofs under dv/formal task by task and sums up; an undecided proof fails."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
@@ -160,14 +159,11 @@ def main():
     results = []
     start = time.monotonic()
     slots = JobSlots(args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(slots.run, prove, job, task, build, args.timeout)
-                   for job, task in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            name, kind, verdict, note, wall, cpu = future.result()
-            print(f"{verdict:5} {name:36} {kind:34} {wall:6.0f} s wall {cpu:6.0f} s CPU  {note}",
-                  flush=True)
-            results.append((name, verdict, cpu))
+    for name, kind, verdict, note, wall, cpu in slots.run_all(
+            (prove, job, task, build, args.timeout) for job, task in jobs):
+        print(f"{verdict:5} {name:36} {kind:34} {wall:6.0f} s wall {cpu:6.0f} s CPU  {note}",
+              flush=True)
+        results.append((name, verdict, cpu))
     wall_total = time.monotonic() - start
     cpu_total = sum(cpu for _, _, cpu in results)
 

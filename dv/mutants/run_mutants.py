@@ -2,7 +2,6 @@
 """Applies each planted fault of the table to a copy of the RTL and runs its test."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
@@ -263,14 +262,11 @@ def main():
     outcome = []
     start = time.monotonic()
     slots = JobSlots(args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(slots.run, run_one, r, sim, build, args.timeout, cache)
-                   for r in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, status, note = future.result()
-            print(f"{status:8} {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']}  "
-                  f"'{row['old']}' -> '{row['new']}'  ({note})", flush=True)
-            outcome.append((row, status))
+    for row, status, note in slots.run_all((run_one, r, sim, build, args.timeout, cache)
+                                           for r in rows):
+        print(f"{status:8} {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']}  "
+              f"'{row['old']}' -> '{row['new']}'  ({note})", flush=True)
+        outcome.append((row, status))
 
     killed = sum(1 for _, s in outcome if s in ("KILLED", "EQUIV"))
     failing = ("SURVIVED", "TIMEOUT", "GONE", "NOBUILD", "NOVECTORS")
