@@ -71,8 +71,12 @@ def task_kind(job, task):
     return mode
 
 
+def task_name(job, task):
+    return str(job.relative_to(HERE)) + (f":{task}" if task else "")
+
+
 def prove(job, task, build, timeout):
-    name = str(job.relative_to(HERE)) + (f":{task}" if task else "")
+    name = task_name(job, task)
     try:
         return run_task(name, job, task, build, timeout)
     except (OSError, RuntimeError) as error:
@@ -154,6 +158,11 @@ def main():
     if not jobs:
         print("no proofs found")
         return 1
+
+    # The longest tasks first, so that none of them starts last; the others in file order
+    first = list(read_listing(HERE / "first_tasks.txt"))
+    jobs.sort(key=lambda item: first.index(task_name(*item)) if task_name(*item) in first
+              else len(first))
 
     known = read_listing(HERE / "known_issues.txt")
     results = []
