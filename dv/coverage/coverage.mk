@@ -42,12 +42,16 @@ include $(COV_RULES)
 coverage-runs: $(addsuffix /result,$(addprefix $(COV_DIR)/,$(COV_TESTS)))
 
 # The simulator's runtime is the same for every bench, so it is compiled once, from the
-# makefile of one bench, and every bench links that copy in place of its own
+# makefile of a small bench verilated for it alone (top, file list), and every bench
+# links that copy in place of its own. It waits for no other build, so make starts it
+# among the first jobs.
 define cov_runtime
 	rm -rf $(@D)
-	mkdir -p $(@D)
-	+$(MAKE) -C $(<D) -f Vtb.mk -f $(abspath dv/coverage/runtime.mk) $(COV_CXX) \
-		RUNTIME_DIR=$(abspath $(@D)) runtime > $(@D)/build.log 2>&1 \
+	mkdir -p $(@D)/bench
+	$(COV_VERILATOR) --top-module $(1) -f $(2) $(COV_DIR)/exclusions.vlt --Mdir $(@D)/bench \
+		> $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+	+$(MAKE) -C $(@D)/bench -f Vtb.mk -f $(abspath dv/coverage/runtime.mk) $(COV_CXX) \
+		RUNTIME_DIR=$(abspath $(@D)) runtime >> $(@D)/build.log 2>&1 \
 		|| { tail -20 $(@D)/build.log; exit 1; }
 	touch $@
 endef

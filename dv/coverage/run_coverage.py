@@ -52,9 +52,9 @@ def rules(out):
     tests.sort(key=lambda test: (order.index(bench(test)), run_tests.expected_length(test)))
     lines = [f"COV_TESTS := {' '.join(test['name'] for test in tests)}", ""]
 
-    # The runtime is compiled in the folder of the last bench, a small unit bench
-    lines += [f"{out}/runtime/done: {out}/build/{order[-1]}/Vtb.mk",
-              "\t$(call cov_runtime)", ""]
+    # The runtime is compiled with the last bench, a small unit bench
+    top, files, _ = benches[order[-1]]
+    lines += [f"{out}/runtime/done: $(COV_SOURCES)", f"\t$(call cov_runtime,{top},{files})", ""]
     for name in order:
         top, files, params = benches[name]
         lines += [f"{out}/build/{name}/Vtb.mk: $(COV_SOURCES)",
