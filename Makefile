@@ -1,11 +1,13 @@
 # Ankogel-MIMO build and test entry points
 
-TOP    ?= ank_mimo_s
-RTL_F  ?= rtl/ank_mimo_s.f
-SEED   ?= 1
-BUILD  ?= build
-ONLY   ?=
-JOBS   ?= $(shell nproc)
+TOP     ?= ank_mimo_s
+RTL_F   ?= rtl/ank_mimo_s.f
+SEED    ?= 1
+BUILD   ?= build
+ONLY    ?=
+JOBS    ?= $(shell nproc)
+# Generated vectors, kept for every stage and test that runs the same case
+VECTORS ?= $(BUILD)/vectors
 
 include tools/tools.mk
 include tools/targets.mk
@@ -21,35 +23,40 @@ SIM_RANDOM_J = $(subst $(TOP),ank_mimo_j,$(SIM_RANDOM))
 all: lint test elab
 
 # Lint: Verilator with every warning, then slang, on the full and the small build of
-# build S and build J, and on the eight-antenna build S
+# build S and build J, and on the eight-antenna build S. Each run is a target of its
+# own, so make -j runs them side by side, the longest first.
 SMALL_BUILD = N_ANT=2 QAM_MAX=1 KMAX=4
 EIGHT_BUILD = N_ANT=8
 TOP_J       = ank_mimo_j
 RTL_F_J     = rtl/ank_mimo_j.f
+LINT_BUILDS = eight full j small j_small
+
+lint_top    = $(if $(filter j%,$(1)),$(TOP_J),$(TOP))
+lint_files  = $(if $(filter j%,$(1)),$(RTL_F_J),$(RTL_F))
+lint_params = $(if $(filter eight,$(1)),$(EIGHT_BUILD),$(if $(filter %small,$(1)),$(SMALL_BUILD)))
+
+LINT_VERILATOR = $(addprefix lint-verilator-,$(LINT_BUILDS))
+LINT_SLANG     = $(addprefix lint-slang-,$(LINT_BUILDS))
+
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) rtl/lint.vlt
-	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(SMALL_BUILD)) \
-		-f $(RTL_F) rtl/lint.vlt
-	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(EIGHT_BUILD)) \
-		-f $(RTL_F) rtl/lint.vlt
-	verilator --lint-only -Wall --top-module $(TOP_J) -f $(RTL_F_J) rtl/lint.vlt
-	verilator --lint-only -Wall --top-module $(TOP_J) $(addprefix -G,$(SMALL_BUILD)) \
-		-f $(RTL_F_J) rtl/lint.vlt
+lint-verilator: $(LINT_VERILATOR)
 
-lint-slang:
-	slang --top $(TOP) -f $(RTL_F)
-	slang --top $(TOP) $(addprefix -G ,$(SMALL_BUILD)) -f $(RTL_F)
-	slang --top $(TOP) $(addprefix -G ,$(EIGHT_BUILD)) -f $(RTL_F)
-	slang --top $(TOP_J) -f $(RTL_F_J)
-	slang --top $(TOP_J) $(addprefix -G ,$(SMALL_BUILD)) -f $(RTL_F_J)
+lint-slang: $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	verilator --lint-only -Wall --top-module $(call lint_top,$*) \
+		$(addprefix -G,$(call lint_params,$*)) -f $(call lint_files,$*) rtl/lint.vlt
+
+$(LINT_SLANG): lint-slang-%:
+	slang --top $(call lint_top,$*) $(addprefix -G ,$(call lint_params,$*)) -f $(call lint_files,$*)
 
 # Model tests, unit benches and top-level tests
 test:
 	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" SIM_EIGHT="$(EIGHT_PARAMS)" python3 dv/run_tests.py --build $(BUILD)/test --seed $(SEED) \
-		--jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+		--jobs $(JOBS) --vectors $(VECTORS) $(if $(ONLY),--only $(ONLY))
 
 # Long runs outside CI: the throughput measurement over 16 full packets
 long:
@@ -94,10 +101,23 @@ model:
 # Planted faults, each on a copy of the RTL
 mutants:
 	SIM="$(SIM)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS) \
-		$(if $(ONLY),--only $(ONLY))
+		--vectors $(VECTORS) $(if $(ONLY),--only $(ONLY))
 
 clean:
 	rm -rf $(BUILD)
+
+# CI stages side by side under one jobserver, so that each stage's tail overlaps the
+# others' work: make -k -j N --output-sync=recurse ci. Each stage prints its output
+# whole when it ends, then its time; a failed stage fails ci.
+CI_STAGES = coverage formal test mutants lint elab
+CI_TARGETS = $(addprefix ci-,$(CI_STAGES))
+
+.PHONY: ci $(CI_TARGETS)
+
+ci: $(CI_TARGETS)
+
+$(CI_TARGETS): ci-%:
+	@python3 .ci/stage.py $* $(MAKE) --no-print-directory $*
 
 # Commands the flow needs on the machine
 print-tools:

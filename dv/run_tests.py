@@ -9,21 +9,27 @@ simulation by dv/model/accuracy.py on the LLR beats the bench saw.
 """
 
 import argparse
-import concurrent.futures
+import fcntl
+import hashlib
 import json
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
 from pathlib import Path
+
+from jobserver import JobSlots, job_environment
 
 ROOT = Path(__file__).resolve().parent.parent
 RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
 ACCURACY_RE = re.compile(r"^(RTL BER over float BER [0-9.]+|RTL sign agreement [0-9.]+)", re.M)
 ACCURACY_DUMP = "llr_seen.hex"
 UNITTEST_RE = re.compile(r"^Ran (\d+) tests? in .*\n\n(OK.*|FAILED.*)$", re.M)
+# What the vector generators read: a change to any of these starts the vector cache afresh
+GENERATOR_INPUTS = ("dv/model/**/*.py", "dv/unit/**/*.py", "dv/tests/cases/*.json")
 
 
 def known_issues():
@@ -126,38 +132,132 @@ def top_tests(listing):
     return tests
 
 
-def run(cmd, log, timeout):
+def case_vectors(keys):
+    """Vectors of a case's packets or jobs."""
+    items = keys.get("packets", []) + keys.get("jobs", [])
+    return sum(item.get("tones", 0) * item.get("symbols", 0) * item.get("repeat", 1)
+               for item in items if isinstance(item, dict))
+
+
+def expected_length(test):
+    """Sort key that puts the longest simulations first: accuracy, random and long cases,
+    eight-antenna ones first, then the other eight-antenna cases, the other top-level cases
+    by their vectors, and the unit benches, eight-antenna ones first."""
+    case = test.get("case")
+    if case is None:
+        return (3 if test["name"].endswith("_eight") else 4, 0, 0, test["name"])
+    keys = case_keys(case)
+    vectors = case_vectors(keys)
+    eight = test.get("build") == "eight"
+    if keys.get("accuracy") or keys.get("random") or vectors >= 1000:
+        return (0, not eight, -vectors, test["name"])
+    return (1 if eight else 2, 0, -vectors, test["name"])
+
+
+def run(cmd, log, timeout, usage=None):
+    """Exit code of one command, its output added to the log; a time-out gives -1.
+
+    The command's CPU seconds are added to usage["cpu"] where usage is given."""
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(str(c) for c in cmd) + "\n")
         handle.flush()
-        try:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-            return proc.returncode
-        except subprocess.TimeoutExpired:
-            handle.write(f"\ntime-out after {timeout} s\n")
-            return -1
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                env=job_environment())
+        start = time.monotonic()
+        while True:
+            pid, status, rusage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if timeout is not None and time.monotonic() - start > timeout:
+                proc.kill()
+                pid, status, rusage = os.wait4(proc.pid, 0)
+                handle.write(f"\ntime-out after {timeout} s\n")
+                status = None
+                break
+            time.sleep(0.1)
+        # Popen must not wait for the process again
+        proc.returncode = -1 if status is None else os.waitstatus_to_exitcode(status)
+        if usage is not None:
+            usage["cpu"] = usage.get("cpu", 0.0) + rusage.ru_utime + rusage.ru_stime
+        return proc.returncode
 
 
-def run_sim_test(test, sim, build, seed, timeout, gen_jobs=1):
+def generator_digest():
+    """Digest of every file the vector generators read, taken once per process."""
+    if not hasattr(generator_digest, "value"):
+        digest = hashlib.sha256()
+        for path in sorted({path for pattern in GENERATOR_INPUTS for path in ROOT.glob(pattern)}):
+            digest.update(path.relative_to(ROOT).as_posix().encode() + b"\0")
+            digest.update(path.read_bytes())
+        generator_digest.value = digest.hexdigest()
+    return generator_digest.value
+
+
+def generate(command, out, log, timeout, usage=None, cache=None):
+    """Runs a vector generator, command followed by --out OUT, and gives its exit code.
+
+    With a cache folder, each command's vectors are made once for every stage and test
+    that asks for them: the first caller generates them into the cache under a lock,
+    and every caller copies them into its own folder."""
+    if cache is None:
+        return run(command + ["--out", str(out)], log, timeout, usage)
+    words = [Path(word).resolve().relative_to(ROOT).as_posix()
+             if Path(word).is_absolute() and Path(word).resolve().is_relative_to(ROOT) else word
+             for word in map(str, command[1:])]
+    key = hashlib.sha256("\0".join([generator_digest()] + words).encode()).hexdigest()[:20]
+    cache.mkdir(parents=True, exist_ok=True)
+    vectors = cache / key
+    generator_log = cache / f"{key}.log"
+    with open(cache / f"{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        reused = generator_log.exists()
+        if not reused:
+            shutil.rmtree(vectors, ignore_errors=True)
+            vectors.mkdir()
+            partial = cache / f"{key}.part"
+            partial.write_text("")
+            code = run(command + ["--out", str(vectors)], partial, timeout, usage)
+            if code != 0:
+                with open(log, "a") as handle:
+                    handle.write(partial.read_text(errors="replace"))
+                shutil.rmtree(vectors, ignore_errors=True)
+                return code
+            partial.rename(generator_log)
+    with open(log, "a") as handle:
+        handle.write(generator_log.read_text(errors="replace"))
+        if reused:
+            handle.write(f"(vectors reused from {vectors})\n")
+    out.mkdir(parents=True, exist_ok=True)
+    shutil.copytree(vectors, out, dirs_exist_ok=True)
+    return 0
+
+
+def run_sim_test(test, sim, build, seed, timeout, gen_jobs=1, cache=None):
+    """Name, verdict, note, wall seconds and CPU seconds of one simulation test."""
+    start = time.time()
+    usage = {"cpu": 0.0}
+    verdict, note = simulate(test, sim, build, seed, timeout, gen_jobs, usage, cache)
+    return test["name"], verdict, note, time.time() - start, usage["cpu"]
+
+
+def simulate(test, sim, build, seed, timeout, gen_jobs, usage, cache):
     out = build / test["name"]
     out.mkdir(parents=True, exist_ok=True)
     log = out / "run.log"
     log.write_text("")
-    start = time.time()
     gen = test.get("gen")
     if gen is not None and gen.exists():
-        if run([sys.executable, str(gen), "--out", str(out)], log, timeout) != 0:
-            return test["name"], "FAIL", "vector generation failed", time.time() - start
+        if generate([sys.executable, str(gen)], out, log, timeout, usage, cache) != 0:
+            return "FAIL", "vector generation failed"
     case = test.get("case")
     if case is not None:
         if not case.exists():
-            return test["name"], "FAIL", f"missing case file {case.name}", 0.0
+            return "FAIL", f"missing case file {case.name}"
         generator = test["generator"]
         jobs = ["--jobs", str(gen_jobs)] if gen_jobs > 1 and generator.name == "gen_top.py" else []
-        if run([sys.executable, str(generator), "--case", str(case), "--out", str(out)] + jobs,
-               log, timeout) != 0:
-            return test["name"], "FAIL", "model generation failed", time.time() - start
+        if generate([sys.executable, str(generator), "--case", str(case)] + jobs, out, log,
+                    timeout, usage, cache) != 0:
+            return "FAIL", "model generation failed"
     cmd = shlex.split(sim) + ["-f", str(test["files"]), "--top", test["top"],
                               "--seed", str(seed), f"+vecdir={out}"] + test["args"]
     # The benches draw their schedule from +seed, so it must not depend on how they elaborate
@@ -165,7 +265,7 @@ def run_sim_test(test, sim, build, seed, timeout, gen_jobs=1):
         cmd.append(f"+seed={seed}")
     if test.get("accuracy"):
         (out / ACCURACY_DUMP).unlink(missing_ok=True)
-    code = run(cmd, log, timeout)
+    code = run(cmd, log, timeout, usage)
     text = log.read_text(errors="replace")
     results = RESULT_RE.findall(text)
 
@@ -174,21 +274,20 @@ def run_sim_test(test, sim, build, seed, timeout, gen_jobs=1):
     accuracy_failed = False
     if test.get("accuracy"):
         score = run([sys.executable, str(ROOT / "dv" / "model" / "accuracy.py"), "--score", str(out)],
-                    log, timeout)
+                    log, timeout, usage)
         found = ACCURACY_RE.findall(log.read_text(errors="replace"))
         figures = ", " + "; ".join(found) if found else ", no accuracy figures"
         accuracy_failed = score != 0 or len(found) != 2
-    elapsed = time.time() - start
     if code != 0:
-        return test["name"], "FAIL", f"exit code {code}{figures}", elapsed
+        return "FAIL", f"exit code {code}{figures}"
     if not results:
-        return test["name"], "FAIL", f"no RESULT line{figures}", elapsed
+        return "FAIL", f"no RESULT line{figures}"
     passed, failed = (int(v) for v in results[-1])
     if failed or passed == 0:
-        return test["name"], "FAIL", f"{passed} passed, {failed} failed{figures}", elapsed
+        return "FAIL", f"{passed} passed, {failed} failed{figures}"
     if accuracy_failed:
-        return test["name"], "FAIL", f"{passed} checks, accuracy missed{figures}", elapsed
-    return test["name"], "PASS", f"{passed} checks{figures}", elapsed
+        return "FAIL", f"{passed} checks, accuracy missed{figures}"
+    return "PASS", f"{passed} checks{figures}"
 
 
 def run_model_tests(build, timeout):
@@ -197,18 +296,19 @@ def run_model_tests(build, timeout):
     log = out / "run.log"
     log.write_text("")
     start = time.time()
+    usage = {"cpu": 0.0}
     if not (ROOT / "dv" / "model" / "tests").is_dir():
-        return "model", "FAIL", "no model tests", 0.0
+        return "model", "FAIL", "no model tests", 0.0, 0.0
     code = run([sys.executable, "-m", "unittest", "discover", "-s", "dv/model/tests",
-                "-t", "dv/model"], log, timeout)
+                "-t", "dv/model"], log, timeout, usage)
     text = log.read_text(errors="replace")
     match = UNITTEST_RE.search(text)
     elapsed = time.time() - start
     if code != 0 or match is None or not match.group(2).startswith("OK"):
-        return "model", "FAIL", f"exit code {code}", elapsed
+        return "model", "FAIL", f"exit code {code}", elapsed, usage["cpu"]
     if int(match.group(1)) == 0:
-        return "model", "FAIL", "no test ran", elapsed
-    return "model", "PASS", f"{match.group(1)} tests", elapsed
+        return "model", "FAIL", "no test ran", elapsed, usage["cpu"]
+    return "model", "PASS", f"{match.group(1)} tests", elapsed, usage["cpu"]
 
 
 def main():
@@ -225,6 +325,9 @@ def main():
     parser.add_argument("--no-units", action="store_true", help="only the listed top-level tests")
     parser.add_argument("--files", default="",
                         help="file list in place of each bench's files.f, such as a netlist's")
+    parser.add_argument("--vectors", default="",
+                        help="folder where the generated vectors are kept for every test and "
+                             "stage that asks for the same")
     args = parser.parse_args()
 
     sim = os.environ.get("SIM")
@@ -233,6 +336,7 @@ def main():
         return 2
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    cache = (ROOT / args.vectors).resolve() if args.vectors else None
 
     tests = [] if args.no_units else unit_tests()
     for listing in args.list.split(","):
@@ -246,16 +350,20 @@ def main():
     if only:
         tests = [t for t in tests if t["name"] in only]
 
+    # Longest first, so that none of them starts last
+    tests.sort(key=expected_length)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_sim_test, t, sim, build, args.seed, args.timeout, args.gen_jobs)
-                   for t in tests]
-        if run_model:
-            futures.append(pool.submit(run_model_tests, build, args.timeout))
-        for future in concurrent.futures.as_completed(futures):
-            name, status, note, elapsed = future.result()
-            print(f"{status:5} {name:24} {elapsed:7.1f} s  {note}", flush=True)
-            results.append((name, status, note))
+    cpu_total = 0.0
+    start = time.time()
+    slots = JobSlots(args.jobs)
+    jobs = [(run_sim_test, t, sim, build, args.seed, args.timeout, args.gen_jobs, cache)
+            for t in tests]
+    if run_model:
+        jobs.append((run_model_tests, build, args.timeout))
+    for name, status, note, elapsed, cpu in slots.run_all(jobs):
+        print(f"{status:5} {name:24} {elapsed:7.1f} s {cpu:7.1f} s CPU  {note}", flush=True)
+        results.append((name, status, note))
+        cpu_total += cpu
 
     listed = known_issues()
     passed = [r for r in results if r[1] == "PASS"]
@@ -271,7 +379,9 @@ def main():
     for name, _, note in sorted(failed):
         print(f"failed: {name} ({note}), log in {build / name / 'run.log'}")
     print(f"{len(known)} known issues failing, not counted below")
-    print(f"test: {len(passed)} passed, {len(failed)} failed")
+    sharing = " in make's job slots" if slots.shared else ""
+    print(f"test: {len(passed)} passed, {len(failed)} failed, {time.time() - start:.0f} s wall, "
+          f"{cpu_total / 60:.1f} CPU-minutes, at most {args.jobs} at a time{sharing}")
     if not results:
         print("no test ran")
         return 1

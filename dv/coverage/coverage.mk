@@ -24,13 +24,16 @@ COV_VERILATOR  = verilator --cc --exe --main --timing --assert --coverage-line \
                  --prefix Vtb -o Vtb
 COV_CXX        = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
+# Under make -j the builds and runs take the caller's job slots, else COVERAGE_JOBS
+COV_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(COVERAGE_JOBS))
+
 .PHONY: coverage coverage-runs
 
 coverage:
 	mkdir -p $(COV_DIR)
 	$(COV_SCRIPT) exclusions --out $(COV_DIR)/exclusions.vlt
 	$(COV_SCRIPT) rules --out $(COV_DIR) > $(COV_DIR)/rules.mk
-	$(MAKE) -k -j $(COVERAGE_JOBS) COV_RULES=$(COV_DIR)/rules.mk coverage-runs; \
+	$(MAKE) -k $(COV_JOBS) COV_RULES=$(COV_DIR)/rules.mk coverage-runs; \
 		runs=$$?; $(COV_SCRIPT) check --out $(COV_DIR) && exit $$runs
 
 ifdef COV_RULES
@@ -38,18 +41,38 @@ include $(COV_RULES)
 
 coverage-runs: $(addsuffix /result,$(addprefix $(COV_DIR)/,$(COV_TESTS)))
 
-# Build of one bench and parameter set: top, file list, parameters
-define cov_build
+# The simulator's runtime is the same for every bench, so it is compiled once, from the
+# makefile of a small bench verilated for it alone (top, file list), and every bench
+# links that copy in place of its own. It waits for no other build, so make starts it
+# among the first jobs.
+define cov_runtime
+	rm -rf $(@D)
+	mkdir -p $(@D)/bench
+	$(COV_VERILATOR) --top-module $(1) -f $(2) $(COV_DIR)/exclusions.vlt --Mdir $(@D)/bench \
+		> $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+	+$(MAKE) -C $(@D)/bench -f Vtb.mk -f $(abspath dv/coverage/runtime.mk) $(COV_CXX) \
+		RUNTIME_DIR=$(abspath $(@D)) runtime >> $(@D)/build.log 2>&1 \
+		|| { tail -20 $(@D)/build.log; exit 1; }
+	touch $@
+endef
+
+# C++ of one bench and parameter set: top, file list, parameters
+define cov_verilate
 	rm -rf $(@D)
 	mkdir -p $(@D)
 	$(COV_VERILATOR) --top-module $(1) -f $(2) $(3) $(COV_DIR)/exclusions.vlt \
 		--Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
-	+$(MAKE) -C $(@D) -f Vtb.mk $(COV_CXX) >> $(@D)/build.log 2>&1 \
+endef
+
+# Its build, with the shared runtime
+define cov_compile
+	+$(MAKE) -C $(@D) -f Vtb.mk $(COV_CXX) VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
+		VK_USER_OBJS="$$(echo $(abspath $(COV_DIR))/runtime/*.o)" >> $(@D)/build.log 2>&1 \
 		|| { tail -20 $(@D)/build.log; exit 1; }
 endef
 
 # Run of one test on its bench's build
 define cov_run
-	$(COV_SCRIPT) run --test $(1) --binary $< --out $(@D) --seed $(SEED)
+	$(COV_SCRIPT) run --test $(1) --binary $< --out $(@D) --seed $(SEED) --vectors $(VECTORS)
 endef
 endif

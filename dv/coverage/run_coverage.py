@@ -36,7 +36,8 @@ def bench(test):
 
 
 def rules(out):
-    """Make rules: one Verilator build per bench and parameter set, one run per test."""
+    """Make rules: the simulator runtime once, one Verilator build per bench and parameter
+    set, one run per test."""
     tests = all_tests()
     benches = {}
     for test in tests:
@@ -44,23 +45,29 @@ def rules(out):
             raise SystemExit(f"{test['name']}: no Verilator parameters for build {test['build']}")
         benches[bench(test)] = (test["top"], test["files"], PARAMETERS[test.get("build", "full")])
 
-    # Top-level benches and random runs first, because they take longest, and of
-    # those the eight-antenna bench, whose build is the largest
+    # Top-level benches first, because they take longest, and of those the eight-antenna
+    # bench, whose build is the largest; the longest runs of each bench first
     order = sorted(benches, key=lambda name: (not name.startswith("tb_top"),
                                               not name.endswith("_eight"), name))
-    tests.sort(key=lambda test: (order.index(bench(test)), "random" not in test["name"]))
+    tests.sort(key=lambda test: (order.index(bench(test)), run_tests.expected_length(test)))
     lines = [f"COV_TESTS := {' '.join(test['name'] for test in tests)}", ""]
+
+    # The runtime is compiled with the last bench, a small unit bench
+    top, files, _ = benches[order[-1]]
+    lines += [f"{out}/runtime/done: $(COV_SOURCES)", f"\t$(call cov_runtime,{top},{files})", ""]
     for name in order:
         top, files, params = benches[name]
-        lines += [f"{out}/build/{name}/Vtb: $(COV_SOURCES)",
-                  f"\t$(call cov_build,{top},{files},{params})", ""]
+        lines += [f"{out}/build/{name}/Vtb.mk: $(COV_SOURCES)",
+                  f"\t$(call cov_verilate,{top},{files},{params})", "",
+                  f"{out}/build/{name}/Vtb: {out}/build/{name}/Vtb.mk {out}/runtime/done",
+                  "\t$(call cov_compile)", ""]
     for test in tests:
         lines += [f"{out}/{test['name']}/result: {out}/build/{bench(test)}/Vtb $(COV_RUN_INPUTS)",
                   f"\t$(call cov_run,{test['name']})", ""]
     return "\n".join(lines)
 
 
-def run(name, binary, out, seed):
+def run(name, binary, out, seed, cache=None):
     """Runs one test on its Verilator build and writes its result line."""
     tests = [t for t in all_tests() if t["name"] == name]
     if not tests:
@@ -72,11 +79,11 @@ def run(name, binary, out, seed):
     (out / "coverage.dat").unlink(missing_ok=True)
     note = ""
     if test.get("gen") is not None and test["gen"].exists():
-        if run_tests.run([sys.executable, str(test["gen"]), "--out", str(out)], log, None):
+        if run_tests.generate([sys.executable, str(test["gen"])], out, log, None, cache=cache):
             note = "vector generation failed"
     if not note and test.get("case") is not None:
-        if run_tests.run([sys.executable, str(test["generator"]), "--case", str(test["case"]),
-                          "--out", str(out)], log, None):
+        if run_tests.generate([sys.executable, str(test["generator"]), "--case", str(test["case"])],
+                              out, log, None, cache=cache):
             note = "model generation failed"
     if not note:
         # Verilator's random reset stands in for the simulator's random-start option
@@ -240,6 +247,7 @@ def main():
     parser.add_argument("--test", help="test of the run step")
     parser.add_argument("--binary", type=Path, help="Verilator build of the run step")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--vectors", type=Path, help="vector cache of the run step, as make test's")
     args = parser.parse_args()
     if args.step == "rules":
         print(rules(args.out))
@@ -247,7 +255,7 @@ def main():
     if args.step == "exclusions":
         return exclusions(args.out)
     if args.step == "run":
-        return run(args.test, args.binary, args.out, args.seed)
+        return run(args.test, args.binary, args.out, args.seed, args.vectors)
     return check(args.out)
 
 

@@ -2,7 +2,6 @@
 """Runs the proofs under dv/formal task by task and sums up; an undecided proof fails."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
@@ -14,6 +13,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from jobserver import JobSlots, job_environment  # noqa: E402
 
 
 def read_listing(path):
@@ -69,8 +71,12 @@ def task_kind(job, task):
     return mode
 
 
+def task_name(job, task):
+    return str(job.relative_to(HERE)) + (f":{task}" if task else "")
+
+
 def prove(job, task, build, timeout):
-    name = str(job.relative_to(HERE)) + (f":{task}" if task else "")
+    name = task_name(job, task)
     try:
         return run_task(name, job, task, build, timeout)
     except (OSError, RuntimeError) as error:
@@ -86,7 +92,7 @@ def run_task(name, job, task, build, timeout):
     log = work.parent / (work.name + ".log")
 
     # One solver process at a time per task, so the pool alone sets the load
-    env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
+    env = job_environment()
     cmd = ["sby", "-f", "-j", "1", "-d", str(work), str(job)] + ([task] if task else [])
     start = time.monotonic()
     with open(log, "w") as handle:
@@ -153,16 +159,20 @@ def main():
         print("no proofs found")
         return 1
 
+    # The longest tasks first, so that none of them starts last; the others in file order
+    first = list(read_listing(HERE / "first_tasks.txt"))
+    jobs.sort(key=lambda item: first.index(task_name(*item)) if task_name(*item) in first
+              else len(first))
+
     known = read_listing(HERE / "known_issues.txt")
     results = []
     start = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(prove, job, task, build, args.timeout) for job, task in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            name, kind, verdict, note, wall, cpu = future.result()
-            print(f"{verdict:5} {name:36} {kind:34} {wall:6.0f} s wall {cpu:6.0f} s CPU  {note}",
-                  flush=True)
-            results.append((name, verdict, cpu))
+    slots = JobSlots(args.jobs)
+    for name, kind, verdict, note, wall, cpu in slots.run_all(
+            (prove, job, task, build, args.timeout) for job, task in jobs):
+        print(f"{verdict:5} {name:36} {kind:34} {wall:6.0f} s wall {cpu:6.0f} s CPU  {note}",
+              flush=True)
+        results.append((name, verdict, cpu))
     wall_total = time.monotonic() - start
     cpu_total = sum(cpu for _, _, cpu in results)
 
@@ -181,8 +191,10 @@ def main():
     for name in failed:
         print(f"failed: {name}")
     print(f"{len(issues)} known issues failing, not counted below")
-    print(f"formal: {passed} passed, {len(failed)} failed, {len(results)} tasks, {args.jobs} at "
-          f"a time, {wall_total:.0f} s wall, {cpu_total / 60:.1f} CPU-minutes")
+    sharing = " in make's job slots" if slots.shared else ""
+    print(f"formal: {passed} passed, {len(failed)} failed, {len(results)} tasks, at most "
+          f"{args.jobs} at a time{sharing}, {wall_total:.0f} s wall, "
+          f"{cpu_total / 60:.1f} CPU-minutes")
     return 1 if failed else 0
 
 

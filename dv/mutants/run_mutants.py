@@ -2,7 +2,6 @@
 """Applies each planted fault of the table to a copy of the RTL and runs its test."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
@@ -10,10 +9,16 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+import run_tests  # noqa: E402
+from jobserver import JobSlots, children_cpu, job_environment  # noqa: E402
+
 RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
 
 
@@ -155,7 +160,8 @@ def prove_equivalent(row, work, setup, timeout):
         matching=PORTS_ONLY if setup["ports"] else "", collect=JOIN_NETS if setup["join"] else ""))
     with open(work / "equiv.log", "w") as handle:
         proc = subprocess.Popen(["eqy", "-f", "-d", str(work / "equiv"), str(job)], cwd=work,
-                                stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+                                stdout=handle, stderr=subprocess.STDOUT, env=job_environment(),
+                                start_new_session=True)
         try:
             code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -165,7 +171,7 @@ def prove_equivalent(row, work, setup, timeout):
     return code == 0 and "DONE (PASS" in (work / "equiv.log").read_text(errors="replace")
 
 
-def run_one(row, sim, build, timeout):
+def run_one(row, sim, build, timeout, cache):
     work = mirror(row, build)
     if work is None:
         return row, "GONE", "line no longer holds the old text"
@@ -179,22 +185,23 @@ def run_one(row, sim, build, timeout):
     out = work / "out"
     out.mkdir()
     log = work / "run.log"
-    env = dict(os.environ)
-    with open(log, "w") as handle:
-        if row["test"].startswith("unit_"):
-            unit = row["test"].removeprefix("unit_")
-            gen = [sys.executable, str(ROOT / "dv" / "unit" / unit / "gen.py"), "--out", str(out)]
-            files, top, extra = f"dv/unit/{unit}/files.f", f"tb_{unit}", []
-            if not (ROOT / "dv" / "unit" / unit / "gen.py").exists():
-                gen = None
-        else:
-            gen = [sys.executable, str(ROOT / "dv" / "model" / "gen_top.py"), "--case",
-                   str(ROOT / "dv" / "tests" / "cases" / f"{row['test']}.json"), "--out", str(out)]
-            files, top = "dv/tb/files.f", "tb_top"
-            extra = [f"+test={row['test']}"] + top_knobs(row["test"])
-        if gen is not None:
-            subprocess.run(gen, cwd=work, stdout=handle, stderr=subprocess.STDOUT, env=env,
-                           check=False)
+    log.write_text("")
+    env = job_environment()
+    if row["test"].startswith("unit_"):
+        unit = row["test"].removeprefix("unit_")
+        gen = [sys.executable, str(ROOT / "dv" / "unit" / unit / "gen.py")]
+        files, top, extra = f"dv/unit/{unit}/files.f", f"tb_{unit}", []
+        if not (ROOT / "dv" / "unit" / unit / "gen.py").exists():
+            gen = None
+    else:
+        gen = [sys.executable, str(ROOT / "dv" / "model" / "gen_top.py"), "--case",
+               str(ROOT / "dv" / "tests" / "cases" / f"{row['test']}.json")]
+        files, top = "dv/tb/files.f", "tb_top"
+        extra = [f"+test={row['test']}"] + top_knobs(row["test"])
+    # The generators read no RTL, so the tree's vectors serve every faulty copy
+    if gen is not None and run_tests.generate(gen, out, log, timeout, cache=cache) != 0:
+        return row, "NOVECTORS", "the test's vectors could not be generated"
+    with open(log, "a") as handle:
         build_cmd = shlex.split(sim) + ["-f", files, "--top", top, "--lint-only"]
         if subprocess.run(build_cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
                           env=env).returncode != 0:
@@ -224,6 +231,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--all", action="store_true", help="also units not yet in CI")
     parser.add_argument("--only", default="", help="comma-separated row ids")
+    parser.add_argument("--vectors", default="", help="vector cache, as make test's")
     args = parser.parse_args()
 
     sim = os.environ.get("SIM")
@@ -232,6 +240,7 @@ def main():
         return 2
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    cache = (ROOT / args.vectors).resolve() if args.vectors else None
     enabled = listed("ci_units.txt")
     waived = listed("waived.txt")
     rows = [r for r in read_table() if args.all or r["unit"] in enabled]
@@ -246,22 +255,28 @@ def main():
         print("no mutant rows for the units in CI")
         return 1
 
+    # Proofs and the longer benches first, so that none of them starts last
+    equivalent = listed("equivalent.txt")
+    rows.sort(key=lambda row: (row["id"] not in equivalent, not row["test"].startswith("top_"),
+                               not row["test"].endswith("_eight"), int(row["id"])))
     outcome = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, r, sim, build, args.timeout) for r in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, status, note = future.result()
-            print(f"{status:8} {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']}  "
-                  f"'{row['old']}' -> '{row['new']}'  ({note})", flush=True)
-            outcome.append((row, status))
+    start = time.monotonic()
+    slots = JobSlots(args.jobs)
+    for row, status, note in slots.run_all((run_one, r, sim, build, args.timeout, cache)
+                                           for r in rows):
+        print(f"{status:8} {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']}  "
+              f"'{row['old']}' -> '{row['new']}'  ({note})", flush=True)
+        outcome.append((row, status))
 
     killed = sum(1 for _, s in outcome if s in ("KILLED", "EQUIV"))
-    bad = [(r, s) for r, s in outcome if s in ("SURVIVED", "TIMEOUT", "GONE", "NOBUILD")
-           and r["id"] not in waived]
+    failing = ("SURVIVED", "TIMEOUT", "GONE", "NOBUILD", "NOVECTORS")
+    bad = [(r, s) for r, s in outcome if s in failing and r["id"] not in waived]
     for row, status in outcome:
         if row["id"] in waived:
             print(f"waived: mutant {row['id']} ({status}): {waived[row['id']]}")
-    print(f"mutants: {killed} passed, {len(bad)} failed")
+    sharing = " in make's job slots" if slots.shared else ""
+    print(f"mutants: {killed} passed, {len(bad)} failed, {time.monotonic() - start:.0f} s wall, "
+          f"{children_cpu() / 60:.1f} CPU-minutes, at most {args.jobs} at a time{sharing}")
     return 1 if bad else 0
 
 
