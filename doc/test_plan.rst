@@ -304,7 +304,9 @@ Proofs
 
 ``make formal`` runs every proof file under ``dv/formal`` except those in
 ``dv/formal/long_proofs.txt``. Each task of a file is one job, and as many
-jobs run at once as the machine has processors. A task fails when it is
+jobs run at once as the machine has processors, or as make's job slots allow
+under ``make -j``, the tasks of ``dv/formal/first_tasks.txt`` first because
+they take longest. A task fails when it is
 refuted, when its solver returns no verdict, and when it is still running
 after 8 minutes, and the run prints each task's kind, depth, wall and CPU
 time. ``make formal-long`` runs the listed files with an hour per task,
@@ -502,15 +504,12 @@ Line and branch coverage
 ------------------------
 
 ``make coverage`` builds each unit bench and both top-level benches in
-Verilator with line coverage, the build S bench at the full and the small size
-and the build J bench at the full size, and runs on them the tests of
-``make test`` except the eight-antenna top-level tests. The build S bench at
-eight antennas takes about 21 CPU-minutes to build in Verilator, which would
-take CI past its budget, so the eight-antenna units are measured by their own
-unit benches at eight antennas (QRD, ingest, rotator, store, MCU, LLR unit and
-output), and the eight-antenna top-level tests run under make test only. Each
-bench and parameter
-set is built once and shared by its tests. Verilator merges the data of all
+Verilator with line coverage, the build S bench at the full, the small and the
+eight-antenna size and the build J bench at the full size, and runs on them
+the tests of ``make test``. Each bench and parameter set is built once and
+shared by its tests, the modules of a bench stay classes of their own so that
+the instances of a module share its code, and Verilator's runtime is compiled
+once and linked into every bench. Verilator merges the data of all
 runs, writes it as an lcov file and annotates the sources, and lcov sums it up
 over ``rtl/``. The memory models in ``rtl/macros`` stand in for the platform's
 macros and are not counted.
@@ -543,7 +542,8 @@ the original and the faulty text, and the test that must catch it. They are
 deliberate test bugs: ``run_mutants.py`` applies each row to its own copy of
 ``rtl/`` under ``build/mutants`` and runs the row's test on that copy, and no
 fault is ever a switch in the design. ``make mutants ONLY=43,44`` runs the
-listed rows only, and ``JOBS`` sets how many rows run at once.
+listed rows only, and ``JOBS`` sets how many rows run at once (under
+``make -j`` the rows take make's job slots instead).
 
 The lines were drawn by ``dv/mutants/draw.py``, which shuffles the candidate
 lines with ``shuf`` and the fixed random source ``seed.bin``, takes half of

@@ -148,11 +148,17 @@ make pnr          # layout, equivalence and the gate-level run (outside CI)
 make gatesim      # the gate-level run on the synthesized small build alone (outside CI)
 make gatesim-routed # the same on the routed small build, after make pnr (outside CI)
 make eq-selftest  # both equivalence steps on a small design with known verdicts (outside CI)
+make ci           # the CI stages side by side: lint, test, elab, mutants, coverage and formal
 ```
 
 `make test` is the test command. CI runs `bash .ci/run`, which installs what
-is missing (lcov, g++, NumPy) and calls lint, test, elab, mutants, coverage
-and formal. make model needs the Debian package rumur. make synth, make pnr
+is missing (lcov, g++, NumPy) and runs `make -k -j$(nproc) --output-sync=recurse ci`:
+lint, test, elab, mutants, coverage and formal side by side under one make
+jobserver, the longest jobs first. Each stage prints its output whole when it
+ends, with its wall and CPU time, and a failed stage fails the run. Under
+`make -j` the runners share make's job slots; otherwise `JOBS` sets their
+count. Generated vectors are kept in `build/vectors` for every stage that
+runs the same case. make model needs the Debian package rumur. make synth, make pnr
 and make gatesim need `FLOW_HOME` to point at OpenROAD-flow-scripts and the
 team's synthesis, layout and equivalence tools, which [tools/](tools/) names
 with their versions. Job counts follow `nproc` and can be set with `JOBS`.
