@@ -69,15 +69,50 @@ def task_kind(job, task):
     return mode
 
 
-def prove(job, task, build, timeout):
+def session_stats(session):
+    """Running processes of a session, and the CPU seconds that its processes and the children
+    they reaped have used."""
+    tick = os.sysconf("SC_CLK_TCK")
+    pids = []
+    ticks = 0
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rpartition(")")[2].split()
+        except OSError:
+            continue
+        if int(fields[3]) == session:
+            ticks += sum(int(v) for v in fields[11:15])
+            if fields[0] != "Z":
+                pids.append(int(entry.name))
+    return pids, ticks / tick
+
+
+def kill_session(session):
+    """Kills every process of a session. The proof tool starts each solver in a process group
+    of its own, so killing the tool's group alone leaves the solvers running."""
+    for _ in range(10):
+        pids, _ = session_stats(session)
+        if not pids:
+            return
+        for pid in pids:
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        time.sleep(0.1)
+
+
+def prove(job, task, build, timeout, cpu_timeout):
     name = str(job.relative_to(HERE)) + (f":{task}" if task else "")
     try:
-        return run_task(name, job, task, build, timeout)
+        return run_task(name, job, task, build, timeout, cpu_timeout)
     except (OSError, RuntimeError) as error:
         return name, "no kind", "FAIL", str(error).splitlines()[-1], 0.0, 0.0
 
 
-def run_task(name, job, task, build, timeout):
+def run_task(name, job, task, build, timeout, cpu_timeout):
     kind = task_kind(job, task)
     work = build / job.parent.name / (job.stem + (f"_{task}" if task else ""))
     if work.exists():
@@ -88,26 +123,40 @@ def run_task(name, job, task, build, timeout):
     # One solver process at a time per task, so the pool alone sets the load
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS")}
     cmd = ["sby", "-f", "-j", "1", "-d", str(work), str(job)] + ([task] if task else [])
+
+    # The task's CPU time is that of its whole session, read while it runs, because the
+    # solvers of a killed task are never reaped by the proof tool
     start = time.monotonic()
     with open(log, "w") as handle:
         process = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
                                    env=env, start_new_session=True)
-        timed_out = False
+        limit = None
+        cpu = 0.0
+        sampled = 0.0
         while True:
-            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-            if pid:
+            if os.waitid(os.P_PID, process.pid, os.WEXITED | os.WNOHANG | os.WNOWAIT):
                 break
-            if time.monotonic() - start > timeout:
-                timed_out = True
-                os.killpg(process.pid, signal.SIGKILL)
-                pid, status, usage = os.wait4(process.pid, 0)
+            now = time.monotonic()
+            if cpu_timeout and now - sampled >= 2.0:
+                cpu = max(cpu, session_stats(process.pid)[1])
+                sampled = now
+            if now - start > timeout:
+                limit = f"{timeout} s wall"
+            elif cpu_timeout and cpu > cpu_timeout:
+                limit = f"{cpu_timeout} CPU-seconds"
+            if limit:
+                cpu = max(cpu, session_stats(process.pid)[1])
                 break
             time.sleep(0.2)
+
+        # The tool is not reaped before its session is cleared, so its number is not reused
+        kill_session(process.pid)
+        _, status, usage = os.wait4(process.pid, 0)
+        cpu = max(cpu, usage.ru_utime + usage.ru_stime)
     process.returncode = os.waitstatus_to_exitcode(status)
     wall = time.monotonic() - start
-    cpu = usage.ru_utime + usage.ru_stime
-    if timed_out:
-        return name, kind, "FAIL", f"undecided after {timeout} s, log {log}", wall, cpu
+    if limit:
+        return name, kind, "FAIL", f"undecided after {limit}, log {log}", wall, cpu
     verdicts = re.findall(r"DONE \((\w+), rc=", log.read_text(errors="replace"))
     if process.returncode == 0 and verdicts and all(v == "PASS" for v in verdicts):
         return name, kind, "PASS", "proved" if "cover" not in kind else "covered", wall, cpu
@@ -118,7 +167,9 @@ def run_task(name, job, task, build, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("--timeout", type=int, default=480, help="seconds per task")
+    parser.add_argument("--timeout", type=int, default=480, help="wall seconds per task")
+    parser.add_argument("--cpu-timeout", type=int, default=0,
+                        help="CPU seconds per task, counted over all its processes; none by default")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="tasks at once, by default one per processor")
     parser.add_argument("--long", action="store_true",
@@ -157,7 +208,8 @@ def main():
     results = []
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(prove, job, task, build, args.timeout) for job, task in jobs]
+        futures = [pool.submit(prove, job, task, build, args.timeout, args.cpu_timeout)
+                   for job, task in jobs]
         for future in concurrent.futures.as_completed(futures):
             name, kind, verdict, note, wall, cpu = future.result()
             print(f"{verdict:5} {name:36} {kind:34} {wall:6.0f} s wall {cpu:6.0f} s CPU  {note}",
