@@ -83,9 +83,11 @@ elab:
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal --timeout 480
 
-# Proofs of dv/formal/long_proofs.txt, outside CI
+# Proofs of dv/formal/long_proofs.txt, outside CI. A task gets an hour of CPU time, so
+# one starved by other jobs is not cut short, and at most three hours of wall time.
 formal-long:
-	python3 dv/formal/run_formal.py --build $(BUILD)/formal-long --long --timeout 3600
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal-long --long --cpu-timeout 3600 \
+		--timeout 10800 $(if $(ONLY),--only $(ONLY))
 
 # Murphi models of the build J ring and retire path, outside CI
 model:

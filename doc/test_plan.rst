@@ -283,9 +283,12 @@ Proofs
 jobs run at once as the machine has processors. A task fails when it is
 refuted, when its solver returns no verdict, and when it is still running
 after 8 minutes, and the run prints each task's kind, depth, wall and CPU
-time. ``make formal-long`` runs the listed files with an hour per task,
-outside CI, and ``dv/formal/known_issues.txt`` names those that stay
-undecided.
+time. ``make formal-long`` runs the listed files outside CI, with an hour of
+CPU time per task and at most three hours of wall time, so that a task slowed
+by other jobs on the machine still gets its hour. ``ONLY=`` names some of its
+files, as ``ONLY=ownership/ownership_4ant.sby``. A task's CPU time counts
+every solver process it started, and a task that is stopped has all of them
+killed. ``dv/formal/known_issues.txt`` names the proofs that stay undecided.
 
 Every property below also runs as a concurrent assertion under ``make test``,
 in the benches and from the files of the last column (all under
