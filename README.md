@@ -138,7 +138,7 @@ make elab         # synthesis reads every build: no latch, loop, undriven or mul
 make coverage     # line and branch coverage of rtl/ in Verilator over the tests of make test
 make formal       # proofs of ordering, ownership, the sorter, the MCU order and the descriptor ring
 make mutants      # planted faults on copies of the RTL (ONLY=ids for some rows)
-make formal-long  # the longer proofs of dv/formal/long_proofs.txt (outside CI)
+make formal-long  # the longer proofs of dv/formal/long_proofs.txt, an hour of CPU time a task (ONLY=files for some; outside CI)
 make model        # Murphi models of the descriptor ring (outside CI)
 make long         # throughput runs and long random seeds (outside CI)
 make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4, 8x8, then 4x4 with priors, and the float K-best against the exact soft-in soft-out detector (outside CI)
@@ -182,17 +182,17 @@ database of make pnr.
 | throughput with APRIORI, eight-stream build, the same load with priors | at least 96% from the first input beat, at least 99.5% from the first LLR beat | 96.44% (131,072 vectors in 135,917 clocks from the first input beat) and 100.00% from the first LLR beat | make long (top_eight_prior_rate_full) |
 | QRD of 1,024 tones, full and small build | at most 2,200 clocks | 2,187 clocks (full) and 2,101 (small) from the first matrix into the QRD, plus 4 of ingest | make test (unit_qrd, unit_qrd_small) |
 | QRD of 1,024 tones, eight-stream build | at most 4,500 clocks | 4,447 clocks from the first matrix into the QRD, 4,454 from the first H beat | make test (unit_qrd_eight) |
-| BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0025 times: RTL BER 0.01027 against 0.01024 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.71 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER | make accuracy |
-| LLR sign agreement where the float LLR exceeds 2, 4x4 | at least 99.5% | 99.999% of 4,798,050 bits, RTL LLRs at the output port against the float max-log reference | make accuracy |
+| BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0019 times: RTL BER 0.01111 against 0.01109 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.58 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER; make accuracy from a fresh clone with an empty HOME, 8 jobs beside other jobs, 2,420 s wall and 2,940 CPU-seconds | make accuracy |
+| LLR sign agreement where the float LLR exceeds 2, 4x4 | at least 99.5% | 99.999% of 4,788,118 bits, same run | make accuracy |
 | BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0062 times: RTL BER 0.009919 against 0.009857 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 24.79 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.989% of 9,676,892 bits, RTL LLRs at the output port against the float max-log reference | make accuracy |
 | the 4x4 targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
-| posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.71 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0023 times: RTL BER 0.001398 against 0.001394, equal to the bit-true model's, every LLR beat bit-exact with the model; the run's verdict was FAIL because two of its six simulations were built with an earlier form of the prior-line checker, which fired on their first clocks before the rotator's first vector (corrected since, the six simulations' 204,800 beats all matched the model) | make accuracy |
-| extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | 100.000% of 4,886,664 bits | make accuracy |
-| float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.82 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.978% at K=4 and 100.000% at K=16 of 157,647 bits; extrinsic BER 0.005406 (K=4), 0.005269 (K=16) and 0.005269 (exact); posterior BER 0.003081, 0.002781 and 0.002781 | make accuracy |
+| posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.58 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0021 times: RTL BER 0.001473 against 0.00147, equal to the bit-true model's, every LLR beat of the 8 simulations bit-exact with the model; from a fresh clone with an empty HOME, the step of make accuracy run with the Makefile's own command after the 4x4 step (1,389 s wall, 2,739 CPU-seconds) | make accuracy |
+| extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | 100.000% of 4,884,409 bits | make accuracy |
+| float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.81 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.984% at K=4 and 100.000% at K=16 of 157,883 bits; extrinsic BER 0.004675 at K=4, at K=16 and exact; posterior BER 0.002606, 0.002437 and 0.002437; fresh clone, empty HOME | make accuracy |
 | line and branch coverage of rtl/ | 90% each | before the a priori input: 99.5% of lines (2,568 of 2,582) and 92.8% of branches (31,582 of 34,020) as lcov counts Verilator's data, over 75 simulation tests of make test (the eight-antenna top-level tests left out, see the known issues), 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs are below 90% of branches; not measured on the RTL of this commit, whose coverage run was not seen within this landing | make coverage |
 | proofs in CI | all decided and passing | 46 of 46 tasks pass in 452 s wall and 37 CPU-minutes, 8 at a time beside another job: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, the K mode free per vector on two-valued keys (bounded at 18), every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs; with the a priori input the file adds the sortnet, prior_line and jobdma_pread proofs and the prior task of pipeline_order, each passed on its own on the feature's branches, and the whole make formal was not run on this commit | make formal |
-| longer proofs | all decided and passing | the four-antenna ownership proof passes, unbounded, in 2,471 CPU-seconds; the four distinct-key sorter tasks at eight lanes (K=8, K=16, K changing, full PED width) stay undecided after an hour each, see the known issues | make formal-long |
+| longer proofs | all decided and passing | from a fresh clone with an empty HOME, beside other jobs: the four-antenna ownership proof passes, unbounded, in 2,105 CPU-seconds (2,862 s wall, read from the proof tool's log because the runner of that run had been stopped); the four distinct-key sorter tasks at eight lanes stay undecided after an hour of wall time (about 40 CPU-minutes each), see the known issues. No whole make formal-long with the CPU budget per task has been seen to its end | make formal-long |
 | planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas and 8 over the a priori input | each caught or proved equivalent, at most two waived | 49 rows: 43 caught by their tests, 5 proved equivalent (rows 7, 13, 44, 49 and 50) and 1 waived (row 33), on the a priori branch with the eight-antenna rows merged | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 15 of 15 runs pass with the prior reader in the ring model: 9 configurations of the ring and retire models and 6 planted faults that each model must report | make model |
 | layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL before the a priori input, with the RAM macros placed by syn/pnr/macro_columns.tcl: 232,408 cells, 52% utilization, 0 DRC, 0 unrouted, setup WNS +52.8 ps and hold +43.2 ps at WC, +651.9 ps and +18.5 ps at BC; not laid out on the RTL of this commit, see the known issues | make pnr |
@@ -220,12 +220,12 @@ database of make pnr.
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
 | the coverage figures and CI times in the results are from before the a priori input | make coverage now builds the eight-antenna top-level tests too, with its modules kept apart and the C++ joined into groups; its run on the RTL of this commit was not seen within this landing |
 | seven files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit and lane_slots, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
-| the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour each. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
-| the four-antenna ownership proof runs only under make formal-long | it takes about 41 CPU-minutes; make formal proves it at two antennas |
+| the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour of wall time each (about 40 CPU-minutes each beside other jobs in the latest run); under the CPU budget of make formal-long they were not run to their end. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
+| the four-antenna ownership proof runs only under make formal-long | it takes 35 to 41 CPU-minutes (2,105 and 2,471 CPU-seconds in two runs), and make formal proves it at two antennas. With an hour of wall time a task it was once stopped undecided on a loaded machine, so make formal-long now gives each task an hour of CPU time and at most three hours of wall time |
 | the DMA's ring-order proof takes RING_SIZE as written only while the ring is idle | RING_SIZE writes during a drain are covered by the DMA testbench |
 | the equivalence proof of mutant 13 ends near its 600 s limit on a loaded machine | it passed in 596 s wall (101 s CPU) when rerun alone beside other jobs; on a quiet machine it takes under two minutes |
 | slack on an ideal clock before buffering is negative on the full-size tops and most units (make synth) | on the full tops (build S -587 ps, build J -554 ps) the path runs from a q16 register of a QRD pass to the squarer register of its stage, where one inverter drives a large fan-out with no buffer; the worst unit is ank_prior_line at eight antennas (-1,679 ps), where one inverter drives 55 pins of its slot registers. The synthesis estimate with buffering meets every one of them, and the routed small build and ank_qrd meet their copies of the path; the full-size tops are not laid out |
 | build J's job records carry no per-vector tuser flags | a record is exactly the 32 LLR bytes of a vector, so the flags of a job's vectors are ORed into its status word |
 | a PROTO_ERR interrupt and count appear one clock after the faulty beat | the per-clock count is registered in ingest before it reaches the register file; the interface states the timing |
 | mutant 33 (the DMA's read-data valid reset value) is waived | its reset value is never sampled because the DMA's readers leave reset a clock later; the equivalence flow here cannot prove a difference across reset |
-| the accuracy search's operating point depends on the job count | the float model's search splits its vectors over the jobs with a seed for each, so JOBS=3 put the 4x4 point at 25.71 dB where release 1.0's run put it at 25.64 dB; both runs meet the targets, and the RTL's BER equals the bit-true model's in both |
+| the accuracy search's operating point depends on the job count | the float model's search splits its vectors over the jobs with a seed for each, so JOBS=3 put the 4x4 point at 25.71 dB, the default of 8 jobs at 25.58 dB and release 1.0's run at 25.64 dB; every run meets the targets, and the RTL's BER equals the bit-true model's in each |
