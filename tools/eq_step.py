@@ -199,7 +199,7 @@ def main():
                         help="one more line of the eqcheck job, such as 'mode: replace'")
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--wall", type=int, default=3600, help="budget in seconds")
-    parser.add_argument("--rss", type=int, default=8, help="memory budget in GB")
+    parser.add_argument("--rss", type=float, default=8, help="memory budget in GB")
     args = parser.parse_args()
 
     folder = args.dir.resolve()

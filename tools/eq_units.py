@@ -17,14 +17,21 @@ the whole block that syn/pnr_report.py reads. With --reuse, a step whose
 reference, candidate, boxes and job lines are byte for byte those of a step
 that passed in the given earlier folder, under the same eqcheck, takes that
 proof over instead of running again.
+
+Under make -j the steps share the cores with the other recipes of that make:
+the first step runs on the slot that make gave this recipe, and each further
+step takes a token of make's jobserver before it starts and gives it back when
+it ends.
 """
 
 import argparse
 import json
+import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -210,6 +217,55 @@ def reused(step, args, folder, settings, clocks):
                        + match.group(5))
 
 
+class Slots:
+    """Slots for steps: the recipe's own, then tokens of make's jobserver."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.read_fd = self.write_fd = None
+        flags = os.environ.get("MAKEFLAGS", "")
+        fifo = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+        pipe = re.search(r"--jobserver-auth=(\d+),(\d+)", flags)
+        try:
+            if fifo:
+                self.read_fd = self.write_fd = os.open(fifo.group(1), os.O_RDWR)
+            elif pipe:
+                for descriptor in pipe.groups():
+                    os.fstat(int(descriptor))
+                self.read_fd, self.write_fd = int(pipe.group(1)), int(pipe.group(2))
+        except OSError:
+            self.read_fd = self.write_fd = None
+
+    @property
+    def shared(self):
+        return self.read_fd is not None
+
+    def take(self):
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return b""
+        if not self.shared:
+            return b""
+        return os.read(self.read_fd, 1)
+
+    def give(self, token):
+        if token:
+            os.write(self.write_fd, token)
+        else:
+            with self.lock:
+                self.own_free = True
+
+
+def run_in_slot(slots, step, args, threads, rss):
+    token = slots.take()
+    try:
+        return run_step(step, args, threads, rss)
+    finally:
+        slots.give(token)
+
+
 def run_step(step, args, threads, rss):
     folder = args.dir / step["name"].replace("$", "_")
     settings, clocks = settings_for(step, args.set, args.clock)
@@ -262,7 +318,7 @@ def main():
     parser.add_argument("--threads", type=int, default=2, help="threads in all")
     parser.add_argument("--jobs", type=int, default=1, help="steps side by side")
     parser.add_argument("--wall", type=int, default=3600, help="budget of each step in seconds")
-    parser.add_argument("--rss", type=int, default=8, help="memory in GB in all")
+    parser.add_argument("--rss", type=float, default=8, help="memory in GB in all")
     parser.add_argument("--reuse", type=Path,
                         help="the previous run's folder, whose proofs of unchanged steps stand")
     args = parser.parse_args()
@@ -292,9 +348,10 @@ def main():
     steps = sorted(planner.steps.values(), key=lambda step: -step["cells"])
     jobs = max(1, min(args.jobs, len(steps)))
     threads = max(1, args.threads // jobs)
-    rss = max(1, args.rss // jobs)
+    rss = max(1.0, round(args.rss / jobs, 1))
+    slots = Slots()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda step: run_step(step, args, threads, rss), steps))
+        results = list(pool.map(lambda step: run_in_slot(slots, step, args, threads, rss), steps))
 
     write_table(args.dir / "units.txt", results)
     proved = [r for r in results if r["verdict"] == "equal"]

@@ -11,10 +11,12 @@ PNR_DIR     ?= $(BUILD)/pnr
 PNR_BLOCKS  ?= mimo_s_small jobdma qrd
 PNR_CONFIG   = syn/pnr/config.mk
 PNR_CORES   ?= $(JOBS)
+PNR_THREADS ?= $(PNR_CORES)
 EQ_WALL_S   ?= 3600
 EQ_RESET_CYCLES ?= 8
-EQ_RSS_GB   ?= 9
-EQ_JOBS     ?= 2
+EQ_RSS_GB   ?= 12
+EQ_UNITS_RSS_GB ?= $(EQ_RSS_GB)
+EQ_JOBS     ?= 4
 EQ_GATE_ENGINE ?= eqcheck
 
 # Settings of one block, read from the layout configuration when a recipe runs
@@ -31,7 +33,7 @@ pnr_results  = $(call pnr_flow_dir,$(1))/results/asap7/$(1)/base
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
                OPENROAD_EXE=$(shell command -v laypnr) \
-               MAX_CORES=$(PNR_CORES)
+               MAX_CORES=$(PNR_THREADS) -j1
 
 # Corner libraries for eqcheck, as the flow reads them
 PNR_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -44,17 +46,18 @@ PNR_MACRO_LIBS = $(filter $(PNR_LIB_DIR)/fake%,$(PNR_EQ_LIBS))
 
 # One equivalence step: tools/eq_step.py writes the job, runs it and fails on
 # anything but a proof
-EQ_STEP = python3 tools/eq_step.py --threads $(PNR_CORES) --wall $(EQ_WALL_S) --rss $(EQ_RSS_GB)
+EQ_STEP = python3 tools/eq_step.py --threads $(PNR_THREADS) --wall $(EQ_WALL_S) --rss $(EQ_RSS_GB)
 
 # The RTL against the synthesized netlist, unit by unit. Mode replace holds
 # each power-up of the netlist to one of the RTL, after EQ_RESET_CYCLES clocks
-# of reset. EQ_JOBS steps run side by side and share PNR_CORES threads and
-# EQ_RSS_GB of memory.
+# of reset. Up to EQ_JOBS steps run side by side and share PNR_THREADS threads
+# and EQ_UNITS_RSS_GB of memory. Under make -j each step beyond the first also
+# takes a slot of that make.
 EQ_RTL_SETTINGS = --set 'mode: replace' --set 'reset: {i_rst_n: 0}' \
                   --set 'reset_cycles: $(EQ_RESET_CYCLES)' --set 'golden_x: free' \
                   --set 'coarse_cells: true'
-EQ_UNITS = python3 tools/eq_units.py --threads $(PNR_CORES) --jobs $(EQ_JOBS) --wall $(EQ_WALL_S) \
-           --rss $(EQ_RSS_GB) --libs $(PNR_EQ_LIBS)
+EQ_UNITS = python3 tools/eq_units.py --threads $(PNR_THREADS) --jobs $(EQ_JOBS) --wall $(EQ_WALL_S) \
+           --rss $(EQ_UNITS_RSS_GB) --libs $(PNR_EQ_LIBS)
 
 # Netlist against netlist, gate to gate, with registers paired one to one: the
 # flat netlist against the hierarchical one, and the routed netlist against
@@ -66,13 +69,26 @@ EQ_GATE_SETTINGS = $(EQ_GATE_SETTINGS_$(EQ_GATE_ENGINE))
 
 .PHONY: pnr
 
+# Every block's chain side by side under one make -j of PNR_CORES slots, each
+# step on one thread and one slot. Each unit step gets EQ_RSS_GB over
+# PNR_CORES of memory, so the unit steps that hold slots at one time stay
+# within EQ_RSS_GB, and a block's two netlist-to-netlist steps get its share
+# of EQ_RSS_GB. Layouts take no more than their slot because the flow runs
+# its stages one at a time.
+pnr_share = $(shell awk 'BEGIN { printf "%.1f", $(1) / $(2) }')
+PNR_SIDE_BY_SIDE = PNR_THREADS=1 \
+                   EQ_UNITS_RSS_GB=$(call pnr_share,$(EQ_RSS_GB) * $(EQ_JOBS),$(PNR_CORES)) \
+                   EQ_RSS_GB=$(call pnr_share,$(EQ_RSS_GB),$(words $(PNR_BLOCKS)))
+
 # Layout and equivalence of every block, each to its end even where another
 # fails or one of its own steps does, then the gate-level runs and the table of
 # results; make pnr fails if any block or any criterion does
 pnr:
 	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_CORES) $(PNR_SIDE_BY_SIDE) \
+	  $(foreach block,$(PNR_BLOCKS),$(PNR_DIR)/$(block)/eq/pass) || status=1; \
 	for block in $(PNR_BLOCKS); do \
-	  $(MAKE) --no-print-directory -k $(PNR_DIR)/$$block/eq/pass || { echo "pnr: $$block failed"; status=1; }; \
+	  test -f $(PNR_DIR)/$$block/eq/pass || { echo "pnr: $$block failed"; status=1; }; \
 	done; \
 	$(MAKE) --no-print-directory gatesim || { echo "pnr: gate-level run failed"; status=1; }; \
 	$(MAKE) --no-print-directory gatesim-routed || { echo "pnr: routed gate-level run failed"; status=1; }; \
@@ -84,7 +100,7 @@ $(PNR_DIR)/$(1)/synth/netlist.v: $(SYNTH_INPUTS) tools/design_inputs.tcl $(PNR_C
 	@test -n "$$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
 	rm -rf $(PNR_DIR)/$(1)/synth $(PNR_DIR)/$(1)/eq/pass
 	mkdir -p $(PNR_DIR)/$(1)/synth
-	SYNTH_LAYOUT=1 SYNTH_THREADS=$(PNR_CORES) SYNTH_KEEP_MODULES="$$(call pnr_units,$(1))" \
+	SYNTH_LAYOUT=1 SYNTH_THREADS=$(PNR_THREADS) SYNTH_KEEP_MODULES="$$(call pnr_units,$(1))" \
 		SYNTH_SHARED_MODULES="$$(call pnr_shared,$(1))" \
 		/usr/bin/time -f "synthesis: %e s wall, %U s user, %M kB" \
 		gatesyn tools/synth.tcl $$(call pnr_module,$(1)) $(PNR_DIR)/$(1)/synth $$(call pnr_params,$(1)) \
