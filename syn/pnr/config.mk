@@ -10,7 +10,9 @@
 # own RTL. Units of SYNTH_KEEP_MODULES are built where they stand, and units of
 # SYNTH_SHARED_MODULES, which repeat many times, once for all their places.
 # The QRD's CORDIC passes and CORDICs are units of their own, because the QRD
-# with them is too large for one proof.
+# with them is too large for one proof. At four antennas its stages, the last
+# stage and their pass chains are units too, because the QRD's own logic
+# around the passes did not decide within an hour in one proof.
 BLOCK ?= mimo_s_small
 CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
@@ -27,7 +29,7 @@ qrd_units                 = ank_qrd ank_qrd_pass
 qrd_shared                = ank_cordic_vec ank_cordic_rot
 block_units_mimo_s_small  = ank_regs ank_ingest $(qrd_units) ank_rstore ank_rotate ank_layer \
                             ank_llr ank_out
-block_units_qrd           = $(qrd_units)
+block_units_qrd           = $(qrd_units) ank_qrd_stage ank_qrd_last ank_qrd_chain
 block_units_qrd2          = $(qrd_units)
 block_shared_mimo_s_small = $(qrd_shared)
 block_shared_qrd          = $(qrd_shared)
