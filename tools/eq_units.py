@@ -19,15 +19,16 @@ that passed in the given earlier folder, under the same eqcheck, takes that
 proof over instead of running again.
 
 Under make -j the steps share the cores with the other recipes of that make:
-the first step runs on the slot that make gave this recipe, and each further
-step takes a token of make's jobserver before it starts and gives it back when
-it ends.
+a step runs on the slot that make gave this recipe or on a token of make's
+jobserver, taken before it starts and given back when it ends, and the steps
+start in their order as slots come free.
 """
 
 import argparse
 import json
 import os
 import re
+import select
 import shutil
 import subprocess
 import sys
@@ -229,26 +230,30 @@ class Slots:
         pipe = re.search(r"--jobserver-auth=(\d+),(\d+)", flags)
         try:
             if fifo:
-                self.read_fd = self.write_fd = os.open(fifo.group(1), os.O_RDWR)
+                self.read_fd = self.write_fd = os.open(fifo.group(1), os.O_RDWR | os.O_NONBLOCK)
             elif pipe:
                 for descriptor in pipe.groups():
                     os.fstat(int(descriptor))
                 self.read_fd, self.write_fd = int(pipe.group(1)), int(pipe.group(2))
+                os.set_blocking(self.read_fd, False)
         except OSError:
             self.read_fd = self.write_fd = None
 
-    @property
-    def shared(self):
-        return self.read_fd is not None
-
     def take(self):
-        with self.lock:
-            if self.own_free:
-                self.own_free = False
-                return b""
-        if not self.shared:
-            return b""
-        return os.read(self.read_fd, 1)
+        """The own slot if it is free, else the first token that make hands out."""
+        while True:
+            with self.lock:
+                if self.own_free or self.read_fd is None:
+                    self.own_free = False
+                    return b""
+            readable, _, _ = select.select([self.read_fd], [], [], 1.0)
+            if readable:
+                try:
+                    token = os.read(self.read_fd, 1)
+                except BlockingIOError:
+                    continue
+                if token:
+                    return token
 
     def give(self, token):
         if token:
@@ -256,14 +261,6 @@ class Slots:
         else:
             with self.lock:
                 self.own_free = True
-
-
-def run_in_slot(slots, step, args, threads, rss):
-    token = slots.take()
-    try:
-        return run_step(step, args, threads, rss)
-    finally:
-        slots.give(token)
 
 
 def run_step(step, args, threads, rss):
@@ -349,9 +346,23 @@ def main():
     jobs = max(1, min(args.jobs, len(steps)))
     threads = max(1, args.threads // jobs)
     rss = max(1.0, round(args.rss / jobs, 1))
+    # Each step starts, in order, once one of the jobs and a slot are free
     slots = Slots()
+    free_jobs = threading.Semaphore(jobs)
+
+    def run_in_slot(step, token):
+        try:
+            return run_step(step, args, threads, rss)
+        finally:
+            slots.give(token)
+            free_jobs.release()
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda step: run_in_slot(slots, step, args, threads, rss), steps))
+        futures = []
+        for step in steps:
+            free_jobs.acquire()
+            futures.append(pool.submit(run_in_slot, step, slots.take()))
+        results = [future.result() for future in futures]
 
     write_table(args.dir / "units.txt", results)
     proved = [r for r in results if r["verdict"] == "equal"]
