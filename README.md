@@ -172,8 +172,8 @@ database of make pnr.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit benches, top-level tests and model tests | all pass | 128 of 128 pass in the .ci/run of a clean clone with an empty HOME: the model tests (158 cases, the exact soft-in soft-out detector's among them), the unit benches (the new sortnet, layer and prior_line benches among them) and the top-level tests of build S at the full, small and eight-antenna sizes and of build J, 33 of them with priors; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
-| CI run | about half an hour on 8 cores, well inside 120 minutes on 2 | not measured as a whole on this commit: the .ci/run of a clean clone with an empty HOME passed lint, test (128 of 128), elab and mutants (48 rows passed, row 33 waived) in 34 minutes on a machine loaded about four times over by layout, equivalence and accuracy runs, on the tree before the H burst cap of build J (whose DMA bench, build J tests, lint, proofs of the landing buffers and DMA mutant rows were run on their own), and was still running coverage when this landing closed, so coverage and formal were not seen in it; the figure on a quiet machine and on 2 cores is not measured | bash .ci/run |
+| unit benches, top-level tests and model tests | all pass | 133 of 133 pass in the .ci/run of a clean clone with an empty HOME: the model tests (158 cases, the exact soft-in soft-out detector's among them), the unit benches and the top-level tests of build S at the full, small and eight-antenna sizes and of build J, 38 of them with priors; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
+| CI run | about half an hour on 8 cores, at most 90 minutes on 2 | passed in 3,437 s wall (57 minutes) and 220 CPU-minutes on a clean clone with an empty HOME, on 8 cores beside a layout, two equivalence runs and an accuracy run (load about 15 to 25); by stage, lint 3.4, elab 0.2, mutants 9.3, formal 44.6, test 49.7 and coverage 112.7 CPU-minutes, and the coverage stage, which builds the eight-antenna top-level bench, ran from start to end. On a quiet machine the CPU-minutes give about 28 minutes on 8 cores and about 110 on 2, over the 90 aimed at (see the known issues); neither was measured | bash .ci/run |
 | throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,468 clocks from the first input beat), 24 clocks more than release 1.0's 133,444 because the sorting network lengthens the pipeline (DR23) | make long (top_rate_full) |
 | throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,468 clocks from the first input beat) | make long (top_prior_rate_full) |
 | throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.88% (131,072 records in 133,907 clocks from the first read), against 97.90% at release 1.0, the difference being the longer pipeline of DR23 | make long (topj_rate_full) |
@@ -190,16 +190,16 @@ database of make pnr.
 | posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.58 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0021 times: RTL BER 0.001473 against 0.00147, equal to the bit-true model's, every LLR beat of the 8 simulations bit-exact with the model; from a fresh clone with an empty HOME, the step of make accuracy run with the Makefile's own command after the 4x4 step (1,389 s wall, 2,739 CPU-seconds) | make accuracy |
 | extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | 100.000% of 4,884,409 bits | make accuracy |
 | float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.81 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.984% at K=4 and 100.000% at K=16 of 157,883 bits; extrinsic BER 0.004675 at K=4, at K=16 and exact; posterior BER 0.002606, 0.002437 and 0.002437; fresh clone, empty HOME | make accuracy |
-| line and branch coverage of rtl/ | 90% each | before the a priori input: 99.5% of lines (2,568 of 2,582) and 92.8% of branches (31,582 of 34,020) as lcov counts Verilator's data, over 75 simulation tests of make test (the eight-antenna top-level tests left out, see the known issues), 14 exclusions with reasons; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs are below 90% of branches; not measured on the RTL of this commit, whose coverage run was not seen within this landing | make coverage |
-| proofs in CI | all decided and passing | 46 of 46 tasks pass in 452 s wall and 37 CPU-minutes, 8 at a time beside another job: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16), the DMA ring-order proof (unbounded, k-induction of depth 4), the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build (bounded at 16 and 8), every K mode on two-valued keys, the K mode free per vector on two-valued keys (bounded at 18), every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs; with the a priori input the file adds the sortnet, prior_line and jobdma_pread proofs and the prior task of pipeline_order, each passed on its own on the feature's branches, and the whole make formal was not run on this commit | make formal |
+| line and branch coverage of rtl/ | 90% each | 99.9% of lines (2,888 of 2,892) and 92.9% of branches (51,437 of 55,365) as lcov counts Verilator's data, over 132 simulation tests of make test, the eight-antenna top-level tests among them, 19 exclusions with reasons, every required cover point reached; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
+| proofs in CI | all decided and passing | 59 of 59 tasks pass in 1,446 s wall and 44.3 CPU-minutes in the CI run above (8 at a time in make's job slots beside the other stages): the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16) with its prior tasks, among them the place task (unbounded, k-induction of depth 8) that carries each prior's packet, tone and symbol from its framer to admission, the DMA ring-order proof (unbounded, k-induction of depth 4), the per-path sorting network, the prior delay lines, the prior reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
 | longer proofs | all decided and passing | from a fresh clone with an empty HOME, beside other jobs: the four-antenna ownership proof passes, unbounded, in 2,105 CPU-seconds (2,862 s wall, read from the proof tool's log because the runner of that run had been stopped); the four distinct-key sorter tasks at eight lanes stay undecided after an hour of wall time (about 40 CPU-minutes each), see the known issues. No whole make formal-long with the CPU budget per task has been seen to its end | make formal-long |
-| planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas and 8 over the a priori input | each caught or proved equivalent, at most two waived | 49 rows: 43 caught by their tests, 5 proved equivalent (rows 7, 13, 44, 49 and 50) and 1 waived (row 33), on the a priori branch with the eight-antenna rows merged | make mutants |
+| planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas and 8 over the a priori input | each caught or proved equivalent, at most two waived | 49 rows: 43 caught by their tests, 5 proved equivalent (rows 7, 13, 44, 49 and 50) and 1 waived (row 33), in the CI run above | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 15 of 15 runs pass with the prior reader in the ring model: 9 configurations of the ring and retire models and 6 planted faults that each model must report | make model |
-| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL before the a priori input, with the RAM macros placed by syn/pnr/macro_columns.tcl: 232,408 cells, 52% utilization, 0 DRC, 0 unrouted, setup WNS +52.8 ps and hold +43.2 ps at WC, +651.9 ps and +18.5 ps at BC; not laid out on the RTL of this commit, see the known issues | make pnr |
-| layout, ank_qrd at four antennas | as above | 778,823 cells, 52% utilization, 0 DRC, 0 unrouted; setup WNS +160.9 ps and hold +41.2 ps at WC, +642.6 ps and +13.0 ps at BC, on the RTL before the a priori input, which does not change ank_qrd but for the context's APRIORI bit | make pnr |
-| layout, ank_jobdma | as above | 51,166 cells, 58% utilization, 0 DRC, 0 unrouted; setup WNS +234.9 ps and hold WNS +23.1 ps at WC, +657.6 ps and +13.6 ps at BC, before the a priori input; not laid out on the RTL of this commit, whose DMA has the prior reader | make pnr |
-| routed netlists equal to the RTL | each proved | make pnr now synthesizes each block with its units kept as modules and proves the RTL against it unit by unit, then the flat netlist against the hierarchical one and the routed one against the flat one; those unit-by-unit runs of the small build and ank_qrd were still running when this landing closed, so no block is proved equal in this landing; ank_jobdma's routed netlist was proved equal to its RTL in one step at release 1.0 | make pnr |
-| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of release 1.0 (3,617 checks bit-exact, control outputs known in all 10,646 clocks after reset); not run again on later netlists | make gatesim, make gatesim-routed |
+| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this landing: 282,556 cells (+21.6% against 232,408 before the a priori input), 52% utilization, 0 DRC, 0 unrouted, setup WNS +69.3 ps and hold +41.4 ps at WC, +641.5 ps and +17.4 ps at BC, with the RAM macros placed by syn/pnr/macro_columns.tcl; make pnr from a fresh clone with an empty HOME, beside other jobs | make pnr |
+| layout, ank_qrd at four antennas | as above | met on the RTL of this landing: 796,289 cells (+2.2% against 778,823 before the a priori input, which adds the context's APRIORI bit), 53% utilization, 0 DRC, 0 unrouted, setup WNS +103.6 ps and hold +27.2 ps at WC, +628.6 ps and +15.4 ps at BC, from the netlist synthesized with the QRD's stages, chains, passes and CORDICs kept as units (858,887 cells before layout); the block's layout and gate steps of make pnr, run on their own from the same fresh clone with an empty HOME in 29 minutes, 7.9 GB | make pnr |
+| layout, ank_jobdma | as above | met on the RTL of this landing: 62,218 cells (+21.6% against 51,166 before the prior reader), 58% utilization, 0 DRC, 0 unrouted, setup WNS +77.8 ps and hold +18.4 ps at WC, +580.8 ps and +11.6 ps at BC; make pnr from a fresh clone with an empty HOME | make pnr |
+| routed netlists equal to the RTL | each proved | ank_jobdma proved in all three steps (its RTL against its netlist, flat against hierarchical, routed against flat). The small build: flat against hierarchical and routed against flat proved, and 62 of its 63 kept units proved equal to their RTL, with ank_ingest undecided (see the known issues). ank_qrd: flat against hierarchical and routed against flat proved; of its 62 kept units (stages, chains, passes and CORDICs) 18 are proved, stage 0 is undecided after one attempt and the others had not finished when this landing closed (see the known issues). From a fresh clone with an empty HOME, beside other jobs | make pnr |
+| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this landing: 3,628 checks bit-exact each, control outputs known in all 10,772 clocks after reset | make gatesim, make gatesim-routed |
 | clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 12 ps to spare: 1,501,903 cells and 348,756 registers, +14.8% cells and +17.0% registers against the eight-stream landing's 1,307,737 and 298,014, with 11 more fakeregfile_128x64 for the prior delay lines (176 fakeram7_128x64, 40 fakeram7_256x32, 21 fakeregfile_128x64); the same figures again from a fresh clone with an empty HOME on eight threads beside other jobs (18 minutes, 6.6 GB) | make synth |
 | clock, slow corner, small build S | 384 MHz | met with 21 ps to spare: 218,968 cells and 51,772 registers, +23.9% cells and +35.8% registers against 176,728 and 38,113 before the a priori input (the prior delay lines are flops at this size, the sorting networks and the longer stage delays add the rest), with the same RAM macros (48, 16 and 4); the same figures again from a fresh clone with an empty HOME | make synth |
 | clock, slow corner, ank_qrd at four and at two antennas | 384 MHz | met with 22 ps (595,069 cells, 128,490 registers) and 28 ps (91,847 cells, 16,917 registers) to spare, from a fresh clone with an empty HOME; the earlier runs on the same RTL gave 17 ps (593,759 cells) and 48 ps (92,543 cells), and under the release's constraints and RTL 20 ps (591,016 cells) and 7 ps (88,405 cells) | make synth |
@@ -213,13 +213,12 @@ database of make pnr.
 | build J with priors misses its throughput target (make long, topj_prior_rate_full: 96.80% against 97%, best of two attempts) | first, address priority alone left H about a third of the read data while the next job's H streamed, because the memory returns the due bursts of every ID in turn, and records fell to 83 to 90% of clocks at each job change (94.01%). The H reader is now capped at 4 bursts in flight while an APRIORI job's y streams and H works on a later job, which removed the loss at job changes (99.10% from the first record). What remains is start-up: the y and prior readers take all 16 read slots before job 0's H, which delays the first QRD by about one memory round trip (3,140 clocks from the first read to the first record against 2,842 without priors), about 280 clocks more than 97% allows. Holding the prior reader until H has reached its job is the likely fix, not built. The test stays in make long and in dv/known_issues.txt |
 | the DMA's ring proof takes the retire gate from its own harness | removing the prior reader's pointer from the retire unit's gate was not caught by the ring proof, which models that gate in its harness; the DMA bench's prior_skip test covers the case, but a fault that opens the gate for one clock is not found by any check |
 | the ring model sets APRIORI on every other job | software in the Murphi ring model may not choose APRIORI freely, to keep each run under five minutes |
-| two eight-antenna tests with priors run only under make long (top_eight_prior_mixed, top_eight_prior_stall) | each eight-antenna top-level run rebuilds the large bench, which would take CI past its budget |
-| no routed netlist of this landing is proved equal to its RTL (make pnr) | make pnr takes the RTL-to-netlist step unit by unit now, with the units kept as modules in synthesis; its runs for the small build and ank_qrd had not finished when this landing closed, so the steps are neither proved nor refuted here |
-| the small build S, ank_jobdma and the build J top are not laid out on the RTL of this commit (make pnr) | the layouts with the scripted macro placement ran on the RTL before the a priori input, and the small build and ank_qrd then routed clean; the a priori input adds about 42,000 cells to the small build (make synth) and was not laid out within this landing's time |
+| six eight-antenna tests with priors run only under make long (top_eight_prior_mixed, top_eight_prior_stall, top_eight_prior_alternate, top_eight_prior_late, top_eight_prior_proto_both and top_eight_prior_reset_mid) | each eight-antenna top-level run is a large simulation, which would take CI further past its budget; their corners run in CI at the full and small sizes |
+| the small build's and ank_qrd's routed netlists are not proved equal to their RTL as a whole (make pnr fails) | the unit-by-unit step leaves ank_ingest of the small build undecided after two attempts: 130 compare points of the first clock open, every bit of the H normalization's product register (s2_prod_r), first after an hour of wall time (479 CPU-seconds), then at its 1.5 GB memory share after 1,179 CPU-seconds. In ank_qrd, stage 0 (ank_qrd_stage) stayed undecided after 1,214 CPU-seconds with 78 open points, every bit of its squarer register (square_r), and the other stages, the last stage, four passes and the CORDICs had not been proved when this landing closed. The flat and routed steps of both blocks are proved |
 | the eight-stream top is synthesized unit by unit, not in one piece | ank_qrd alone at eight antennas needs 10 GB and took 27 minutes, and runs of it were killed by the out-of-memory killer at 10 GB beside other jobs; the whole top would need about 20 GB free. The paths between units are checked from the units' estimates and, where those do not show a fit, by splitting the period between the two units (syn/eight_boundaries.rst); layer stages 3 to 14 take the figures of the synthesized stages of their parity, and stage 3 was synthesized in the splits |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
-| the coverage figures and CI times in the results are from before the a priori input | make coverage now builds the eight-antenna top-level tests too, with its modules kept apart and the C++ joined into groups; its run on the RTL of this commit was not seen within this landing |
-| seven files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass, ank_ram_sp and ank_regs | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit and lane_slots, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
+| CI takes about 110 minutes on 2 cores by its CPU-minutes, over the 90 aimed at, and was not seen under half an hour on 8 cores | the eight-antenna top-level bench's Verilator build (about 11 CPU-minutes) and its tests joined make coverage in this landing, and the a priori tests added to every stage; the stages now run side by side under one jobserver, which fills 8 cores but cannot lower the CPU-minutes. Neither a quiet 8-core run nor a 2-core run was measured; the CPU-minutes were taken beside other jobs. Cutting about 40 CPU-minutes (for example make test and make coverage running the top-level tests once, in one simulator) is the next step |
+| six files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour of wall time each (about 40 CPU-minutes each beside other jobs in the latest run); under the CPU budget of make formal-long they were not run to their end. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
 | the four-antenna ownership proof runs only under make formal-long | it takes 35 to 41 CPU-minutes (2,105 and 2,471 CPU-seconds in two runs), and make formal proves it at two antennas. With an hour of wall time a task it was once stopped undecided on a loaded machine, so make formal-long now gives each task an hour of CPU time and at most three hours of wall time |
 | the DMA's ring-order proof takes RING_SIZE as written only while the ring is idle | RING_SIZE writes during a drain are covered by the DMA testbench |
