@@ -125,10 +125,10 @@ top_prior_stall       output stalls in mid-packet while the next packet's QRD
 top_prior_reset*      block reset and soft reset in mid-traffic with priors,
                       each followed by an access in the first clock after it
 top_prior_reset_mid   block reset and soft reset once half of an APRIORI
-                      packet's prior beats are in, so that y, the prior stream
-                      and APRIORI vectors in the pipeline are all cut, each
-                      followed by an access in the first clock after it (also
-                      ``top_small_prior_reset_mid``)
+                      packet's prior beats are in, each followed by an access
+                      in the first clock after it (also
+                      ``top_small_prior_reset_mid``); the bench checks every
+                      beat after the reset, not what the reset cut
 top_prior_sched       a scheduled run with APRIORI packets, resets cutting
                       packets, racing and illegal commits
 topj_prior            build J, APRIORI and ordinary jobs, odd vector counts,
@@ -136,7 +136,7 @@ topj_prior            build J, APRIORI and ordinary jobs, odd vector counts,
 topj_prior_errors     build J, prior reads with error responses and across 4 KB
                       boundaries, an illegal PRIOR_ADDR behind a long legal job,
                       and one that a job without APRIORI ignores
-topj_prior_zero       build J, jobs with zero priors at clip levels 12 to 100
+topj_prior_zero       build J, jobs with zero priors at clip levels 20 to 100
                       against the same jobs without APRIORI, every K, both
                       standards, ignored bytes filled, zero forcing and odd
                       vector counts; the LLR records in memory are equal byte
@@ -147,6 +147,11 @@ topj_prior_strong     build J, strong correct and strong wrong priors; the
 topj_prior_reset      build J, soft reset with prior reads outstanding
 topj_prior_random     build J, random jobs with priors on a share of them
 ===================== ==========================================================
+
+At eight antennas ``top_eight_prior_zero`` runs K of 8 and 16, and
+``top_eight_prior_zero_zf`` adds K=4, zero forcing, the 3GPP labels and
+filled bytes past each stream's bits to the same comparison.
+``top_eight_prior_strong`` has no case at a low clip level.
 
 make long adds the throughput runs with priors (``top_prior_rate_full``,
 ``top_eight_prior_rate_full`` and ``topj_prior_rate_full``) and the

@@ -1834,8 +1834,8 @@ module tb_top #(
       "top_random", "top_prior_sched": test_random();
       "top_stall", "top_dr2", "top_dr6", "top_dr7", "top_dr8", "top_dr9", "top_kmix", "top_rate",
       "top_rate_full", "top_spare", "top_accuracy", "top_streams", "top_mixed", "top_dr16",
-      "top_boundary", "top_prior_zero", "top_prior_zero_zf", "top_prior_strong", "top_prior_ignored", "top_prior_mixed",
-      "top_prior_alternate", "top_prior_late", "top_prior_thread", "top_prior_stall",
+      "top_boundary", "top_prior_zero", "top_prior_zero_zf", "top_prior_strong", "top_prior_ignored",
+      "top_prior_mixed", "top_prior_alternate", "top_prior_late", "top_prior_thread", "top_prior_stall",
       "top_prior_rate_full":
       test_stream();
       default: $fatal(1, "unknown test %s", test_name);
