@@ -151,7 +151,8 @@ topj_prior_random     build J, random jobs with priors on a share of them
 At eight antennas ``top_eight_prior_zero`` runs K of 8 and 16, and
 ``top_eight_prior_zero_zf`` adds K=4, zero forcing, the 3GPP labels and
 filled bytes past each stream's bits to the same comparison.
-``top_eight_prior_strong`` has no case at a low clip level.
+``top_eight_prior_strong`` includes the low clip level of the full build
+(QPSK at K=16, CLIP 16, priors of 31.75).
 
 make long adds the throughput runs with priors (``top_prior_rate_full``,
 ``top_eight_prior_rate_full`` and ``topj_prior_rate_full``) and the
