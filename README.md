@@ -184,8 +184,8 @@ database of make pnr.
 | QRD of 1,024 tones, eight-stream build | at most 4,500 clocks | 4,447 clocks from the first matrix into the QRD, 4,454 from the first H beat | make test (unit_qrd_eight) |
 | BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0019 times: RTL BER 0.01111 against 0.01109 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.58 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER; make accuracy from a fresh clone with an empty HOME, 8 jobs beside other jobs, 2,420 s wall and 2,940 CPU-seconds | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 4x4 | at least 99.5% | 99.999% of 4,788,118 bits, same run | make accuracy |
-| BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0062 times: RTL BER 0.009919 against 0.009857 over 204,800 vectors at 24.79 dB, equal to the bit-true model's BER, measured before the a priori input; not measured on the RTL of this landing: the fresh-clone run found its operating point at 24.76 dB, and its simulations, then a second start of the step, were stopped before the vectors were generated (about an hour of generation beside other jobs) | make accuracy |
-| LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.989% of 9,676,892 bits, before the a priori input; not measured on the RTL of this landing (see the row above) | make accuracy |
+| BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0073 times: RTL BER 0.01019 against 0.01011 over 204,800 vectors at 24.76 dB, equal to the bit-true model's BER, on the RTL of this landing; the eight-stream step of make accuracy run alone in a clone with an empty HOME, at the operating point that the search of the earlier fresh-clone run had found (SNR_EIGHT=24.76), 52 minutes and 69 CPU-minutes beside other jobs. Before the a priori input: 1.0062 at 24.79 dB | make accuracy |
+| LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.988% of 9,672,401 bits, same run (99.989% before the a priori input) | make accuracy |
 | the 4x4 targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
 | posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.58 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0021 times: RTL BER 0.001473 against 0.00147, equal to the bit-true model's, every LLR beat of the 8 simulations bit-exact with the model; from a fresh clone with an empty HOME, the step of make accuracy run with the Makefile's own command after the 4x4 step (1,389 s wall, 2,739 CPU-seconds) | make accuracy |
 | extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | 100.000% of 4,884,409 bits | make accuracy |
@@ -227,5 +227,4 @@ database of make pnr.
 | build J's job records carry no per-vector tuser flags | a record is exactly the 32 LLR bytes of a vector, so the flags of a job's vectors are ORed into its status word |
 | a PROTO_ERR interrupt and count appear one clock after the faulty beat | the per-clock count is registered in ingest before it reaches the register file; the interface states the timing |
 | mutant 33 (the DMA's read-data valid reset value) is waived | its reset value is never sampled because the DMA's readers leave reset a clock later; the equivalence flow here cannot prove a difference across reset |
-| the 8x8 accuracy figures are not measured on the RTL of this landing (make accuracy) | the eight-stream step of the fresh-clone run was stopped twice before its simulations ended; its vector generation alone takes about an hour on a shared machine. The packets without APRIORI are bit-exact with release 1.0 in every top-level test, so the figures before the a priori input are expected to stand, which only a run can show |
 | the accuracy search's operating point depends on the job count | the float model's search splits its vectors over the jobs with a seed for each, so JOBS=3 put the 4x4 point at 25.71 dB, the default of 8 jobs at 25.58 dB and release 1.0's run at 25.64 dB; every run meets the targets, and the RTL's BER equals the bit-true model's in each |
