@@ -12,7 +12,9 @@ full: depth 16
 small: depth 8
 
 [engines]
-smtbmc yices
+# Bitwuzla needs far less CPU time than Yices on the eight lanes
+k4: smtbmc bitwuzla
+small: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top fv_sorter ank_pkg.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv sorter_check.sv fv_sorter.sv \

@@ -1,10 +1,10 @@
 # Whole-sorter K-best proof on two-valued keys (0-1 principle), bounded at a
 # depth that lets the first two vectors reach the output after reset
 [tasks]
-k4 prove
-k8 prove
-k16 prove
-k4_small prove
+k4 prove bmc3
+k8 prove bmc3
+k16 prove cadical
+k4_small prove bmc3
 reach
 
 [options]
@@ -14,7 +14,10 @@ reach: mode cover
 reach: depth 18
 
 [engines]
-prove: abc bmc3
+# CaDiCaL (-c) needs far less CPU time than the default solver of bmc3 at K=16,
+# and more on the smaller tasks
+bmc3: abc bmc3
+cadical: abc bmc3 -c
 reach: smtbmc yices
 
 [script]

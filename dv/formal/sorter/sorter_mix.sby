@@ -1,8 +1,8 @@
 # Whole-sorter K-best proof on two-valued keys with the K mode free per vector,
 # bounded at a depth that lets the first vectors after reset reach the output
 [tasks]
-mix prove
-mix_small prove
+mix prove cadical
+mix_small prove bmc3
 reach
 
 [options]
@@ -12,7 +12,10 @@ reach: mode cover
 reach: depth 18
 
 [engines]
-prove: abc bmc3
+# CaDiCaL (-c) needs far less CPU time than the default solver of bmc3 at
+# KMAX=16, and more at the small build
+bmc3: abc bmc3
+cadical: abc bmc3 -c
 reach: smtbmc yices
 
 [script]
