@@ -88,7 +88,7 @@ elab:
 
 # Proofs, one task per processor
 formal:
-	python3 dv/formal/run_formal.py --build $(BUILD)/formal --timeout 480
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --timeout 480 --jobs $(JOBS)
 
 # Proofs of dv/formal/long_proofs.txt, outside CI. A task gets an hour of CPU time, so
 # one starved by other jobs is not cut short, and at most three hours of wall time.
