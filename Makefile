@@ -86,9 +86,11 @@ elab:
 	$(ELAB) > $(BUILD)/elab/elab.log 2>&1 || (tail -40 $(BUILD)/elab/elab.log; exit 1)
 	tail -5 $(BUILD)/elab/elab.log
 
-# Proofs, one task per processor
+# Proofs, one task per processor. A task gets 10 minutes of CPU time, so that one
+# slowed by other jobs is not cut short, and at most half an hour of wall time.
 formal:
-	python3 dv/formal/run_formal.py --build $(BUILD)/formal --timeout 480 --jobs $(JOBS)
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --cpu-timeout 600 --timeout 1800 \
+		--jobs $(JOBS)
 
 # Proofs of dv/formal/long_proofs.txt, outside CI. A task gets an hour of CPU time, so
 # one starved by other jobs is not cut short, and at most three hours of wall time.

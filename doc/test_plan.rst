@@ -315,8 +315,8 @@ as make's job slots allow under ``make -j``, the tasks of
 ``dv/formal/first_tasks.txt`` first because they take longest. Where another
 solver proved one of those tasks in far less CPU time, with the same
 properties, assumptions and depth, the task runs that solver. A task fails
-when it is refuted, when its solver returns no verdict, and when it is still
-running after 8 minutes, and the run prints each task's kind, depth, wall and
+when it is refuted, when its solver returns no verdict, and when it has used
+10 minutes of CPU time or run for half an hour, and the run prints each task's kind, depth, wall and
 CPU time. ``make formal-long`` runs the listed files outside CI, with an hour of
 CPU time per task and at most three hours of wall time, so that a task slowed
 by other jobs on the machine still gets its hour. ``ONLY=`` names some of its
