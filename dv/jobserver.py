@@ -98,30 +98,59 @@ class JobSlots:
         else:
             os.write(self.write_fd, token)
 
-    def run_all(self, jobs):
+    def run_all(self, jobs, after=None):
         """Yields the result of every job, a function and its arguments, as each ends.
 
         The jobs start strictly in the order given, each once it holds a slot, so the
-        longest can be put first. An exception in a job is raised here."""
+        longest can be put first. A job whose position is a key of `after` waits until
+        the job at the position given there has ended, and the jobs behind it may start
+        meanwhile. A waiting job holds no slot. An exception in a job is raised here."""
         items = list(jobs)
+        after = after or {}
         results = queue.Queue()
         start_lock = threading.Lock()
-        position = [0]
+        state = threading.Condition()
+        started = [False] * len(items)
+        ended = [False] * len(items)
+
+        def first_ready():
+            for index, done in enumerate(started):
+                if not done and (index not in after or ended[after[index]]):
+                    return index
+            return None
+
+        def take():
+            """Position of the next job to start, with its token, or None when all started."""
+            with start_lock:
+                while True:
+                    with state:
+                        if all(started):
+                            return None
+                    token = self.acquire()
+                    with state:
+                        index = first_ready()
+                        if index is not None:
+                            started[index] = True
+                            return index, token
+                        self.release(token)
+                        state.wait()
 
         def worker():
             while True:
-                with start_lock:
-                    if position[0] >= len(items):
-                        return
-                    token = self.acquire()
-                    item = items[position[0]]
-                    position[0] += 1
+                taken = take()
+                if taken is None:
+                    return
+                index, token = taken
+                item = items[index]
                 try:
                     results.put((True, item[0](*item[1:])))
                 except BaseException as error:
                     results.put((False, error))
                 finally:
                     self.release(token)
+                    with state:
+                        ended[index] = True
+                        state.notify_all()
 
         for _ in range(min(self.jobs, len(items))):
             threading.Thread(target=worker, daemon=True).start()

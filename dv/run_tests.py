@@ -154,6 +154,25 @@ def expected_length(test):
     return (1 if eight else 2, 0, -vectors, test["name"])
 
 
+def bench_key(test):
+    """What a test's build depends on: its files, top and options other than plusargs."""
+    options = tuple(arg for arg in test["args"] if not arg.startswith("+"))
+    return str(test["files"]), test["top"], options
+
+
+def wait_for_first(tests):
+    """For every test but the first of its bench and build, the first one's position."""
+    first = {}
+    after = {}
+    for index, test in enumerate(tests):
+        key = bench_key(test)
+        if key in first:
+            after[index] = first[key]
+        else:
+            first[key] = index
+    return after
+
+
 def run(cmd, log, timeout, usage=None):
     """Exit code of one command, its output added to the log; a time-out gives -1.
 
@@ -360,7 +379,9 @@ def main():
             for t in tests]
     if run_model:
         jobs.append((run_model_tests, build, args.timeout))
-    for name, status, note, elapsed, cpu in slots.run_all(jobs):
+    # The first test of each bench runs before its siblings, which then find its
+    # compiled build in the simulator's cache rather than each compiling it at once
+    for name, status, note, elapsed, cpu in slots.run_all(jobs, wait_for_first(tests)):
         print(f"{status:5} {name:24} {elapsed:7.1f} s {cpu:7.1f} s CPU  {note}", flush=True)
         results.append((name, status, note))
         cpu_total += cpu
