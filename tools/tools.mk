@@ -5,6 +5,13 @@ SIM          ?= poppy sim
 SIM_VERSION   = poppy --version
 SIM_RANDOM    = --two-state=random:$(SEED) --two-state-module $(TOP)
 
+# make test keeps each bench's compiled build in one folder for all its tests. The
+# planted faults stay out of it, because every faulty copy builds once and would
+# only replace make test's entry of the same name.
+SIM_CACHE     = --cache $(BUILD)/sim-cache
+
+test: SIM += $(SIM_CACHE)
+
 # Build parameters of the small build and of the eight-antenna build
 SMALL_PARAMS  = -G N_ANT=2 -G QAM_MAX=1 -G KMAX=4
 EIGHT_PARAMS  = -G N_ANT=8
