@@ -192,7 +192,7 @@ database of make pnr.
 | float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.81 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.984% at K=4 and 100.000% at K=16 of 157,883 bits; extrinsic BER 0.004675 at K=4, at K=16 and exact; posterior BER 0.002606, 0.002437 and 0.002437; fresh clone, empty HOME | make accuracy |
 | line and branch coverage of rtl/ | 90% each | 99.9% of lines (2,888 of 2,892) and 92.9% of branches (51,437 of 55,365) as lcov counts Verilator's data, over 132 simulation tests of make test, the eight-antenna top-level tests among them, 19 exclusions with reasons, every required cover point reached; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
 | proofs in CI | all decided and passing | 59 of 59 tasks pass in 1,446 s wall and 44.3 CPU-minutes in the CI run above (8 at a time in make's job slots beside the other stages): the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16) with its prior tasks, among them the place task (unbounded, k-induction of depth 8) that carries each prior's packet, tone and symbol from its framer to admission, the DMA ring-order proof (unbounded, k-induction of depth 4), the per-path sorting network, the prior delay lines, the prior reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
-| longer proofs | all decided and passing | from a fresh clone with an empty HOME, beside other jobs: the four-antenna ownership proof passes, unbounded, in 2,105 CPU-seconds (2,862 s wall, read from the proof tool's log because the runner of that run had been stopped); the four distinct-key sorter tasks at eight lanes stay undecided after an hour of wall time (about 40 CPU-minutes each), see the known issues. No whole make formal-long with the CPU budget per task has been seen to its end | make formal-long |
+| longer proofs | all decided and passing | the whole make formal-long from a fresh clone with an empty HOME, beside other jobs, ran to its end in 4,811 s wall and 281 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 2,435 CPU-seconds (3,566 s wall), and the four distinct-key sorter tasks at eight lanes stay undecided after their hour of CPU time each, as listed in the known issues (the run reports them as known issues and exits 0) | make formal-long |
 | planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas and 8 over the a priori input | each caught or proved equivalent, at most two waived | 49 rows: 43 caught by their tests, 5 proved equivalent (rows 7, 13, 44, 49 and 50) and 1 waived (row 33), in the CI run above | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 15 of 15 runs pass with the prior reader in the ring model: 9 configurations of the ring and retire models and 6 planted faults that each model must report | make model |
 | layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this landing: 282,556 cells (+21.6% against 232,408 before the a priori input), 52% utilization, 0 DRC, 0 unrouted, setup WNS +69.3 ps and hold +41.4 ps at WC, +641.5 ps and +17.4 ps at BC, with the RAM macros placed by syn/pnr/macro_columns.tcl; make pnr from a fresh clone with an empty HOME, beside other jobs | make pnr |
