@@ -219,8 +219,8 @@ database of make pnr.
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
 | CI takes about 110 minutes on 2 cores by its CPU-minutes, over the 90 aimed at, and was not seen under half an hour on 8 cores | the eight-antenna top-level bench's Verilator build (about 11 CPU-minutes) and its tests joined make coverage in this landing, and the a priori tests added to every stage; the stages now run side by side under one jobserver, which fills 8 cores but cannot lower the CPU-minutes. Neither a quiet 8-core run nor a 2-core run was measured; the CPU-minutes were taken beside other jobs. Cutting about 40 CPU-minutes (for example make test and make coverage running the top-level tests once, in one simulator) is the next step |
 | six files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
-| the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour of wall time each (about 40 CPU-minutes each beside other jobs in the latest run); under the CPU budget of make formal-long they were not run to their end. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
-| the four-antenna ownership proof runs only under make formal-long | it takes 35 to 41 CPU-minutes (2,105 and 2,471 CPU-seconds in two runs), and make formal proves it at two antennas. With an hour of wall time a task it was once stopped undecided on a loaded machine, so make formal-long now gives each task an hour of CPU time and at most three hours of wall time |
+| the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour of CPU time each in a whole make formal-long run (and after an hour of wall time each in an earlier one). It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
+| the four-antenna ownership proof runs only under make formal-long | it takes 35 to 41 CPU-minutes (2,105, 2,471 and 2,435 CPU-seconds in three runs), and make formal proves it at two antennas. With an hour of wall time a task it was once stopped undecided on a loaded machine, so make formal-long now gives each task an hour of CPU time and at most three hours of wall time |
 | the DMA's ring-order proof takes RING_SIZE as written only while the ring is idle | RING_SIZE writes during a drain are covered by the DMA testbench |
 | the equivalence proof of mutant 13 ends near its 600 s limit on a loaded machine | it passed in 596 s wall (101 s CPU) when rerun alone beside other jobs; on a quiet machine it takes under two minutes |
 | slack on an ideal clock before buffering is negative on the full-size tops and most units (make synth) | on the full tops (build S -587 ps, build J -554 ps) the path runs from a q16 register of a QRD pass to the squarer register of its stage, where one inverter drives a large fan-out with no buffer; the worst unit is ank_prior_line at eight antennas (-1,679 ps), where one inverter drives 55 pins of its slot registers. The synthesis estimate with buffering meets every one of them, and the routed small build and ank_qrd meet their copies of the path; the full-size tops are not laid out |
