@@ -18,6 +18,10 @@ reference, candidate, boxes and job lines are byte for byte those of a step
 that passed in the given earlier folder, under the same eqcheck, takes that
 proof over instead of running again.
 
+With --only, the whole plan is written but only the named steps run, each
+named by its netlist module or by its RTL module with parameters after @
+(ank_qrd_stage@STAGE=0), so one module can be tried again on its own.
+
 Under make -j the steps share the cores with the other recipes of that make:
 a step runs on the slot that make gave this recipe or on a token of make's
 jobserver, taken before it starts and given back when it ends, and the steps
@@ -269,6 +273,9 @@ def run_step(step, args, threads, rss):
     earlier = reused(step, args, folder, settings, clocks)
     if earlier:
         return earlier
+    hints = None
+    if args.hints and step["units"] == 0 and step["name"] == args.top:
+        hints = args.hints
     command = [sys.executable, str(TOOLS_DIR / "eq_step.py"),
                "--name", step["name"], "--dir", str(folder),
                "--top", step["module"], "--candidate-top", step["name"],
@@ -278,8 +285,8 @@ def run_step(step, args, threads, rss):
                "--wall", str(args.wall), "--rss", str(rss)]
     if clocks:
         command += ["--clock", *clocks]
-    if args.hints and step["units"] == 0 and step["name"] == args.top:
-        command += ["--hints", str(args.hints)]
+    if hints:
+        command += ["--hints", str(hints)]
     for line in settings:
         command += ["--set", line]
     with open(args.dir / f"{step['name'].replace('$', '_')}.log", "w") as log:
@@ -289,6 +296,14 @@ def run_step(step, args, threads, rss):
     if not match:
         return dict(step, verdict="failed", seconds=0, detail="no result line")
     return dict(step, verdict=match.group(3), seconds=int(match.group(4)), detail=match.group(5))
+
+
+def selected(step, name):
+    """A step named by its netlist module, or by its RTL module and some parameters."""
+    if name == step["name"]:
+        return True
+    module, *parameters = name.split("@")
+    return module == step["module"] and set(parameters) <= set(step["parameters"])
 
 
 def write_table(path, results):
@@ -316,6 +331,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="steps side by side")
     parser.add_argument("--wall", type=int, default=3600, help="budget of each step in seconds")
     parser.add_argument("--rss", type=float, default=8, help="memory in GB in all")
+    parser.add_argument("--only", nargs="+", default=[], metavar="STEP",
+                        help="run these steps alone: a netlist module or MODULE@NAME=VALUE..")
     parser.add_argument("--reuse", type=Path,
                         help="the previous run's folder, whose proofs of unchanged steps stand")
     args = parser.parse_args()
@@ -343,6 +360,15 @@ def main():
 
     # Largest steps first, so the long ones overlap the many short ones
     steps = sorted(planner.steps.values(), key=lambda step: -step["cells"])
+    unmatched = [name for name in args.only if not any(selected(step, name) for step in steps)]
+    if unmatched:
+        line = (f"step=units tool=eqcheck verdict=failed seconds={time.monotonic() - start:.0f} "
+                f"detail=no module of the plan is {', '.join(unmatched)}\n")
+        (args.dir / "result.txt").write_text(line)
+        print(line, end="")
+        return 1
+    if args.only:
+        steps = [step for step in steps if any(selected(step, name) for name in args.only)]
     jobs = max(1, min(args.jobs, len(steps)))
     threads = max(1, args.threads // jobs)
     rss = max(1.0, round(args.rss / jobs, 1))
@@ -371,7 +397,8 @@ def main():
     verdict = "equal" if not failed else next(
         (v for v in ("different", "failed", "undecided") if any(r["verdict"] == v for r in failed)))
     taken = sum(1 for r in results if r["detail"].startswith("the proof of the previous run"))
-    detail = (f"{len(proved)} of {len(results)} modules proved ({taken} taken from the previous "
+    detail = ("only the named steps: " if args.only else "")
+    detail += (f"{len(proved)} of {len(results)} modules proved ({taken} taken from the previous "
               f"run), references in {plan_seconds:.0f} s, "
               f"slowest {slowest['name']} {slowest['seconds']} s")
     for r in failed:

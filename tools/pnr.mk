@@ -152,6 +152,23 @@ endef
 
 $(foreach block,$(PNR_BLOCKS) qrd2,$(eval $(call pnr_block,$(block))))
 
+# Some units of one block alone, with the jobs of the unit step, in a folder
+# that leaves the block's own verdict as it was. EQ_ONLY names each unit by its
+# netlist module or as MODULE@NAME=VALUE, for instance
+#   make eq-only EQ_BLOCK=qrd EQ_ONLY=ank_qrd_stage@STAGE=0 EQ_WALL_S=7200 EQ_RSS_GB=8 PNR_THREADS=2
+EQ_BLOCK ?= qrd
+EQ_ONLY  ?=
+
+.PHONY: eq-only
+
+eq-only: $(PNR_DIR)/$(EQ_BLOCK)/synth/netlist.v
+	@test -n "$(EQ_ONLY)" || { echo "EQ_ONLY must name the units to prove"; exit 1; }
+	$(EQ_UNITS) --dir $(PNR_DIR)/$(EQ_BLOCK)/eq/only --netlist $(PNR_DIR)/$(EQ_BLOCK)/synth/netlist_hier.v \
+		--top $(call pnr_module,$(EQ_BLOCK)) --params $(call pnr_params,$(EQ_BLOCK)) \
+		--units $(call pnr_units,$(EQ_BLOCK)) $(call pnr_shared,$(EQ_BLOCK)) --only $(EQ_ONLY) \
+		$(if $(wildcard $(PNR_DIR)/$(EQ_BLOCK)/synth/stages),--hints $(PNR_DIR)/$(EQ_BLOCK)/synth/stages) \
+		$(EQ_RTL_SETTINGS)
+
 # Self-test of the equivalence steps.
 #
 # On tools/eq_selftest/eq_selftest.sv, a register without reset that synthesis
