@@ -21,6 +21,9 @@ proof over instead of running again.
 With --only, the whole plan is written but only the named steps run, each
 named by its netlist module or by its RTL module with parameters after @
 (ank_qrd_stage@STAGE=0), so one module can be tried again on its own.
+With --own-stages each step that runs takes as hints the stages of its RTL
+module synthesized alone, with the same boxes (unit_stages.tcl). eqcheck
+believes nothing in hints, so the claim stays that of the step.
 
 Under make -j the steps share the cores with the other recipes of that make:
 a step runs on the slot that make gave this recipe or on a token of make's
@@ -192,7 +195,7 @@ def same_bytes(first, second):
 
 def reused(step, args, folder, settings, clocks):
     """The previous run's proof of a step whose inputs and claim are unchanged."""
-    if not args.reuse or args.hints:
+    if not args.reuse or args.hints or args.own_stages:
         return None
     previous = args.reuse / folder.name
     result = previous / "result.txt"
@@ -267,6 +270,21 @@ class Slots:
                 self.own_free = True
 
 
+def own_stages(step, args, threads):
+    """Stages of the step's RTL module synthesized alone, or None if synthesis fails."""
+    folder = args.dir / "stages" / step["name"].replace("$", "_")
+    folder.mkdir(parents=True)
+    command = ["gatesyn", str(TOOLS_DIR / "unit_stages.tcl"), step["module"], str(folder),
+               " ".join(args.units)] + list(step["parameters"])
+    with open(folder / "synth.log", "w") as log:
+        done = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                              env=dict(os.environ, SYNTH_THREADS=str(threads)))
+    stages = folder / "stages"
+    if done.returncode != 0 or not (stages / "hints.lec").is_file():
+        return None
+    return stages
+
+
 def run_step(step, args, threads, rss):
     folder = args.dir / step["name"].replace("$", "_")
     settings, clocks = settings_for(step, args.set, args.clock)
@@ -276,6 +294,11 @@ def run_step(step, args, threads, rss):
     hints = None
     if args.hints and step["units"] == 0 and step["name"] == args.top:
         hints = args.hints
+    elif args.own_stages:
+        hints = own_stages(step, args, threads)
+        if hints is None:
+            return dict(step, verdict="failed", seconds=0,
+                        detail=f"no stages of {step['module']} alone (stages/*/synth.log)")
     command = [sys.executable, str(TOOLS_DIR / "eq_step.py"),
                "--name", step["name"], "--dir", str(folder),
                "--top", step["module"], "--candidate-top", step["name"],
@@ -333,6 +356,8 @@ def main():
     parser.add_argument("--rss", type=float, default=8, help="memory in GB in all")
     parser.add_argument("--only", nargs="+", default=[], metavar="STEP",
                         help="run these steps alone: a netlist module or MODULE@NAME=VALUE..")
+    parser.add_argument("--own-stages", action="store_true",
+                        help="hints for each step from its module synthesized alone")
     parser.add_argument("--reuse", type=Path,
                         help="the previous run's folder, whose proofs of unchanged steps stand")
     args = parser.parse_args()

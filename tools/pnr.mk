@@ -156,16 +156,21 @@ $(foreach block,$(PNR_BLOCKS) qrd2,$(eval $(call pnr_block,$(block))))
 # that leaves the block's own verdict as it was. EQ_ONLY names each unit by its
 # netlist module or as MODULE@NAME=VALUE, for instance
 #   make eq-only EQ_BLOCK=qrd EQ_ONLY=ank_qrd_stage@STAGE=0 EQ_WALL_S=7200 EQ_RSS_GB=8 PNR_THREADS=2
+# With EQ_OWN_STAGES=1 each unit's job also gets the stages of its module
+# synthesized alone as hints, which guide the search through arithmetic such
+# as the squarers of ank_qrd's stages.
 EQ_BLOCK ?= qrd
 EQ_ONLY  ?=
+EQ_OWN_STAGES ?= 1
 
 .PHONY: eq-only
 
-eq-only: $(PNR_DIR)/$(EQ_BLOCK)/synth/netlist.v
+eq-only: $(PNR_DIR)/$(EQ_BLOCK)/synth/netlist.v tools/unit_stages.tcl
 	@test -n "$(EQ_ONLY)" || { echo "EQ_ONLY must name the units to prove"; exit 1; }
 	$(EQ_UNITS) --dir $(PNR_DIR)/$(EQ_BLOCK)/eq/only --netlist $(PNR_DIR)/$(EQ_BLOCK)/synth/netlist_hier.v \
 		--top $(call pnr_module,$(EQ_BLOCK)) --params $(call pnr_params,$(EQ_BLOCK)) \
 		--units $(call pnr_units,$(EQ_BLOCK)) $(call pnr_shared,$(EQ_BLOCK)) --only $(EQ_ONLY) \
+		$(if $(filter 1,$(EQ_OWN_STAGES)),--own-stages) \
 		$(if $(wildcard $(PNR_DIR)/$(EQ_BLOCK)/synth/stages),--hints $(PNR_DIR)/$(EQ_BLOCK)/synth/stages) \
 		$(EQ_RTL_SETTINGS)
 
