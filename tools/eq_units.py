@@ -18,6 +18,13 @@ reference, candidate, boxes and job lines are byte for byte those of a step
 that passed in the given earlier folder, under the same eqcheck, takes that
 proof over instead of running again.
 
+With --only, the whole plan is written but only the named steps run, each
+named by its netlist module or by its RTL module with parameters after @
+(ank_qrd_stage@STAGE=0), so one module can be tried again on its own.
+With --own-stages each step that runs takes as hints the stages of its RTL
+module synthesized alone, with the same boxes (unit_stages.tcl). eqcheck
+believes nothing in hints, so the claim stays that of the step.
+
 Under make -j the steps share the cores with the other recipes of that make:
 a step runs on the slot that make gave this recipe or on a token of make's
 jobserver, taken before it starts and given back when it ends, and the steps
@@ -188,7 +195,7 @@ def same_bytes(first, second):
 
 def reused(step, args, folder, settings, clocks):
     """The previous run's proof of a step whose inputs and claim are unchanged."""
-    if not args.reuse or args.hints:
+    if not args.reuse or args.hints or args.own_stages:
         return None
     previous = args.reuse / folder.name
     result = previous / "result.txt"
@@ -263,12 +270,35 @@ class Slots:
                 self.own_free = True
 
 
+def own_stages(step, args, threads):
+    """Stages of the step's RTL module synthesized alone, or None if synthesis fails."""
+    folder = args.dir / "stages" / step["name"].replace("$", "_")
+    folder.mkdir(parents=True)
+    command = ["gatesyn", str(TOOLS_DIR / "unit_stages.tcl"), step["module"], str(folder),
+               " ".join(args.units)] + list(step["parameters"])
+    with open(folder / "synth.log", "w") as log:
+        done = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                              env=dict(os.environ, SYNTH_THREADS=str(threads)))
+    stages = folder / "stages"
+    if done.returncode != 0 or not (stages / "hints.lec").is_file():
+        return None
+    return stages
+
+
 def run_step(step, args, threads, rss):
     folder = args.dir / step["name"].replace("$", "_")
     settings, clocks = settings_for(step, args.set, args.clock)
     earlier = reused(step, args, folder, settings, clocks)
     if earlier:
         return earlier
+    hints = None
+    if args.hints and step["units"] == 0 and step["name"] == args.top:
+        hints = args.hints
+    elif args.own_stages:
+        hints = own_stages(step, args, threads)
+        if hints is None:
+            return dict(step, verdict="failed", seconds=0,
+                        detail=f"no stages of {step['module']} alone (stages/*/synth.log)")
     command = [sys.executable, str(TOOLS_DIR / "eq_step.py"),
                "--name", step["name"], "--dir", str(folder),
                "--top", step["module"], "--candidate-top", step["name"],
@@ -278,8 +308,8 @@ def run_step(step, args, threads, rss):
                "--wall", str(args.wall), "--rss", str(rss)]
     if clocks:
         command += ["--clock", *clocks]
-    if args.hints and step["units"] == 0 and step["name"] == args.top:
-        command += ["--hints", str(args.hints)]
+    if hints:
+        command += ["--hints", str(hints)]
     for line in settings:
         command += ["--set", line]
     with open(args.dir / f"{step['name'].replace('$', '_')}.log", "w") as log:
@@ -289,6 +319,14 @@ def run_step(step, args, threads, rss):
     if not match:
         return dict(step, verdict="failed", seconds=0, detail="no result line")
     return dict(step, verdict=match.group(3), seconds=int(match.group(4)), detail=match.group(5))
+
+
+def selected(step, name):
+    """A step named by its netlist module, or by its RTL module and some parameters."""
+    if name == step["name"]:
+        return True
+    module, *parameters = name.split("@")
+    return module == step["module"] and set(parameters) <= set(step["parameters"])
 
 
 def write_table(path, results):
@@ -316,6 +354,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="steps side by side")
     parser.add_argument("--wall", type=int, default=3600, help="budget of each step in seconds")
     parser.add_argument("--rss", type=float, default=8, help="memory in GB in all")
+    parser.add_argument("--only", nargs="+", default=[], metavar="STEP",
+                        help="run these steps alone: a netlist module or MODULE@NAME=VALUE..")
+    parser.add_argument("--own-stages", action="store_true",
+                        help="hints for each step from its module synthesized alone")
     parser.add_argument("--reuse", type=Path,
                         help="the previous run's folder, whose proofs of unchanged steps stand")
     args = parser.parse_args()
@@ -343,6 +385,15 @@ def main():
 
     # Largest steps first, so the long ones overlap the many short ones
     steps = sorted(planner.steps.values(), key=lambda step: -step["cells"])
+    unmatched = [name for name in args.only if not any(selected(step, name) for step in steps)]
+    if unmatched:
+        line = (f"step=units tool=eqcheck verdict=failed seconds={time.monotonic() - start:.0f} "
+                f"detail=no module of the plan is {', '.join(unmatched)}\n")
+        (args.dir / "result.txt").write_text(line)
+        print(line, end="")
+        return 1
+    if args.only:
+        steps = [step for step in steps if any(selected(step, name) for name in args.only)]
     jobs = max(1, min(args.jobs, len(steps)))
     threads = max(1, args.threads // jobs)
     rss = max(1.0, round(args.rss / jobs, 1))
@@ -371,7 +422,8 @@ def main():
     verdict = "equal" if not failed else next(
         (v for v in ("different", "failed", "undecided") if any(r["verdict"] == v for r in failed)))
     taken = sum(1 for r in results if r["detail"].startswith("the proof of the previous run"))
-    detail = (f"{len(proved)} of {len(results)} modules proved ({taken} taken from the previous "
+    detail = ("only the named steps: " if args.only else "")
+    detail += (f"{len(proved)} of {len(results)} modules proved ({taken} taken from the previous "
               f"run), references in {plan_seconds:.0f} s, "
               f"slowest {slowest['name']} {slowest['seconds']} s")
     for r in failed:
