@@ -198,7 +198,7 @@ database of make pnr.
 | layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this landing: 282,556 cells (+21.6% against 232,408 before the a priori input), 52% utilization, 0 DRC, 0 unrouted, setup WNS +69.3 ps and hold +41.4 ps at WC, +641.5 ps and +17.4 ps at BC, with the RAM macros placed by syn/pnr/macro_columns.tcl; make pnr from a fresh clone with an empty HOME, beside other jobs | make pnr |
 | layout, ank_qrd at four antennas | as above | met on the RTL of this landing: 796,289 cells (+2.2% against 778,823 before the a priori input, which adds the context's APRIORI bit), 53% utilization, 0 DRC, 0 unrouted, setup WNS +103.6 ps and hold +27.2 ps at WC, +628.6 ps and +15.4 ps at BC, from the netlist synthesized with the QRD's stages, chains, passes and CORDICs kept as units (858,887 cells before layout); the block's layout and gate steps of make pnr, run on their own from the same fresh clone with an empty HOME in 29 minutes, 7.9 GB | make pnr |
 | layout, ank_jobdma | as above | met on the RTL of this landing: 62,218 cells (+21.6% against 51,166 before the prior reader), 58% utilization, 0 DRC, 0 unrouted, setup WNS +77.8 ps and hold +18.4 ps at WC, +580.8 ps and +11.6 ps at BC; make pnr from a fresh clone with an empty HOME | make pnr |
-| routed netlists equal to the RTL | each proved | ank_jobdma proved in all three steps (its RTL against its netlist, flat against hierarchical, routed against flat). The small build: flat against hierarchical and routed against flat proved, and 62 of its 63 kept units proved equal to their RTL, with ank_ingest undecided (see the known issues). ank_qrd: flat against hierarchical and routed against flat proved; of its 62 kept units (stages, chains, passes and CORDICs) 18 are proved, stage 0 is undecided after one attempt and the others had not finished when this landing closed (see the known issues). From a fresh clone with an empty HOME, beside other jobs | make pnr |
+| routed netlists equal to the RTL | each proved | ank_jobdma proved in all three steps (its RTL against its netlist, flat against hierarchical, routed against flat). The small build: flat against hierarchical and routed against flat proved, and 62 of its 63 kept units proved equal to their RTL, with ank_ingest undecided (see the known issues). ank_qrd: flat against hierarchical and routed against flat proved, and 61 of its 62 kept units (stages, chains, passes and CORDICs) proved equal to their RTL, with stage 0 undecided after two attempts (see the known issues). From a fresh clone with an empty HOME, beside other jobs; the second attempt at stage 0 by make eq-only | make pnr |
 | gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this landing: 3,628 checks bit-exact each, control outputs known in all 10,772 clocks after reset | make gatesim, make gatesim-routed |
 | clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 12 ps to spare: 1,501,903 cells and 348,756 registers, +14.8% cells and +17.0% registers against the eight-stream landing's 1,307,737 and 298,014, with 11 more fakeregfile_128x64 for the prior delay lines (176 fakeram7_128x64, 40 fakeram7_256x32, 21 fakeregfile_128x64); the same figures again from a fresh clone with an empty HOME on eight threads beside other jobs (18 minutes, 6.6 GB) | make synth |
 | clock, slow corner, small build S | 384 MHz | met with 21 ps to spare: 218,968 cells and 51,772 registers, +23.9% cells and +35.8% registers against 176,728 and 38,113 before the a priori input (the prior delay lines are flops at this size, the sorting networks and the longer stage delays add the rest), with the same RAM macros (48, 16 and 4); the same figures again from a fresh clone with an empty HOME | make synth |
@@ -214,7 +214,7 @@ database of make pnr.
 | the DMA's ring proof takes the retire gate from its own harness | removing the prior reader's pointer from the retire unit's gate was not caught by the ring proof, which models that gate in its harness; the DMA bench's prior_skip test covers the case, but a fault that opens the gate for one clock is not found by any check |
 | the ring model sets APRIORI on every other job | software in the Murphi ring model may not choose APRIORI freely, to keep each run under five minutes |
 | six eight-antenna tests with priors run only under make long (top_eight_prior_mixed, top_eight_prior_stall, top_eight_prior_alternate, top_eight_prior_late, top_eight_prior_proto_both and top_eight_prior_reset_mid) | each eight-antenna top-level run is a large simulation, which would take CI further past its budget; their corners run in CI at the full and small sizes |
-| the small build's and ank_qrd's routed netlists are not proved equal to their RTL as a whole (make pnr fails) | the unit-by-unit step leaves ank_ingest of the small build undecided after two attempts: 130 compare points of the first clock open, every bit of the H normalization's product register (s2_prod_r), first after an hour of wall time (479 CPU-seconds), then at its 1.5 GB memory share after 1,179 CPU-seconds. In ank_qrd, stage 0 (ank_qrd_stage) stayed undecided after 1,214 CPU-seconds with 78 open points, every bit of its squarer register (square_r), and the other stages, the last stage, four passes and the CORDICs had not been proved when this landing closed. The flat and routed steps of both blocks are proved |
+| the small build's and ank_qrd's routed netlists are not proved equal to their RTL as a whole (make pnr fails) | the unit-by-unit step leaves ank_ingest of the small build undecided after two attempts: 130 compare points of the first clock open, every bit of the H normalization's product register (s2_prod_r), first after an hour of wall time (479 CPU-seconds), then at its 1.5 GB memory share after 1,179 CPU-seconds. In ank_qrd, stage 0 (ank_qrd_stage with STAGE=0, 14,860 cells) stayed undecided in two attempts: first after 1,214 CPU-seconds with 78 compare points open, every bit of its squarer register (square_r), then with the synthesis stages of the module alone as hints after 7,193 s wall and 8,553 CPU-seconds (2.3 GB) with 39 points open, of which the report names eight, square_r[1] bits 15 to 17 and 19 to 23 (make eq-only EQ_BLOCK=qrd EQ_ONLY=ank_qrd_stage@STAGE=0 EQ_WALL_S=7200 repeats it). Both open sets are the squarer's product bits, where the netlist's adder tree and the RTL's multiplication do not match structurally. The other 61 units of ank_qrd and the flat and routed steps of both blocks are proved |
 | the eight-stream top is synthesized unit by unit, not in one piece | ank_qrd alone at eight antennas needs 10 GB and took 27 minutes, and runs of it were killed by the out-of-memory killer at 10 GB beside other jobs; the whole top would need about 20 GB free. The paths between units are checked from the units' estimates and, where those do not show a fit, by splitting the period between the two units (syn/eight_boundaries.rst); layer stages 3 to 14 take the figures of the synthesized stages of their parity, and stage 3 was synthesized in the splits |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
 | CI takes about 110 minutes on 2 cores by its CPU-minutes, over the 90 aimed at, and was not seen under half an hour on 8 cores | the eight-antenna top-level bench's Verilator build (about 11 CPU-minutes) and its tests joined make coverage in this landing, and the a priori tests added to every stage; the stages now run side by side under one jobserver, which fills 8 cores but cannot lower the CPU-minutes. Neither a quiet 8-core run nor a 2-core run was measured; the CPU-minutes were taken beside other jobs. Cutting about 40 CPU-minutes (for example make test and make coverage running the top-level tests once, in one simulator) is the next step |
