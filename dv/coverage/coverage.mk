@@ -7,8 +7,7 @@ COV_SOURCES    = $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv dv/tb/* dv/tbj/* dv
                  dv/formal/*/*.sv dv/formal/*/files.f) $(COV_DIR)/exclusions.vlt
 COV_RUN_INPUTS = $(wildcard dv/model/*.py dv/tests/cases/*.json dv/tb/tests.txt dv/tbj/tests.txt)
 
-# Verilator writes the C++ only, so its compiles share make's job slots. The C++ compiles
-# at -O0, which costs less in total than -O1 even with the slower runs. Keep the default
+# Verilator writes the C++ only, so its compiles share make's job slots. Keep the default
 # target flags, because gcc 12 miscompiles under -march=native.
 #
 # Modules stay classes of their own (-fno-inline), so the instances of a module share
@@ -22,7 +21,21 @@ COV_VERILATOR  = verilator --cc --exe --main --timing --assert --coverage-line \
                  --x-initial unique -Wno-fatal -Wno-lint -Wno-style -fno-inline \
                  --output-split 10000 --output-split-cfuncs 1000 --output-groups 4 \
                  --prefix Vtb -o Vtb
-COV_CXX        = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# The design's classes compile at -O1 on the top-level benches, which run 102 tests. One
+# of them ran five times faster than at -O0, and the compiles took about a third more
+# time. The unit benches run one test each, the longest 43 s at -O0, so they stay at
+# -O0. The testbench classes (tb_*) always compile at -O0, in a group of their own that
+# run_coverage.py regroup splits off Verilator's groups. Their initial blocks become
+# coroutines of up to 77,000 lines, on which gcc spends five times as long at -O1 as at
+# -O0, and the runs spend little time in them.
+COV_O1_BENCHES = tb_top tb_top_small tb_top_eight tb_top_j
+cov_opt        = $(if $(filter $(notdir $(@D)),$(COV_O1_BENCHES)),-O1,-O0)
+COV_CXX        = OPT_FAST=$(cov_opt) OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# The runtime is compiled once, at -O2, which took a sixth off a top-level run at -O0
+# for about 10 s more compile time
+COV_RUNTIME_CXX = OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2
 
 # Under make -j the builds and runs take the caller's job slots, else COVERAGE_JOBS
 COV_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(COVERAGE_JOBS))
@@ -50,7 +63,7 @@ define cov_runtime
 	mkdir -p $(@D)/bench
 	$(COV_VERILATOR) --top-module $(1) -f $(2) $(COV_DIR)/exclusions.vlt --Mdir $(@D)/bench \
 		> $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
-	+$(MAKE) -C $(@D)/bench -f Vtb.mk -f $(abspath dv/coverage/runtime.mk) $(COV_CXX) \
+	+$(MAKE) -C $(@D)/bench -f Vtb.mk -f $(abspath dv/coverage/runtime.mk) $(COV_RUNTIME_CXX) \
 		RUNTIME_DIR=$(abspath $(@D)) runtime >> $(@D)/build.log 2>&1 \
 		|| { tail -20 $(@D)/build.log; exit 1; }
 	touch $@
@@ -62,11 +75,13 @@ define cov_verilate
 	mkdir -p $(@D)
 	$(COV_VERILATOR) --top-module $(1) -f $(2) $(3) $(COV_DIR)/exclusions.vlt \
 		--Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+	$(COV_SCRIPT) regroup --out $(@D) >> $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
 endef
 
 # Its build, with the shared runtime
 define cov_compile
-	+$(MAKE) -C $(@D) -f Vtb.mk $(COV_CXX) VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
+	+$(MAKE) -C $(@D) -f Vtb.mk -f $(abspath dv/coverage/bench.mk) $(COV_CXX) \
+		VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
 		VK_USER_OBJS="$$(echo $(abspath $(COV_DIR))/runtime/*.o)" >> $(@D)/build.log 2>&1 \
 		|| { tail -20 $(@D)/build.log; exit 1; }
 endef

@@ -141,6 +141,41 @@ def exclusions(vlt):
     return 0
 
 
+def regroup(folder):
+    """Moves the testbench classes (modules and packages named tb_*) out of Verilator's
+    fast groups into a group of their own, Vtb_vm_classes_bench, and lists it in
+    Vtb_classes.mk."""
+    classes = folder / "Vtb_classes.mk"
+    text = classes.read_text()
+    block = re.search(r"^VM_CLASSES_FAST \+= \\\n((?:[ \t]+\S+ \\\n)*)", text, re.M)
+    if block is None:
+        raise SystemExit(f"{classes}: no VM_CLASSES_FAST list")
+    kept, bench = [], []
+    for name in block.group(1).split():
+        if name == "\\":
+            continue
+        if name.startswith("Vtb_tb_"):
+            bench.append(name)
+            continue
+        group = folder / f"{name}.cpp"
+        if re.fullmatch(r"Vtb_vm_classes_\d+", name):
+            lines = group.read_text().splitlines()
+            members = [line for line in lines if line.startswith('#include "Vtb_tb_')]
+            bench += [line.split('"')[1][:-len(".cpp")] for line in members]
+            rest = [line for line in lines if line not in members]
+            group.write_text("\n".join(rest) + "\n")
+            if not any(line.startswith("#include") for line in rest):
+                continue
+        kept.append(name)
+    if not bench:
+        raise SystemExit(f"{folder}: no testbench class among the fast classes")
+    (folder / "Vtb_vm_classes_bench.cpp").write_text(
+        "".join(f'#include "{name}.cpp"\n' for name in bench))
+    listing = "".join(f"  {name} \\\n" for name in kept + ["Vtb_vm_classes_bench"])
+    classes.write_text(text[:block.start(1)] + listing + text[block.end(1):])
+    return 0
+
+
 def cover_points(tests, out):
     """COVER counts of the top-level runs summed per bench, against the least counts required."""
     counts = defaultdict(lambda: defaultdict(int))
@@ -242,7 +277,7 @@ def check(out):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("step", choices=("rules", "exclusions", "run", "check"))
+    parser.add_argument("step", choices=("rules", "exclusions", "regroup", "run", "check"))
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--test", help="test of the run step")
     parser.add_argument("--binary", type=Path, help="Verilator build of the run step")
@@ -254,6 +289,8 @@ def main():
         return 0
     if args.step == "exclusions":
         return exclusions(args.out)
+    if args.step == "regroup":
+        return regroup(args.out)
     if args.step == "run":
         return run(args.test, args.binary, args.out, args.seed, args.vectors)
     return check(args.out)
