@@ -22,9 +22,9 @@ COV_VERILATOR  = verilator --cc --exe --main --timing --assert --coverage-line \
                  --output-split 10000 --output-split-cfuncs 1000 --output-groups 4 \
                  --prefix Vtb -o Vtb
 
-# The design's classes compile at -O1 on the top-level benches, which run 102 tests. One
-# of them ran five times faster than at -O0, and the compiles took about a third more
-# time. The unit benches run one test each, the longest 43 s at -O0, so they stay at
+# The design's classes compile at -O1 on the top-level benches, which run 102 tests. Their
+# runs took 3.7 to 4.4 times less CPU time than at -O0, and the compiles about a third
+# more. The unit benches run one test each, the longest 43 s at -O0, so they stay at
 # -O0. The testbench classes (tb_*) always compile at -O0, in a group of their own that
 # run_coverage.py regroup splits off Verilator's groups. Their initial blocks become
 # coroutines of up to 77,000 lines, on which gcc spends five times as long at -O1 as at
