@@ -221,6 +221,10 @@ database of make pnr.
 | six files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour of CPU time each in a whole make formal-long run (and after an hour of wall time each in an earlier one). It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
 | the four-antenna ownership proof runs only under make formal-long | it takes 35 to 41 CPU-minutes (2,105, 2,471 and 2,435 CPU-seconds in three runs), and make formal proves it at two antennas. With an hour of wall time a task it was once stopped undecided on a loaded machine, so make formal-long now gives each task an hour of CPU time and at most three hours of wall time |
+| the proofs carry a prior from its framer to admission and through the delay lines, not through the rotator | the place task of the vector order proof follows each prior's packet, tone and symbol to admission, and prior_line proves the delay lines from the rotator's writes to every reader. The rotator's permutation of the prior bytes into detection order and its split by the packet's standard are checked only in simulation (the rotate unit bench and every top-level test bit-exact with the model) |
+| the per-path sorting network's concurrent check (sortnet/sortnet_check.sv) runs only in the sorting-network and layer benches at two and four antennas | at eight antennas and in the top-level benches only the layer's own assertion on the network (a_net_order) runs, which checks the order of its outputs but not that they are a permutation of its inputs; a lost or repeated branch there would show only as LLRs unlike the model's |
+| build J's soft-reset test with priors retries its first access after the reset | topj_prior_reset checks the access in the first clock after a block reset, but after a soft reset it writes ENABLE until the block takes it, so a soft reset that ends a few clocks late would not be found there; the DMA bench and the jobdma_soft proof bound the soft reset's end |
+| a counterexample of sorter/sorter_mix.sby ends as an error of the trace conversion, not as a failure with a trace | the solver finds the planted fault, but the witness conversion that follows stops with an error, with the old solver as with the new one; make formal counts the task as failed, so the fault is still reported, without a trace to read |
 | the DMA's ring-order proof takes RING_SIZE as written only while the ring is idle | RING_SIZE writes during a drain are covered by the DMA testbench |
 | the equivalence proof of mutant 13 ends near its 600 s limit on a loaded machine | it passed in 596 s wall (101 s CPU) when rerun alone beside other jobs; on a quiet machine it takes under two minutes |
 | slack on an ideal clock before buffering is negative on the full-size tops and most units (make synth) | on the full tops (build S -587 ps, build J -554 ps) the path runs from a q16 register of a QRD pass to the squarer register of its stage, where one inverter drives a large fan-out with no buffer; the worst unit is ank_prior_line at eight antennas (-1,679 ps), where one inverter drives 55 pins of its slot registers. The synthesis estimate with buffering meets every one of them, and the routed small build and ank_qrd meet their copies of the path; the full-size tops are not laid out |
