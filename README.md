@@ -172,8 +172,8 @@ database of make pnr.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit benches, top-level tests and model tests | all pass | 133 of 133 pass in the .ci/run of a clean clone with an empty HOME: the model tests (158 cases, the exact soft-in soft-out detector's among them), the unit benches and the top-level tests of build S at the full, small and eight-antenna sizes and of build J, 38 of them with priors; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
-| CI run | about half an hour on 8 cores, at most 90 minutes on 2 | passed in 3,437 s wall (57 minutes) and 220 CPU-minutes on a clean clone with an empty HOME, on 8 cores beside a layout, two equivalence runs and an accuracy run (load about 15 to 25); by stage, lint 3.4, elab 0.2, mutants 9.3, formal 44.6, test 49.7 and coverage 112.7 CPU-minutes, and the coverage stage, which builds the eight-antenna top-level bench, ran from start to end. On a quiet machine the CPU-minutes give about 28 minutes on 8 cores and about 110 on 2, over the 90 aimed at (see the known issues); neither was measured | bash .ci/run |
+| unit benches, top-level tests and model tests | all pass | 134 of 134 pass in the .ci/run of a clean clone with an empty HOME: the model tests (158 cases, the exact soft-in soft-out detector's among them), the unit benches and the top-level tests of build S at the full, small and eight-antenna sizes and of build J, 39 of them with priors; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
+| CI run | about half an hour on 8 cores, at most 90 minutes on 2 | A run of the same commit from a clean clone with an empty HOME, held to two of the machine's eight cores (taskset, nproc 2), passed formal (35.7 CPU-minutes, 2,182 s) and test (24.2 CPU-minutes) and was still in coverage when this landing closed; by the CPU-minutes below, CI needs about 80 to 90 minutes on 2 cores. On six of the machine's eight cores (taskset, nproc 6), from another clean clone of the same commit and beside the two-core run and one proof, it passed in 3,165 s wall and 160 CPU-minutes: by stage, lint 3.5, elab 0.2, mutants 8.9, formal 35.2, test 35.4 and coverage 76.5 CPU-minutes. Before the simulator's work cache, the faster solvers of three sorter proofs and -O1 on the top-level coverage benches, a clean run on 8 cores took 2,623 s and 212 CPU-minutes (test 45.3, formal 44.1, coverage 111.0). No quiet 8-core run of this commit was measured; its 160 CPU-minutes give about 20 to 25 minutes there | bash .ci/run |
 | throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,468 clocks from the first input beat), 24 clocks more than release 1.0's 133,444 because the sorting network lengthens the pipeline (DR23) | make long (top_rate_full) |
 | throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,468 clocks from the first input beat) | make long (top_prior_rate_full) |
 | throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.88% (131,072 records in 133,907 clocks from the first read), against 97.90% at release 1.0, the difference being the longer pipeline of DR23 | make long (topj_rate_full) |
@@ -190,8 +190,8 @@ database of make pnr.
 | posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.58 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0021 times: RTL BER 0.001473 against 0.00147, equal to the bit-true model's, every LLR beat of the 8 simulations bit-exact with the model; from a fresh clone with an empty HOME, the step of make accuracy run with the Makefile's own command after the 4x4 step (1,389 s wall, 2,739 CPU-seconds) | make accuracy |
 | extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | 100.000% of 4,884,409 bits | make accuracy |
 | float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.81 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.984% at K=4 and 100.000% at K=16 of 157,883 bits; extrinsic BER 0.004675 at K=4, at K=16 and exact; posterior BER 0.002606, 0.002437 and 0.002437; fresh clone, empty HOME | make accuracy |
-| line and branch coverage of rtl/ | 90% each | 99.9% of lines (2,888 of 2,892) and 92.9% of branches (51,437 of 55,365) as lcov counts Verilator's data, over 132 simulation tests of make test, the eight-antenna top-level tests among them, 19 exclusions with reasons, every required cover point reached; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
-| proofs in CI | all decided and passing | 59 of 59 tasks pass in 1,446 s wall and 44.3 CPU-minutes in the CI run above (8 at a time in make's job slots beside the other stages): the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16) with its prior tasks, among them the place task (unbounded, k-induction of depth 8) that carries each prior's packet, tone and symbol from its framer to admission, the DMA ring-order proof (unbounded, k-induction of depth 4), the per-path sorting network, the prior delay lines, the prior reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
+| line and branch coverage of rtl/ | 90% each | 99.9% of lines (2,888 of 2,892) and 92.9% of branches (51,437 of 55,365) as lcov counts Verilator's data, over 133 simulation tests of make test, the eight-antenna top-level tests among them, in the six-core CI run above, 19 exclusions with reasons, every required cover point reached; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
+| proofs in CI | all decided and passing | 59 of 59 tasks pass in 1,695 s wall and 34.6 CPU-minutes in the six-core CI run above (6 at a time in make's job slots beside the other stages), the longest (merge_nodes node_16_16_16) in about 315 to 350 CPU-seconds of its 600: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16) with its prior tasks, among them the place task (unbounded, k-induction of depth 8) that carries each prior's packet, tone and symbol from its framer to admission, the DMA ring-order proof (unbounded, k-induction of depth 4), the per-path sorting network, the prior delay lines, the prior reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
 | longer proofs | all decided and passing | the whole make formal-long from a fresh clone with an empty HOME, beside other jobs, ran to its end in 4,811 s wall and 281 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 2,435 CPU-seconds (3,566 s wall), and the four distinct-key sorter tasks at eight lanes stay undecided after their hour of CPU time each, as listed in the known issues (the run reports them as known issues and exits 0) | make formal-long |
 | planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas and 8 over the a priori input | each caught or proved equivalent, at most two waived | 49 rows: 43 caught by their tests, 5 proved equivalent (rows 7, 13, 44, 49 and 50) and 1 waived (row 33), in the CI run above | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 15 of 15 runs pass with the prior reader in the ring model: 9 configurations of the ring and retire models and 6 planted faults that each model must report | make model |
@@ -217,7 +217,7 @@ database of make pnr.
 | the small build's and ank_qrd's routed netlists are not proved equal to their RTL as a whole (make pnr fails) | the unit-by-unit step leaves ank_ingest of the small build undecided after two attempts: 130 compare points of the first clock open, every bit of the H normalization's product register (s2_prod_r), first after an hour of wall time (479 CPU-seconds), then at its 1.5 GB memory share after 1,179 CPU-seconds. In ank_qrd, stage 0 (ank_qrd_stage with STAGE=0, 14,860 cells) stayed undecided in two attempts: first after 1,214 CPU-seconds with 78 compare points open, every bit of its squarer register (square_r), then with the synthesis stages of the module alone as hints after 7,193 s wall and 8,553 CPU-seconds (2.3 GB) with 39 points open, of which the report names eight, square_r[1] bits 15 to 17 and 19 to 23 (make eq-only EQ_BLOCK=qrd EQ_ONLY=ank_qrd_stage@STAGE=0 EQ_WALL_S=7200 repeats it). Both open sets are the squarer's product bits, where the netlist's adder tree and the RTL's multiplication do not match structurally. The other 61 units of ank_qrd and the flat and routed steps of both blocks are proved |
 | the eight-stream top is synthesized unit by unit, not in one piece | ank_qrd alone at eight antennas needs 10 GB and took 27 minutes, and runs of it were killed by the out-of-memory killer at 10 GB beside other jobs; the whole top would need about 20 GB free. The paths between units are checked from the units' estimates and, where those do not show a fit, by splitting the period between the two units (syn/eight_boundaries.rst); layer stages 3 to 14 take the figures of the synthesized stages of their parity, and stage 3 was synthesized in the splits |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
-| CI takes about 110 minutes on 2 cores by its CPU-minutes, over the 90 aimed at, and was not seen under half an hour on 8 cores | the eight-antenna top-level bench's Verilator build (about 11 CPU-minutes) and its tests joined make coverage in this landing, and the a priori tests added to every stage; the stages now run side by side under one jobserver, which fills 8 cores but cannot lower the CPU-minutes. Neither a quiet 8-core run nor a 2-core run was measured; the CPU-minutes were taken beside other jobs. Cutting about 40 CPU-minutes (for example make test and make coverage running the top-level tests once, in one simulator) is the next step |
+| CI on 2 cores was not seen to its end | the six-core run of this commit took 160 CPU-minutes, which on 2 cores is at least 80 minutes of wall time, close to the 90 aimed at; the two-core run of the same commit was still in its coverage stage after an hour when this landing closed. The simulator's work cache, faster solvers for three sorter proofs and -O1 on the top-level coverage benches cut about 50 CPU-minutes from the 212 of the previous landing |
 | six files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour of CPU time each in a whole make formal-long run (and after an hour of wall time each in an earlier one). It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
 | the four-antenna ownership proof runs only under make formal-long | it takes 35 to 41 CPU-minutes (2,105, 2,471 and 2,435 CPU-seconds in three runs), and make formal proves it at two antennas. With an hour of wall time a task it was once stopped undecided on a loaded machine, so make formal-long now gives each task an hour of CPU time and at most three hours of wall time |
