@@ -344,13 +344,13 @@ The write ports carry the eight-antenna types of ``ank_pkg``, with the rows,
 entries, slices and ``perm`` fields from index ``N_ANT`` up driven with zero
 and their write enables never asserted. The RAM words are packed to the build:
 
-================ ================== =========================== =============
-word             bits               ``N_ANT`` = 2, 4, 8         RAMs per bank
-================ ================== =========================== =============
-Q^H row          ``32 N_ANT``       64, 128, 256                ``N_ANT``
-R slice ``p``    ``16 + 32 (p-1)``  up to 48, 112, 240          ``N_ANT``
-meta word        ``ANT_W log2(ANT_W) + 7``  15, 15, 31          1
-================ ================== =========================== =============
+================ ============================ =========================== =============
+word             bits                         ``N_ANT`` = 2, 4, 8         RAMs per bank
+================ ============================ =========================== =============
+Q^H row          ``32 N_ANT``                 64, 128, 256                ``N_ANT``
+R slice ``p``    ``16 + 32 (p-1)``            up to 48, 112, 240          ``N_ANT``
+meta word        ``ANT_W log2(ANT_W) + 7``    15, 15, 31                  1
+================ ============================ =========================== =============
 
 The meta word holds ``ANT_W`` permutation entries of ``log2(ANT_W)`` bits
 (two bits up to four antennas, three at eight), then ``e_t`` and the rank
@@ -639,13 +639,13 @@ read their offset earlier. Pair 1 needs no line for its I priors, because its
 first stage takes them in the clock the rotator delivers them. With
 ``layer_lat(KMAX)`` clocks per stage the offsets are:
 
-=============================== ===================================
-priors                          offset from the rotator's output
-=============================== ===================================
-pair ``p``, I (stage ``2p - 1``) ``(2p - 2) layer_lat(KMAX)``
-pair ``p``, Q (stage ``2p``)     ``(2p - 1) layer_lat(KMAX)``
-LLR unit, every stream          ``2 N_ANT layer_lat(KMAX)``
-=============================== ===================================
+================================= ===================================
+priors                            offset from the rotator's output
+================================= ===================================
+pair ``p``, I (stage ``2p - 1``)  ``(2p - 2) layer_lat(KMAX)``
+pair ``p``, Q (stage ``2p``)      ``(2p - 1) layer_lat(KMAX)``
+LLR unit, every stream            ``2 N_ANT layer_lat(KMAX)``
+================================= ===================================
 
 Extrinsic LLRs
 ~~~~~~~~~~~~~~

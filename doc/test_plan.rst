@@ -60,7 +60,7 @@ top_eight_mixed     mixed constellations over eight streams, K of 4, 8 and 16,
 top_eight_singular  singular 8x8 channel, all-zero tone, a full-rank channel
                     flagged by the threshold, and a tone with 2 R_mm exactly
                     at the threshold, which is not flagged
-top_eight_dr9       PED ties, PED and z saturation, |u| on a table threshold
+top_eight_dr9       PED ties, PED and z saturation, ``|u|`` on a table threshold
 top_eight_dr16      the DR16 channel, with the flags and count of top_dr16
 top_eight_stall     output stalls in mid-packet while the next QRD runs
 top_eight_proto     protocol errors
@@ -471,8 +471,8 @@ bounded at depth 18, which reaches every state as said above. The keys do not
 steer the control, so two values are enough for it.
 
 With these links the distinct-key proof at eight lanes (sorter/sorter_long) is
-no longer needed for K=8 and K=16. It still runs under ``make formal-long``
-and stays undecided there.
+no longer needed for K=8 and K=16. It still runs under ``make formal-long``,
+where its K=8 task passes at depth 16 and the others stay undecided.
 
 The ring proof holds for rings of up to 8 slots at base 0. Its harness
 asserts, beside the properties, the lemmas that make them inductive. The job
@@ -490,7 +490,8 @@ harness, and each harness states its assumptions.
 ============================ ================================================= ===================================
 proof                        property                                          status
 ============================ ================================================= ===================================
-sorter/sorter_long           the whole sorter on distinct keys at eight lanes, undecided, a known issue
+sorter/sorter_long           the whole sorter on distinct keys at eight lanes, k8 passes, k16, mixed and
+                                                                               wide undecided, a known issue
                              bounded at 16: K=8, K=16 and K changing between
                              vectors at 2 PED bits, and every K mode at the
                              full 20-bit PED

@@ -13,7 +13,8 @@ mode bmc
 depth 16
 
 [engines]
-smtbmc yices
+# Bitwuzla proved k8 in about half an hour, where Yices gave no verdict in an hour
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS --top fv_sorter ank_pkg.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv sorter_check.sv fv_sorter.sv \

@@ -192,7 +192,7 @@ database of make pnr.
 | float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.81 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.984% at K=4 and 100.000% at K=16 of 157,883 bits; extrinsic BER 0.004675 at K=4, at K=16 and exact; posterior BER 0.002606, 0.002437 and 0.002437; fresh clone, empty HOME | make accuracy |
 | line and branch coverage of rtl/ | 90% each | 99.9% of lines (2,888 of 2,892) and 92.9% of branches (51,437 of 55,365) as lcov counts Verilator's data, over 133 simulation tests of make test, the eight-antenna top-level tests among them, in the six-core CI run above, 19 exclusions with reasons, every required cover point reached; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
 | proofs in CI | all decided and passing | 59 of 59 tasks pass in 1,695 s wall and 34.6 CPU-minutes in the six-core CI run above (6 at a time in make's job slots beside the other stages), the longest (merge_nodes node_16_16_16) in about 315 to 350 CPU-seconds of its 600: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16) with its prior tasks, among them the place task (unbounded, k-induction of depth 8) that carries each prior's packet, tone and symbol from its framer to admission, the DMA ring-order proof (unbounded, k-induction of depth 4), the per-path sorting network, the prior delay lines, the prior reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
-| longer proofs | all decided and passing | the whole make formal-long from a fresh clone with an empty HOME, beside other jobs, ran to its end in 4,811 s wall and 281 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 2,435 CPU-seconds (3,566 s wall), and the four distinct-key sorter tasks at eight lanes stay undecided after their hour of CPU time each, as listed in the known issues (the run reports them as known issues and exits 0) | make formal-long |
+| longer proofs | all decided and passing | the whole make formal-long from a fresh clone with an empty HOME, beside other jobs, ran to its end in 4,811 s wall and 281 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 2,435 CPU-seconds (3,566 s wall), and the four distinct-key sorter tasks at eight lanes stay undecided after their hour of CPU time each with the solver of that run, as listed in the known issues (the run reports them as known issues and exits 0). The K=8 task has since passed with Bitwuzla (see the known issues); no whole make formal-long has run with that solver | make formal-long |
 | planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas and 8 over the a priori input | each caught or proved equivalent, at most two waived | 49 rows: 43 caught by their tests, 5 proved equivalent (rows 7, 13, 44, 49 and 50) and 1 waived (row 33), in the CI run above | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 15 of 15 runs pass with the prior reader in the ring model: 9 configurations of the ring and retire models and 6 planted faults that each model must report | make model |
 | layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this landing: 282,556 cells (+21.6% against 232,408 before the a priori input), 52% utilization, 0 DRC, 0 unrouted, setup WNS +69.3 ps and hold +41.4 ps at WC, +641.5 ps and +17.4 ps at BC, with the RAM macros placed by syn/pnr/macro_columns.tcl; make pnr from a fresh clone with an empty HOME, beside other jobs | make pnr |
@@ -219,7 +219,7 @@ database of make pnr.
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
 | CI on 2 cores was not seen to its end | the six-core run of this commit took 160 CPU-minutes, which on 2 cores is at least 80 minutes of wall time, close to the 90 aimed at; the two-core run of the same commit was still in its coverage stage after an hour when this landing closed. The simulator's work cache, faster solvers for three sorter proofs and -O1 on the top-level coverage benches cut about 50 CPU-minutes from the 212 of the previous landing |
 | six files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
-| the whole-sorter proof on distinct keys at eight lanes for K=8 and K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | its four tasks gave no verdict after an hour of CPU time each in a whole make formal-long run (and after an hour of wall time each in an earlier one). It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
+| the whole-sorter proof on distinct keys at eight lanes for K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | with Yices its four tasks gave no verdict after an hour of CPU time each in a whole make formal-long run. With Bitwuzla, which the file now names, the K=8 task passed at depth 16 in 1,822 CPU-seconds, run alone with sby; the K=16 task had no verdict at its last step after an hour and a half of CPU time, and the mixed and wide tasks none at step 14 after an hour and a half of wall time beside other jobs, when they were stopped. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
 | the four-antenna ownership proof runs only under make formal-long | it takes 35 to 41 CPU-minutes (2,105, 2,471 and 2,435 CPU-seconds in three runs), and make formal proves it at two antennas. With an hour of wall time a task it was once stopped undecided on a loaded machine, so make formal-long now gives each task an hour of CPU time and at most three hours of wall time |
 | the proofs carry a prior from its framer to admission and through the delay lines, not through the rotator | the place task of the vector order proof follows each prior's packet, tone and symbol to admission, and prior_line proves the delay lines from the rotator's writes to every reader. The rotator's permutation of the prior bytes into detection order and its split by the packet's standard are checked only in simulation (the rotate unit bench and every top-level test bit-exact with the model) |
 | the per-path sorting network's concurrent check (sortnet/sortnet_check.sv) runs only in the sorting-network and layer benches at two and four antennas | at eight antennas and in the top-level benches only the layer's own assertion on the network (a_net_order) runs, which checks the order of its outputs but not that they are a permutation of its inputs; a lost or repeated branch there would show only as LLRs unlike the model's |
