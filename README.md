@@ -148,6 +148,7 @@ make pnr          # layout, equivalence and the gate-level run (outside CI)
 make gatesim      # the gate-level run on the synthesized small build alone (outside CI)
 make gatesim-routed # the same on the routed small build, after make pnr (outside CI)
 make eq-selftest  # both equivalence steps on a small design with known verdicts (outside CI)
+make eq-only      # the RTL-to-netlist proof of chosen units of one block alone, EQ_BLOCK= and EQ_ONLY= (outside CI)
 make ci           # the CI stages side by side: lint, test, elab, mutants, coverage and formal
 ```
 
