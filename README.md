@@ -174,7 +174,7 @@ database of make pnr.
 | figure | target | measured | make target |
 |---|---|---|---|
 | unit benches, top-level tests and model tests | all pass | 134 of 134 pass in the .ci/run of a clean clone with an empty HOME: the model tests (158 cases, the exact soft-in soft-out detector's among them), the unit benches and the top-level tests of build S at the full, small and eight-antenna sizes and of build J, 39 of them with priors; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
-| CI run | about half an hour on 8 cores, at most 90 minutes on 2 | A run of the same commit from a clean clone with an empty HOME, held to two of the machine's eight cores (taskset, nproc 2), passed formal (35.7 CPU-minutes, 2,182 s) and test (24.2 CPU-minutes) and was still in coverage when this landing closed; by the CPU-minutes below, CI needs about 80 to 90 minutes on 2 cores. On six of the machine's eight cores (taskset, nproc 6), from another clean clone of the same commit and beside the two-core run and one proof, it passed in 3,165 s wall and 160 CPU-minutes: by stage, lint 3.5, elab 0.2, mutants 8.9, formal 35.2, test 35.4 and coverage 76.5 CPU-minutes. Before the simulator's work cache, the faster solvers of three sorter proofs and -O1 on the top-level coverage benches, a clean run on 8 cores took 2,623 s and 212 CPU-minutes (test 45.3, formal 44.1, coverage 111.0). No quiet 8-core run of this commit was measured; its 160 CPU-minutes give about 20 to 25 minutes there | bash .ci/run |
+| CI run | about half an hour on 8 cores, at most 90 minutes on 2 | On 2 cores it passed in 4,417 s wall (74 minutes) and 144 CPU-minutes, from a clean clone with an empty HOME held to two of the machine's eight cores (taskset, nproc 2): by stage, lint 2.9, elab 0.2, mutants 7.1, formal 35.7, test 24.2 and coverage 73.8 CPU-minutes. On six of the machine's eight cores (taskset, nproc 6), from another clean clone of the same commit and beside the two-core run and one proof, it passed in 3,165 s wall and 160 CPU-minutes: by stage, lint 3.5, elab 0.2, mutants 8.9, formal 35.2, test 35.4 and coverage 76.5 CPU-minutes. Before the simulator's work cache, the faster solvers of three sorter proofs and -O1 on the top-level coverage benches, a clean run on 8 cores took 2,623 s and 212 CPU-minutes (test 45.3, formal 44.1, coverage 111.0). No quiet 8-core run of this commit was measured; its 144 to 160 CPU-minutes give about 20 to 25 minutes there | bash .ci/run |
 | throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,468 clocks from the first input beat), 24 clocks more than release 1.0's 133,444 because the sorting network lengthens the pipeline (DR23) | make long (top_rate_full) |
 | throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,468 clocks from the first input beat) | make long (top_prior_rate_full) |
 | throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.88% (131,072 records in 133,907 clocks from the first read), against 97.90% at release 1.0, the difference being the longer pipeline of DR23 | make long (topj_rate_full) |
@@ -218,7 +218,6 @@ database of make pnr.
 | the small build's and ank_qrd's routed netlists are not proved equal to their RTL as a whole (make pnr fails) | the unit-by-unit step leaves ank_ingest of the small build undecided after two attempts: 130 compare points of the first clock open, every bit of the H normalization's product register (s2_prod_r), first after an hour of wall time (479 CPU-seconds), then at its 1.5 GB memory share after 1,179 CPU-seconds. In ank_qrd, stage 0 (ank_qrd_stage with STAGE=0, 14,860 cells) stayed undecided in two attempts: first after 1,214 CPU-seconds with 78 compare points open, every bit of its squarer register (square_r), then with the synthesis stages of the module alone as hints after 7,193 s wall and 8,553 CPU-seconds (2.3 GB) with 39 points open, of which the report names eight, square_r[1] bits 15 to 17 and 19 to 23 (make eq-only EQ_BLOCK=qrd EQ_ONLY=ank_qrd_stage@STAGE=0 EQ_WALL_S=7200 repeats it). Both open sets are the squarer's product bits, where the netlist's adder tree and the RTL's multiplication do not match structurally. The other 61 units of ank_qrd and the flat and routed steps of both blocks are proved |
 | the eight-stream top is synthesized unit by unit, not in one piece | ank_qrd alone at eight antennas needs 10 GB and took 27 minutes, and runs of it were killed by the out-of-memory killer at 10 GB beside other jobs; the whole top would need about 20 GB free. The paths between units are checked from the units' estimates and, where those do not show a fit, by splitting the period between the two units (syn/eight_boundaries.rst); layer stages 3 to 14 take the figures of the synthesized stages of their parity, and stage 3 was synthesized in the splits |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
-| CI on 2 cores was not seen to its end | the six-core run of this commit took 160 CPU-minutes, which on 2 cores is at least 80 minutes of wall time, close to the 90 aimed at; the two-core run of the same commit was still in its coverage stage after an hour when this landing closed. The simulator's work cache, faster solvers for three sorter proofs and -O1 on the top-level coverage benches cut about 50 CPU-minutes from the 212 of the previous landing |
 | six files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | the whole-sorter proof on distinct keys at eight lanes for K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | with Yices its four tasks gave no verdict after an hour of CPU time each in a whole make formal-long run. With Bitwuzla, which the file now names, the K=8 task passed at depth 16 in 1,822 CPU-seconds, run alone with sby; the K=16 task had no verdict at its last step after an hour and a half of CPU time, and the mixed and wide tasks none at step 14 after an hour and a half of wall time beside other jobs, when they were stopped. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
 | the four-antenna ownership proof runs only under make formal-long | it takes 35 to 41 CPU-minutes (2,105, 2,471 and 2,435 CPU-seconds in three runs), and make formal proves it at two antennas. With an hour of wall time a task it was once stopped undecided on a loaded machine, so make formal-long now gives each task an hour of CPU time and at most three hours of wall time |
