@@ -398,34 +398,68 @@ endtask
 // Soft reset: the drain, then the data path reset. No address may be issued
 // from the clock after the write until software enables the ring again.
 longint soft_write_cycle = 0;
+longint soft_end_cycle = 0;
 int soft_reads = 0;
 
-task automatic soft_reset();
-  logic [31:0] value;
-  longint bound;
-
+task automatic soft_reset_write();
   apb_write(REG_CTRL, 32'h1);
   soft_write_cycle = u_apb.access_cycle;
   @(negedge clk);
   no_issue   = 1'b1;
   soft_reads = 0;
+endtask
+
+// Returns at the start of the first clock after the soft reset, so the
+// caller's next access is set up in that clock. The drained report comes in
+// the clock after the last handshake or after the write's access clock,
+// whichever is later, and the data path reset takes the SOFT_RESET_CYCLES
+// clocks after it. Every STATUS read before then must see the soft reset.
+task automatic wait_soft_reset_end();
+  logic [31:0] value;
+  longint last_reset_clock;
+
   forever begin
+    @(negedge clk);
+    if (!bus_busy) break;
     apb_read(REG_STATUS, value);
-    bound = (drained_cycle > soft_write_cycle ? drained_cycle : soft_write_cycle) +
-        SOFT_RESET_CYCLES + 2;
-    if (value[STATUS_SOFT_RESET_BIT] !== 1'b1) break;
+    check(value[STATUS_SOFT_RESET_BIT] === 1'b1, $sformatf(
+          "STATUS.SOFT_RESET high in the drain, read set up at clock %0d", u_apb.setup_cycle));
     soft_reads++;
-    if (!bus_busy && u_apb.setup_cycle > bound) begin
-      check(0, $sformatf(
-            "soft reset still on at clock %0d, bus drained at clock %0d, bound %0d clocks",
-            u_apb.setup_cycle,
-            drained_cycle,
-            SOFT_RESET_CYCLES + 2
-            ));
-      break;
-    end
-    if (cycle > soft_write_cycle + 50000) $fatal(1, "soft reset never ends");
+    if (cycle > soft_write_cycle + 50000) $fatal(1, "the bus never drains after the soft reset");
   end
+
+  last_reset_clock = (drained_cycle > soft_write_cycle ? drained_cycle : soft_write_cycle) + 1 +
+      SOFT_RESET_CYCLES;
+  soft_end_cycle = last_reset_clock + 1;
+  do @(posedge clk); while (cycle + 1 < soft_end_cycle - 2);
+  if (cycle + 1 != soft_end_cycle - 2)
+    $fatal(1, "testbench late for the soft reset's end at clock %0d", soft_end_cycle);
+
+  // A read set up two clocks before the end still sees the soft reset
+  apb_read(REG_STATUS, value);
+  check(value[STATUS_SOFT_RESET_BIT] === 1'b1, $sformatf(
+        "STATUS.SOFT_RESET high in a read set up at clock %0d, the reset lasts to clock %0d",
+        u_apb.setup_cycle, last_reset_clock));
+  soft_reads++;
+  $display("soft reset written at clock %0d, bus drained at clock %0d, first clock after it %0d",
+           soft_write_cycle, drained_cycle, soft_end_cycle);
+endtask
+
+// The access just made was set up in the first clock after the soft reset
+function automatic void check_soft_end_clock(string what);
+  check(u_apb.setup_cycle == soft_end_cycle, $sformatf(
+        "%s set up at clock %0d, the first clock after the soft reset is %0d", what,
+        u_apb.setup_cycle, soft_end_cycle));
+endfunction
+
+task automatic soft_reset();
+  logic [31:0] value;
+
+  soft_reset_write();
+  wait_soft_reset_end();
+  apb_read(REG_STATUS, value);
+  check_soft_end_clock("STATUS read after the soft reset");
+  check_value(value, STATUS_RESET, "STATUS in the first clock after the soft reset");
   check(soft_reads > 0, "STATUS.SOFT_RESET seen high during the soft reset");
   check(!bus_busy, "nothing outstanding on the bus once the soft reset ends");
   after_soft_reset();

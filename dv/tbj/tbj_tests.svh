@@ -58,50 +58,30 @@ task automatic test_dr5();
   finish_checks();
 endtask
 
-// Soft reset, then ENABLE retried until the reset is over and a job posted
-// on the next access
+// Soft reset, ENABLE refused during it and taken in the first clock after it,
+// then a job posted on the next access
 task automatic soft_reset_then_job(int job, string cut);
   logic [31:0] rdata;
   logic err;
-  int refused = 0;
-  longint start;
-  longint bound;
   tb_beat_t seen;
 
-  apb_write(REG_CTRL, 32'h1);
-  soft_write_cycle = u_apb.access_cycle;
+  soft_reset_write();
   $display("soft reset at clock %0d during %s: %0d reads, %0d W beats owed, %0d writes in flight",
            soft_write_cycle, cut, reads_out, w_owed, writes_out);
   if (cut == "a write burst")
     check(w_owed > 0 && !w_queue[0].status && w_queue[0].sent > 0,
           "soft reset lands inside an LLR write burst");
   else check(reads_out > 0, "soft reset lands with reads in flight");
-  @(negedge clk);
-  no_issue = 1'b1;
+  write_refused(REG_RING_CTRL, 32'h1, "ENABLE during the soft reset");
+  wait_soft_reset_end();
 
-  start = cycle;
   check_pslverr = 1'b0;
-  forever begin
-    apb_access(1'b1, REG_RING_CTRL, 32'h1, rdata, err);
-    if (err === 1'b0) break;
-    refused++;
-    if (cycle > start + 50000) $fatal(1, "ENABLE refused for 50000 clocks after the soft reset");
-  end
+  apb_access(1'b1, REG_RING_CTRL, 32'h1, rdata, err);
   check_pslverr = 1'b1;
+  check_soft_end_clock("ENABLE write after the soft reset");
+  check(err === 1'b0, "ENABLE taken in the first clock after the soft reset");
   no_issue = 1'b0;
-
-  // The first accepted ENABLE marks the end of the soft reset to within an access
-  bound = (drained_cycle > soft_write_cycle ? drained_cycle : soft_write_cycle) +
-      SOFT_RESET_CYCLES + 2 + 2;
-  $display("ENABLE refused %0d times, taken at clock %0d, bus drained at clock %0d", refused,
-           u_apb.setup_cycle, drained_cycle);
-  check(refused > 0, "ENABLE refused during the soft reset");
-  check(u_apb.setup_cycle <= bound, $sformatf(
-        "soft reset over by clock %0d, %0d clocks after the bus drained (bound %0d + one access)",
-        u_apb.setup_cycle,
-        u_apb.setup_cycle - drained_cycle,
-        SOFT_RESET_CYCLES + 2
-        ));
+  read_check(REG_RING_CTRL, 32'h1, "RING_CTRL.ENABLE set by the write after the soft reset");
 
   // Cancelled jobs leave the walks, and the next job goes on the next access
   foreach (jobs[n]) begin
@@ -355,13 +335,14 @@ task automatic test_regs();
   read_check(REG_RING_SIZE, 32'd7, "RING_SIZE unchanged");
 
   // ENABLE refused during a soft reset, which also clears it
-  apb_write(REG_CTRL, 32'h1);
+  soft_reset_write();
   write_refused(REG_RING_CTRL, 32'h1, "ENABLE write during a soft reset");
-  forever begin
-    apb_read(REG_STATUS, value);
-    if (!value[STATUS_SOFT_RESET_BIT]) break;
-  end
+  wait_soft_reset_end();
+  apb_read(REG_STATUS, value);
+  check_soft_end_clock("STATUS read after the soft reset");
+  check_value(value, STATUS_RESET, "STATUS in the first clock after the soft reset");
   read_check(REG_RING_CTRL, 32'h0, "ENABLE clear after the soft reset");
+  no_issue = 1'b0;
 
   // Jobs: BUSY while the first runs, base and size locked by it, and no fetch
   // after ENABLE is cleared
