@@ -360,7 +360,7 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
     for v in range(vectors):
         word = (y_mem[v // 4] >> (128 * (v % 4))) & mask128
         y_in.append(framing.Beat(word, framing.y_index(tones, v), int(v == vectors - 1)))
-    result = top.run([settings], h_in, y_in, prior_stream=prior_in)[0]
+    result = top.run([settings], h_in, y_in, n_ant=limits[0], prior_stream=prior_in)[0]
 
     # A failed LLR burst leaves its records unwritten
     llr_failed = set()

@@ -1,5 +1,9 @@
 // Top-level testbench of build J
-module tb_top_j;
+module tb_top_j #(
+    parameter int unsigned N_ANT   = 4,
+    parameter int unsigned QAM_MAX = 3,
+    parameter int unsigned KMAX    = 16
+);
 
   import ank_pkg::*;
   import tb_pkg::*;
@@ -11,6 +15,7 @@ module tb_top_j;
   localparam int CH_WRITE = 1;
   localparam int RECORD_BYTES = 32;
   localparam logic [31:0] INT_ALL = 32'h7F;
+  localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8);
 
   // Knobs
   string           vecdir = ".";
@@ -34,6 +39,7 @@ module tb_top_j;
   bit              trace = 1'b0;
   string           same_records = "";
   bit              agree_check = 1'b0;
+  bit              order_check = 1'b0;
 
   // Clock and reset
   logic            clk = 1'b0;
@@ -87,7 +93,11 @@ module tb_top_j;
   logic     [  AXI_ID_W-1:0] bid;
   logic     [           1:0] bresp;
 
-  ank_mimo_j u_dut (
+  ank_mimo_j #(
+      .N_ANT  (N_ANT),
+      .QAM_MAX(QAM_MAX),
+      .KMAX   (KMAX)
+  ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_psel       (psel),
@@ -436,6 +446,7 @@ module tb_top_j;
     void'($value$plusargs("trace=%d", trace));
     void'($value$plusargs("same_records=%s", same_records));
     void'($value$plusargs("agree_check=%d", agree_check));
+    void'($value$plusargs("order_check=%d", order_check));
     software_random = new(seed, 7);
     u_mem.seed_pending = seed;
     memory_knobs(mem_ready, mem_latency, mem_extra);
@@ -458,10 +469,10 @@ module tb_top_j;
       "topj_reset": test_reset();
       "topj_regs": test_regs();
       "topj_prior", "topj_prior_random", "topj_prior_rate_full", "topj_prior_zero",
-      "topj_prior_strong":
+      "topj_prior_strong", "topj_small_prior_random":
       test_jobs();
       "topj_prior_errors": test_prior_errors();
-      "topj_prior_reset": test_prior_reset();
+      "topj_prior_reset", "topj_small_prior_reset": test_prior_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

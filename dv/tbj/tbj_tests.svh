@@ -260,7 +260,7 @@ task automatic test_regs();
 
   // Reset values
   read_check(REG_ID, ID_VALUE, "ID");
-  read_check(REG_BUILD, 32'h0000_1034 | BUILD_J_BIT, "BUILD of the full build J");
+  read_check(REG_BUILD, BUILD_VALUE | BUILD_J_BIT, "BUILD of build J");
   read_check(REG_STATUS, STATUS_RESET, "STATUS reset");
   read_check(REG_INT_STATUS, 32'h0, "INT_STATUS reset");
   for (int a = int'(REG_RING_BASE_LO); a <= int'(REG_JOB_STATUS); a += 4)
