@@ -56,6 +56,14 @@ int     status_writes = 0;
 int     ar_count = 0;
 int     aw_count = 0;
 
+// Read return order across IDs
+localparam int READ_IDS = 1 << AXI_ID_W;
+longint read_serial = 0;
+longint read_issued[READ_IDS][$];
+bit     read_open[READ_IDS];
+int     reads_overtaking = 0;
+int     beats_interleaved = 0;
+
 // Rate figures
 longint records_written = 0;
 longint first_ar_cycle = -1;
@@ -371,6 +379,31 @@ function automatic void monitor_reset();
   ar_waiting    = 1'b0;
   aw_waiting    = 1'b0;
   bus_busy      = 1'b0;
+  foreach (read_issued[id]) read_issued[id].delete();
+  read_open = '{default: 1'b0};
+endfunction
+
+// A burst overtakes when its first beat comes before that of an older burst
+// of another ID, and a beat interleaves when another ID's burst is open
+function automatic void read_order(int id, bit last);
+  if (read_issued[id].size() == 0) return;
+  if (!read_open[id]) begin
+    for (int other = 0; other < READ_IDS; other++) begin
+      if (other != id && !read_open[other] && read_issued[other].size() != 0 &&
+          read_issued[other][0] < read_issued[id][0]) begin
+        reads_overtaking++;
+        break;
+      end
+    end
+  end
+  for (int other = 0; other < READ_IDS; other++) begin
+    if (other != id && read_open[other]) begin
+      beats_interleaved++;
+      break;
+    end
+  end
+  read_open[id] = !last;
+  if (last) void'(read_issued[id].pop_front());
 endfunction
 
 always @(posedge clk) begin : bus_monitor
@@ -424,10 +457,14 @@ always @(posedge clk) begin : bus_monitor
     w_mid_burst = w_queue.size() > 0 && w_queue[0].sent > 0 && !w_queue[0].status;
 
     // Handshakes
-    if (arvalid === 1'b1 && arready) reads_out++;
+    if (arvalid === 1'b1 && arready) begin
+      reads_out++;
+      read_issued[arid].push_back(read_serial++);
+    end
     if (rvalid && rready === 1'b1) begin
       if (rresp != AXI_RESP_OKAY) error_responses++;
       if (rlast) reads_out--;
+      read_order(int'(rid), rlast);
     end
     if (awvalid === 1'b1 && awready) begin
       writes_out++;

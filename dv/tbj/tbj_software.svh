@@ -520,6 +520,12 @@ task automatic finish_checks();
   check_interrupts("at the end");
   if (check_counters) check_all_counters();
   if (same_records != "") check_same_records();
+  if (order_check) begin
+    $display("STAT %s: %0d read bursts overtook an older burst, %0d R beats interleaved",
+             test_name, reads_overtaking, beats_interleaved);
+    check(reads_overtaking > 0, "read bursts returned out of issue order across IDs");
+    check(beats_interleaved > 0, "R beats of different IDs interleaved");
+  end
   if (agree_check) begin
     $display("STAT %s: %0d record bytes without a counter-hypothesis checked", test_name,
              agree_clipped + agree_failures);
