@@ -352,6 +352,7 @@ module `TB_REGS_NAME;
   logic        err;
   int          push_mark;
   int          soft_before;
+  int          soft_end;
   logic [31:0] refused_before;
 
   // Build S: the register map with its settings and commits
@@ -637,13 +638,18 @@ module `TB_REGS_NAME;
     expect_rd(A_CFG_MODE, 32'h0001_0014, "settings kept by soft reset");
     expect_rd(A_INT_ENABLE, 32'h4, "interrupt state kept by soft reset");
 
-    // A commit in the first access clock after the reset ends is taken
+    // A commit set up in the first clock after the reset ends is taken. The
+    // write's access clock is A, the data path is reset in A+1 to A+4.
     wr(A_CTRL, 32'h1);
-    while (!dp_rst_n[FULL] || soft_rst[FULL]) begin
+    soft_end = setup_cycle + 2 + SOFT_RESET_CYCLES;
+    while (cycle < soft_end) begin
       rd(A_CTRL, data);
-      check(data[0] == 1'b1 || dp_rst_n[FULL], "CTRL.SOFT_RESET reads 1 during the reset");
+      check(data[0] == 1'b1, $sformatf(
+            "CTRL.SOFT_RESET reads 1 during the reset, read set up in clock %0d", setup_cycle));
     end
-    commit_expect(0, "commit right after soft reset");
+    check(cycle == soft_end, $sformatf(
+          "commit set up in clock %0d, the first clock after the soft reset is %0d", cycle, soft_end));
+    commit_expect(0, "commit in the first clock after soft reset");
 
     // Hard reset in mid-access, then an access in the first clock after it
     psel = '0;
@@ -661,8 +667,8 @@ module `TB_REGS_NAME;
     penable = 1'b0;
     idle_clocks(2);
     rst_n = 1'b1;
-    expect_rd(A_ID, 32'h414E_4B01, "first access after reset");
-    expect_rd(A_CFG_MODE, MODE_RESET, "CFG_MODE back to reset");
+    expect_rd(A_CFG_MODE, MODE_RESET, "CFG_MODE back to reset in the first access after reset");
+    expect_rd(A_ID, 32'h414E_4B01, "ID after reset");
     expect_rd(A_INT_ENABLE, 32'h0, "INT_ENABLE back to reset");
     expect_rd(A_STATUS, 32'h40, "STATUS back to reset");
     expect_rd(A_CNT0 + 12'h1C, 32'h0, "counter back to reset");
