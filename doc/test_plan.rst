@@ -144,8 +144,15 @@ topj_prior_zero       build J, jobs with zero priors at clip levels 20 to 100
 topj_prior_strong     build J, strong correct and strong wrong priors; the
                       record bytes of bits that every path agrees on hold
                       +-CLIP of the job (DR19), checked from ``agree.txt``
-topj_prior_reset      build J, soft reset with prior reads outstanding
-topj_prior_random     build J, random jobs with priors on a share of them
+topj_prior_reset      build J, soft reset with prior reads outstanding and
+                      ENABLE taken in the first clock after it, then a block
+                      reset while a job's priors stream and an access in its
+                      first clock (also ``topj_small_prior_reset``)
+topj_prior_random     build J, random jobs with priors on a share of them,
+                      illegal descriptors and bus errors, with random latency,
+                      random ready and bursts of different IDs returned out of
+                      order and interleaved, which the bench counts and requires
+                      (also ``topj_small_prior_random``)
 ===================== ==========================================================
 
 At eight antennas ``top_eight_prior_zero`` runs K of 8 and 16, and
@@ -240,7 +247,9 @@ Unit testbenches
 unit       corner
 ========== =====================================================================
 regs       reset values, access types, W1C and counter races, commit refusals,
-           APRIORI in a commit, three protocol errors in one clock
+           APRIORI in a commit, three protocol errors in one clock, a commit
+           set up in the first clock after a soft reset and a reset value read
+           in the first clock after a block reset
 ingest     noise derivation, scaling and exponent, framing faults on H, y and
            priors, priors only for APRIORI packets, a one-thread source
            alternating y and prior beats, priors idle then late, three faulty
@@ -655,6 +664,19 @@ and status fields is written, RING_TAIL against the status responses to the
 clock, INT_STATUS and ``o_irq``, and the statistics counters against the
 model's counts.
 
+Every reset of these tests is followed by an access set up in the first clock
+after it, with no retry. After a block reset that is the first clock with
+``i_rst_n`` high. After a soft reset the bench takes the later of the CTRL
+write's access clock and the clock of the last handshake of the drain (the last
+R beat, B response or W beat of an issued burst). The drained report follows
+in the next clock and the data path reset in the ``SOFT_RESET_CYCLES`` clocks
+after that, so the first clock out of the soft reset is the taken clock plus
+``SOFT_RESET_CYCLES + 2`` (6). A STATUS read set up two clocks earlier must
+still see SOFT_RESET, and every read during the drain must see it too. Where
+the test enables the ring in that first clock, the write must be taken and the
+next job must run. ``topj_r3``, ``topj_regs`` and the cases that start the ring
+at a later slot read STATUS in that clock instead, which must read 0x40.
+
 =============== ================================================================ =========
 test            corner                                                           covers
 =============== ================================================================ =========
@@ -669,13 +691,16 @@ topj_errors     SLVERR and DECERR on a descriptor, H, y, LLR and status access,
                 zeros for the failed beats, error bits, BUS_ERR
 topj_dr5        five illegal descriptors behind a 512-vector job                 DR5
 topj_dr4        soft reset inside an LLR burst and with reads at the longest     DR4, DR12
-                latency, each followed by a job on the next access
+                latency, ENABLE refused in each and taken in the first clock
+                after it, then a job
 topj_r3         soft reset with RING_TAIL 2, RING_HEAD 5 and job 2 half done,    R3
-                no address issued until ENABLE, even with a job posted
+                STATUS read in the first clock after it, no address issued
+                until ENABLE, even with a job posted
 topj_reset      block reset in mid-traffic, an access in its first clock, then
                 jobs
 topj_regs       ring register map and widths, base and size locked by ENABLE
-                and BUSY, ENABLE refused in a soft reset, no fetch while ENABLE
+                and BUSY, ENABLE refused in a soft reset and clear in a STATUS
+                read set up in the first clock after it, no fetch while ENABLE
                 is clear
 topj_random     16 random jobs with illegal descriptors and bus errors from
                 slot 3, also from a random register state
