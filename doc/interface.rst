@@ -700,9 +700,12 @@ returns the value of ``RING_HEAD``. Cancelled jobs get no status write, so
 software owns their descriptors and buffers as soon as the soft reset ends.
 Fetching stays disabled until software sets ENABLE again.
 
-Once the last outstanding response has been accepted and every issued write
-burst's last beat has been accepted, the soft reset ends within
-``SOFT_RESET_CYCLES + 2`` clocks. APB stays live throughout. RING_HEAD,
+Take ``L`` as the clock in which the last outstanding response or the last
+beat of an issued write burst is accepted, or ``A`` (the access clock of the
+SOFT_RESET write) when nothing is outstanding then. The DMA reports drained in
+clock ``max(A, L) + 1``, the data path is reset in the ``SOFT_RESET_CYCLES``
+clocks that follow, and clock ``max(A, L) + SOFT_RESET_CYCLES + 2`` is the
+first clock after the soft reset, in which an access is served normally. APB stays live throughout. RING_HEAD,
 RING_BASE and RING_SIZE writes during the soft reset take effect, and a new
 RING_HEAD value is also taken by RING_TAIL at the end. A RING_SIZE write
 during the drain starts the cancel at once. From then on RING_TAIL and
