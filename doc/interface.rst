@@ -717,3 +717,148 @@ transfer happens on any channel, and every register, job and buffer is reset.
 The memory's interconnect is expected to be reset with the block, so no
 transaction of the block survives a block reset. The first APB access after
 reset is served normally.
+
+Pilot phase tracking (specified, not yet built)
+===============================================
+
+This section gives the ports, registers and memory formats of pilot phase
+tracking, which the detector specification describes. The RTL does not
+implement it yet. The current RTL ignores every bit below: CFG_MODE bits 10
+to 13 are not writable and read as zero, the same bits of a descriptor's
+MODE and descriptor offset 44 are ignored, ``i_y_tuser`` has 22 bits, LLR
+tuser bit 28 and status bits 7, 14 and 15 are zero, and the PILOT_PHASE
+addresses complete with ``o_pslverr``.
+
+Settings
+--------
+
+Three CFG_MODE fields, and the same bits of a build J descriptor's MODE, set
+tracking for the packet:
+
+====== ============ ====== ===================================================
+bits   field        reset  meaning
+====== ============ ====== ===================================================
+10     PILOT        0      track one phase per stream from the pilot vectors
+11     PILOT_AMP    0      pilot amplitude, 0 for 1 and 1 for ``1/sqrt(2)``
+13:12  PILOT_GAIN   0      loop shift ``g``, a loop gain of ``2^-g``
+====== ============ ====== ===================================================
+
+Every value of these fields is legal, so they never refuse a commit, and they
+are in every build. The CFG_MODE reset value stays 0x007F0014. The writable
+bits become 0x007F3F37 in the small and full builds and 0x007F3F3F in the
+eight-antenna build. ``PILOT`` and ``APRIORI`` can be set together.
+
+Pilot marks on the y stream
+---------------------------
+
+In build S a vector is marked as a pilot in ``i_y_tuser``, which grows to
+``32 + 4 W`` bits (48 in the small and full builds, 64 in the eight-antenna
+build):
+
+============================= ========= ==================================================
+bits                          field     meaning
+============================= ========= ==================================================
+9:0                           tone      tone index, as before
+21:10                         symbol    symbol index, as before
+22                            pilot     the vector is a pilot of a PILOT packet
+31:23                         -         ignored
+``32 + 4j + 3 : 32 + 4j``     value     stream ``j``'s 4-bit pilot code, ``j < W``
+============================= ========= ==================================================
+
+So stream 0's code is at bits 35:32, stream 3's at bits 47:44 and, in the
+eight-antenna build, stream 7's at bits 63:60. A code holds ``a`` in bits 1:0
+and ``b`` in bits 3:2, each two's complement with 01 for +1, 11 for -1 and 00
+for 0. The code 10 is reserved and taken as 0. The transmitted pilot of the
+stream is ``A (a + j b)``, with ``A`` from PILOT_AMP, and a stream that sends
+nothing on the tone has the code 0.
+
+Framing compares bits 21:0 only, and a first-beat index is bits 21:0 at zero.
+The mark is ignored on packets without PILOT, and the codes of absent streams
+are ignored. A padded place carries no mark. A beat used in its counted place
+with a wrong index keeps its own mark and codes. Any number of a symbol's
+vectors can be pilots, from none to every tone.
+
+A pilot vector is detected like any other vector and yields its LLR beat in
+its place, so a packet still yields tones x symbols beats. Its LLR tuser has
+bit 28 (``pilot``) set, and the host drops its LLRs. Bits 31:29 stay zero.
+
+Phase registers
+---------------
+
+============= ================== ====== ====== ===========================================
+address       name               access reset  content
+============= ================== ====== ====== ===========================================
+0x0C0 + 4k    PILOT_PHASEk       RO     0      [15:0] latest phase estimate of stream ``k``,
+                                               ``k`` = 0 to 7
+============= ================== ====== ====== ===========================================
+
+The estimate is the ``theta_k`` of the specification, a 16-bit binary angle
+of ``2^16`` to a turn in two's complement, so 0x4000 is +90 degrees and
+0xC000 is -90 degrees. Bits 31:16 read as zero. The register takes a new value
+at the end of each update of a tracked symbol in which stream ``k`` had pilot
+energy, and keeps its value otherwise. A read returns the value held in its
+setup clock. Soft reset keeps the registers and ``i_rst_n`` clears them. The
+eight registers are mapped in every build, in build J as well, and streams
+from the build's antenna count up read zero.
+
+Build J
+-------
+
+A job with MODE bit 10 (PILOT) set takes its pilot marks from a pilot list in
+memory. Descriptor offset 44 holds the list's entry count:
+
+====== ====== ================= ================================================
+offset bytes  field             content
+====== ====== ================= ================================================
+44     4      PILOT_COUNT       pilot list entries, used when MODE bit 10 is set
+                                and ignored otherwise
+====== ====== ================= ================================================
+
+A PILOT job with PILOT_COUNT above its vector count ``V`` is illegal. It
+reads and writes no buffer and retires in its turn with STATUS.ILLEGAL set,
+as any illegal job does.
+
+The list follows the y buffer at its next 64-byte boundary,
+``PILOT_ADDR = Y_ADDR + 64 ceil(V / 4)``. Entry ``e`` (0 to
+``PILOT_COUNT - 1``) is 8 bytes at ``PILOT_ADDR + 8 e``:
+
+====== ============ ===========================================================
+bits   field        content
+====== ============ ===========================================================
+31:0   VECTOR       vector index ``v = s T + t`` of the pilot
+47:32  VALUES       4-bit pilot codes of streams 0 to 3, stream ``j`` at bits
+                    ``32 + 4j + 3 : 32 + 4j``, as on the y stream
+63:48  -            ignored
+====== ============ ===========================================================
+
+Entries are expected in ascending order of VECTOR. The DMA walks the list in
+order and marks y vector ``v`` with an entry's codes when it takes that entry.
+An entry is taken when its VECTOR is below ``V`` and above the VECTOR of the
+last entry taken (any VECTOR below ``V`` for the first). Any other entry is
+skipped and sets PILOT_ERR in the job's status, and the entries after it are
+still taken. For example, with ``V`` = 1,024 the list 64, 0x00FFFFFF, 128,
+192 marks vectors 64, 128 and 192 and sets PILOT_ERR, and the list 64, 32,
+128 marks 64 and 128. An error response on a list read sets LIST_ERR and ends
+the list there: no entry of the failed beats or later is taken, and the job
+still yields all its vectors. A y read error does not remove a vector's mark.
+
+The list is read with ID 4 in bursts under the rules of Transfers (16 beats at
+most, never across a 4 KB boundary, only with room in its landing buffer, and
+within the 16 outstanding reads). Only the ``ceil(8 PILOT_COUNT / 64)`` beats
+that hold entries are read, and the bytes after the last entry are ignored.
+Nothing is read for a job without PILOT or with PILOT_COUNT of 0. The list
+goes first in the read priority, ahead of y, because a y vector is passed to
+the core only once the list has shown whether it is a pilot. Every error
+response on a list read raises the bus-error event.
+
+A pilot vector's LLR record is written in its place like any other. Records
+carry no flags, so the host drops the pilots' records by its own list. The
+status word gains three bits:
+
+====== ============ ===========================================================
+bits   field        meaning
+====== ============ ===========================================================
+7      LIST_ERR     a pilot list read had an error response
+14     PILOT        OR of the vectors' pilot flags (LLR tuser bit 28)
+15     PILOT_ERR    a pilot list entry was skipped
+====== ============ ===========================================================

@@ -697,6 +697,351 @@ because each side takes its beat while the other's is still missing. A
 vector of a packet without APRIORI never waits for a prior, even when
 priors of a later packet are already in the FIFO.
 
+Pilot phase tracking
+--------------------
+
+The RTL does not implement pilot phase tracking yet, and the bit-true model
+(``ankmodel.pilot``) does.
+
+Between the channel estimate and the last data symbol of a packet each
+stream's phase drifts. In the uplink every stream comes from its own
+oscillator, so residual frequency offset and phase noise turn each stream on
+its own. A packet with the context bit ``PILOT`` set measures one phase per
+stream from the pilot tones of its symbols and applies it to R and z of later
+symbols, with no new QR decomposition. A phase ``theta_k`` on stream ``k``
+multiplies column ``k`` of H by ``e^(j theta_k)``, and the MMSE-extended
+factor becomes ``D^H R D`` with ``D = diag(e^(j theta_k))``, because the
+column scaling is real. In detection order, with ``pi = perm``::
+
+   R'[m][j] = e^(j (theta_pi(j) - theta_pi(m))) R[m][j]     for j > m
+   R'[m][m] = R[m][m]
+   z'[m]    = e^(-j theta_pi(m)) z[m]
+
+The order, the rank flag and ``e_t`` do not change. The feature is in every
+build, with no build parameter, and ``PILOT`` can be combined with
+``APRIORI``.
+
+Settings
+~~~~~~~~
+
+The context carries three fields (the interface gives their bits):
+
+* ``PILOT`` turns tracking on for the packet.
+* ``PILOT_AMP`` selects the pilot amplitude ``A``, 1 for code 0 and
+  ``1/sqrt(2)`` for code 1.
+* ``PILOT_GAIN`` is the loop shift ``g``, 0 to 3, for a loop gain of
+  ``2^-g``.
+
+Pilot values
+~~~~~~~~~~~~
+
+A pilot vector is an ordinary vector of the packet that is marked as a pilot
+and carries the transmitted value ``A (a + j b)`` of every stream, with ``a``
+and ``b`` each -1, 0 or +1. A stream that sends nothing on the tone (a DMRS
+CDM group of another port, for example) has ``a = b = 0``. Each stream's value
+is a 4-bit code, ``a`` in bits 1:0 and ``b`` in bits 3:2, each 2-bit field in
+two's complement:
+
+====== =====
+field  value
+====== =====
+00     0
+01     +1
+11     -1
+10     0 (reserved)
+====== =====
+
+The values of absent streams (``j >= N``) are taken as 0. The mark is taken
+only on a counted y beat of a ``PILOT`` packet. A padded place has no mark,
+and a beat used in its counted place with a wrong index keeps the mark and
+values it came with. A vector taken as a pilot is detected like any other,
+and its LLR beat has the ``pilot`` flag.
+
+In lattice units the pilot of stream ``j`` is ``q_j = A sqrt(E_j) (a + j b)``.
+The detector holds ``A sqrt(E_j)`` as ``PQ[PILOT_AMP][qam]``, an unsigned
+constant with ``PQ_FRAC`` (8) fractional bits, ``round(A sqrt(E_j) 2^8)``,
+which the tap applies by shift-add:
+
+=========== ======= ======= ======= =======
+``A``       QPSK    16-QAM  64-QAM  256-QAM
+=========== ======= ======= ======= =======
+1           362     810     1659    3338
+1/sqrt(2)   256     572     1173    2360
+=========== ======= ======= ======= =======
+
+A QPSK pilot at ``A = 1/sqrt(2)`` is thus a point of the constellation.
+
+Binary angles
+~~~~~~~~~~~~~
+
+Phases are binary angles of ``ANG_W`` (16) bits, ``2^16`` to a full turn, so
+one LSB is 0.0055 degrees. ``wrap(v)`` takes an integer to the 16-bit two's
+complement range modulo ``2^16``. Every sum and difference of angles below is
+wrapped, and a 16-bit angle read as signed lies from -180 degrees up to, but
+not including, +180 degrees.
+
+Phase of a symbol
+~~~~~~~~~~~~~~~~~
+
+Symbol ``s`` of a ``PILOT`` packet is detected with the phases
+``Phi_k(s)`` of streams ``k = 0 .. N_ANT - 1``. Symbols 0 and 1 use
+``Phi_k = 0``. The pilots of symbol ``s`` give, once its last vector has been
+detected, a residual angle ``delta_k`` per stream and the estimate
+``theta_k(s) = wrap(Psi_k(s) + delta_k)``, where ``Psi_k(s)`` is the angle of
+the phasor that was in force (Phasors below). The phase for symbol ``s + 2``
+is then::
+
+   Phi_k(s+2) = wrap(Phi_k(s+1) + (wrap(theta_k(s) - Phi_k(s+1)) >>> g))
+
+with the difference read as a signed 16-bit value. A stream whose correlation
+``c_k`` is 0 (no pilot of the symbol carries it, or the stream is absent) has
+no estimate and keeps ``Phi_k(s+2) = Phi_k(s+1)``. Phases never carry over to
+the next packet. The measurement of symbol ``s`` is applied two symbols later
+so that the update is hidden behind a whole symbol (Update latency below).
+
+Rotation of z
+~~~~~~~~~~~~~
+
+The rotator forms z as in Rotation and then turns every row ``m`` by the
+phasor ``P_k = e^(-j Psi_k)`` of its stream ``k = perm[m]``::
+
+   zr'[m] = sat(rnd(Re z[m] Re P_k - Im z[m] Im P_k, PH_FRAC), 22)
+   zi'[m] = sat(rnd(Re z[m] Im P_k + Im z[m] Re P_k, PH_FRAC), 22)
+
+The phasor has 16-bit signed parts with ``PH_FRAC`` (14) fractional bits, so
+each product is 22 by 16 bits and each sum fits 39 bits before the rounding.
+A saturated component sets the vector's ``zsat`` flag as a saturation of z
+does, and the vector counts once in CNT_ZSAT whichever step saturated. Rows of
+absent streams keep phase 0. A phasor of angle 0 is ``(2^14, 0)``, and the
+rotation then returns z exactly.
+
+Rotation of R
+~~~~~~~~~~~~~
+
+The first stage of pair ``p`` (row ``m = N - p``) turns the off-diagonal
+entries of its R slice on their way from the store to the metric unit. Entry
+``off[k-1] = R[m][p_(m+k)]`` multiplies the symbol of stream ``b = perm[m+k]``
+in a row of stream ``a = perm[m]`` and takes the pair phasor
+``e^(j (Psi_b - Psi_a))``. The table holds ``Q_ab`` for ``a < b`` only, so
+an entry with ``a > b`` takes the conjugate of ``Q_ba``::
+
+   Q = Q_ab            for a < b
+   Q = conj(Q_ba)      for a > b
+   Re off'[k-1] = sat(rnd(Re off Re Q - Im off Im Q, PH_FRAC), 16)
+   Im off'[k-1] = sat(rnd(Re off Im Q + Im off Re Q, PH_FRAC), 16)
+
+``rmm`` is not changed. An entry of R is no larger than the norm of its
+column of the normalized extended matrix, below ``3 2^13`` up to four antennas
+and ``sqrt(17) 2^12`` at eight, so the saturation never acts on a slice that
+the QRD wrote, and it raises no flag. Pair ``p`` makes ``p - 1`` complex multiplies of 16 by
+16 bits, ``N_ANT (N_ANT - 1) / 2`` over the build. The second stage of the
+pair and the metric units see ``off'`` in place of ``off``, and stages of
+pairs beyond ``N`` are not changed.
+
+Pilot tap
+~~~~~~~~~
+
+A pilot vector reaches the first stage of pair ``p <= N`` with ``z'`` and the
+row's ``off'``. With ``(a_j, b_j)`` the values of stream ``perm[j]`` (the
+rotator permutes the codes into detection order with the tone's
+permutation), the tap forms, exactly::
+
+   v_k  = off'[k-1] (a_(m+k) + j b_(m+k))                     (17-bit parts)
+   w    = sum for k = 1 .. p-1 of v_k PQ[PILOT_AMP][row_qam[m+k]]  (32-bit parts)
+   u    = z'[m] - rnd(w, PQ_FRAC)                              (24-bit parts)
+   t    = u (a_m - j b_m)                                      (25-bit parts)
+
+so ``u = z'_m - sum over j > m of R'_mj q_j``, rounded to the integer
+resolution of z. The sum is below ``2^21.2`` in magnitude, because a row of R
+is below the Frobenius norm of the normalized extended matrix (Detection) and
+the other streams' pilots have ``sum |q_j|^2 <= 7 * 340``, so ``u`` fits 24
+bits beside a 22-bit ``z'``. With ``delta_j`` the phase left on the stream of row ``j``
+after the rotation in force::
+
+   u_m = R_mm q_m e^(j delta_m) + sum over j > m of R'_mj (e^(j delta_j) - 1) q_j + noise
+
+The first term makes the sum of ``t`` over a symbol's pilots a correlation
+weighted by ``R_mm``, whose angle is ``delta_m``. The second couples in the
+residual of the streams detected before row ``m``. It is second order once
+tracking runs, but first order after a step (Settling below).
+
+``t`` is added into the accumulator of (pair ``p``, stream ``perm[m]``, slot
+``G mod 2`` of the tracked-symbol count ``G``, see Table entries below)
+with no rounding. A term's parts are below ``2^23.2``, so 1,024 pilots in a
+symbol stay below ``2^34`` and the accumulators are 35-bit signed, which cannot
+overflow. ``N_ANT x N_ANT x 2``
+complex accumulators exist. A stream with ``a = b = 0`` adds nothing to its
+own accumulator and contributes ``q = 0`` to the other rows' taps. A K=16
+vector taps on its first slot only.
+
+Each tone is summed in its own scale, ``2^e_t`` times the physical one, with
+no normalization between tones. A common scale would take a barrel shift per
+tap and accumulators wider by the range of ``e_t`` (33 bits). In its own
+scale every tone's ``R_mm`` is about the same fraction of its largest
+component, so the sum weights tones nearly equally rather than by channel
+gain, which costs little against matched weighting on Rayleigh channels. The
+floating-point tracker weights tones the same way.
+
+Update
+~~~~~~
+
+When a tracked symbol's last vector has tapped at the last pair of the build,
+``ank_pilot`` forms for each stream ``k`` of the build::
+
+   c_k = sum over pairs p of acc[p][k][slot]                   (35-bit parts)
+
+and clears the slot's accumulators. A tone taps each stream at one pair only,
+so ``c_k`` obeys the accumulators' bound. For ``c_k != 0`` it finds
+``delta_k = angle(c_k)`` with a vectoring CORDIC:
+
+1. ``mx = max(|Re c_k|, |Im c_k|)`` and ``sh = bitlength(mx) - 16``.
+   ``x = Re c_k >>> sh`` and ``y = Im c_k >>> sh`` (left shifts for
+   ``sh < 0``), so ``mx`` comes to ``[2^15, 2^16)`` after the shift.
+2. ``ang = 0``. If ``x < 0``, negate ``x`` and ``y`` and set ``ang = 2^17``.
+3. For ``i = 0`` to 15, from the old values: if ``y >= 0``,
+   ``x += y >>> i``, ``y -= x >>> i`` and ``ang += ATAN[i]``, otherwise
+   ``x -= y >>> i``, ``y += x >>> i`` and ``ang -= ATAN[i]``.
+4. ``delta_k = wrap(rnd(ang, 2))``.
+
+``ATAN[i] = round(atan(2^-i) 2^18 / (2 pi))`` in angles with 2 guard bits:
+32768, 19344, 10221, 5188, 2604, 1303, 652, 326, 163, 81, 41, 20, 10, 5, 3, 1.
+``x`` and ``y`` stay inside 20-bit signed values and ``ang`` needs 19 bits. The
+result lies within 3 LSB (0.017 degrees) of ``atan2(Im c_k, Re c_k)`` for
+every nonzero ``c_k``. ``ank_pilot`` then forms ``theta_k(s)`` and
+``Phi_k(s+2)`` as in Phase of a symbol, and writes ``theta_k(s)`` into
+PILOT_PHASE ``k``. A stream with ``c_k = 0`` keeps its PILOT_PHASE.
+
+Phasors
+~~~~~~~
+
+Phasors are taken at ``PH_ANG_W`` (12) bits of angle. For a loop phase
+``Phi_k`` the phasor angle is ``psi_k = ((Phi_k + 8) >> 4) mod 2^12`` and
+``Psi_k = 16 psi_k`` in the 16-bit scale. ``ank_pilot`` forms for the entry
+of symbol ``s + 2``:
+
+* ``P_k = conj(T(psi_k))`` for each stream ``k < N_ANT``, for the rotator;
+* ``Q_ab = T((psi_b - psi_a) mod 2^12)`` for each pair ``a < b < N_ANT``, for
+  the layers,
+
+``N_ANT + N_ANT (N_ANT - 1) / 2`` phasors in all: 3, 10 and 36 in the small,
+full and eight-stream builds. The pair phasors come from the difference of
+the streams' phasor angles, so ``Q_ab`` and ``P_a conj(P_b)`` agree to the
+table's rounding. ``T`` is a quarter-wave table::
+
+   COS[i] = round(2^14 cos(2 pi i / 4096))       for i = 0 .. 1024
+
+and for ``psi`` in quadrant ``qd = psi >> 10`` with ``i = psi mod 1024``,
+with ``c = COS[i]`` and ``s = COS[1024 - i]``:
+
+==== ==================
+qd   ``T(psi)``
+==== ==================
+0    ``(c, s)``
+1    ``(-s, c)``
+2    ``(-c, -s)``
+3    ``(s, -c)``
+==== ==================
+
+So ``T(0) = (16384, 0)``, exactly 1 in the format with two integer bits, and
+``T(-psi) = conj(T(psi))`` exactly. Each part is within 0.5 LSB of
+``2^14`` times the cosine or sine of ``psi``, and a phasor lies within 13.3
+LSB of ``2^14 e^(j Phi)`` for the 16-bit loop phase (the rounding of the
+angle to 12 bits is at most 0.044 degrees). The table is a constant of 1,025
+15-bit words, generated into the RTL with its generator. The estimate uses
+``Psi``, the angle in force, so the rounding of the phasor angle does not enter
+the loop.
+
+Table entries and ownership
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tracked-symbol count ``G`` runs over the symbols of ``PILOT`` packets,
+across packets, from 0 after reset or soft reset. Symbols of other packets do
+not count. Tracked symbol ``G`` uses phasor table entry ``G mod 2`` and
+accumulator slot ``G mod 2``. Its vectors carry that parity in the sideband,
+with the tracked flag, the amplitude code and the pilot mark and codes.
+
+The update of tracked symbol ``G`` writes entry ``G mod 2`` with the phasors
+of tracked symbol ``G + 2``. When ``G + 2`` is symbol ``s + 2`` of the same
+packet, these are the phasors of ``Phi(s+2)``. Otherwise ``G + 2`` is symbol 0
+or 1 of a later ``PILOT`` packet, and the entry gets angle 0 for every
+stream (every phasor ``(16384, 0)``). After reset and soft reset both entries
+hold angle 0, both slots are zero and every loop phase is 0.
+
+Two rules keep every entry and slot owned:
+
+* The entry and slot of ``G`` are rewritten only by the update of ``G``, which
+  starts after ``G``'s last vector has tapped at the last pair, so no vector
+  of ``G`` needs them any more.
+* The rotator admits the first vector of tracked symbol ``G + 2`` only once
+  the update of ``G`` has written its entry and cleared its slot. A packet
+  change does not lift the rule.
+
+``ank_pilot`` takes updates one at a time in order of ``G``. The outputs
+never depend on timing, because no vector is detected with an entry that its
+symbol's rule has not settled.
+
+Update latency and admission stall
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The update latency ``PILOT_UPD_LAT`` counts from the admission of tracked
+symbol ``G``'s last vector to the first clock in which the first vector of
+``G + 2`` can be admitted:
+
+================================================ ========= ========= =========
+step                                             small     full      eight
+================================================ ========= ========= =========
+rotator with the phase multiply                  8         8         9
+stages 1 to ``2 N_ANT - 2``                      30        138       322
+tap at the last pair's first stage               6         6         6
+sums over the pairs                              2         2         2
+CORDIC, 20 clocks per stream of the build        40        80        160
+last loop step                                   1         1         1
+phasors, one a clock                             3         10        36
+table read and entry write                       3         3         3
+total ``PILOT_UPD_LAT``                          93        248       539
+================================================ ========= ========= =========
+
+The CORDIC of one stream takes 2 clocks of normalization, 1 of quadrant, 16
+iterations and 1 of rounding, and the loop step of a stream overlaps the
+next stream's CORDIC. The ``ank_pilot`` part (from the sums on) takes 49, 96
+and 202 clocks. An update of ``G + 1`` that is ready before the update of
+``G`` ends waits for it, so updates queue when a symbol takes fewer clocks
+than that.
+
+When updates do not queue, a symbol of ``T`` vectors at ``c`` clocks a vector
+(1, or 2 at K=16) stalls the admission of symbol ``G + 2`` by
+``max(0, PILOT_UPD_LAT - c (T + 1))`` clocks, with the input always valid and
+credits free. A full-build packet at K=8 stalls at its symbol boundaries from
+246 tones a symbol down, and a 1,024-tone symbol never stalls, even at eight
+antennas. The stall test expects the first vector of ``G + 2`` admitted no
+later than ``PILOT_UPD_LAT`` clocks after ``G``'s last, and the ownership
+assertion that it is never admitted earlier than its entry is written.
+
+Pipeline latency
+~~~~~~~~~~~~~~~~
+
+The phase multiply adds ``ROT_PILOT_LAT`` (2) clocks to the rotator in every
+build and mode, with or without ``PILOT``, so that every vector keeps one
+latency. Admission to the output FIFO then takes 201 clocks in the full
+build, 77 in the small build and 386 at eight antennas, and the first LLR beat
+of a packet leaves 203, 79 and 388 clocks after its first admission (one more
+at K=16). This is a deliberate change of the released latency, and the
+latency table and tests take it when the feature lands. Each pair's first
+stage reads its R slice ``ROT_PILOT_LAT`` clocks earlier relative to its
+vector, so the rotation of R fits before the metric unit and the stage
+latency stays ``layer_lat(KMAX)``. The tap and the accumulators sit beside the
+stage and add nothing to it.
+
+Without pilot information
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``PILOT`` clear no pilot mark or value is taken, no tap, accumulator or
+entry is touched, the tracked-symbol count does not advance, and every output
+is bit-exact with a detector without this feature. A ``PILOT`` packet whose
+symbols carry no pilot mark keeps every phase at 0, and because the phasor of
+angle 0 multiplies exactly, its outputs are bit-exact with the same packet
+with ``PILOT`` clear. Only the admission of its symbols can wait on updates.
+
 Pipeline and flow control
 -------------------------
 
