@@ -20,6 +20,7 @@ class Framed:
     """Counted beats of one packet on one stream, padded where the packet ended early."""
     data: list = field(default_factory=list)
     perr: list = field(default_factory=list)
+    tuser: list = field(default_factory=list)
     errors: int = 0
     discarded: int = 0
 
@@ -39,24 +40,30 @@ def y_index(tones, n):
     return ((n // tones) << 10) | (n % tones)
 
 
-def frame(beats, counts, tones, index):
+def frame(beats, counts, tones, index, index_mask=None):
     """Splits one stream into packets of counts[i] beats by the framing rules.
 
-    Returns one Framed per packet. A stream that ends inside a packet raises ValueError,
-    because the block would still be waiting for the rest.
+    Returns one Framed per packet, with the tuser of every counted beat and None at a padded
+    place. index_mask selects the tuser bits that hold the indices, all of them when None. A
+    stream that ends inside a packet raises ValueError, because the block would still be
+    waiting for the rest.
     """
+    def indices(beat):
+        return beat.tuser if index_mask is None else beat.tuser & index_mask
+
     packets = []
     pos = 0
     for count, tone_count in zip(counts, tones):
-        framed = Framed(data=[0] * count, perr=[True] * count)
+        framed = Framed(data=[0] * count, perr=[True] * count, tuser=[None] * count)
         n = 0
         while n < count:
             if pos >= len(beats):
                 raise ValueError(f"stream ends inside packet {len(packets)} after {n} of {count} beats")
             beat = beats[pos]
             pos += 1
-            wrong = beat.tuser != index(tone_count, n)
+            wrong = indices(beat) != index(tone_count, n)
             framed.data[n] = beat.tdata
+            framed.tuser[n] = beat.tuser
             framed.perr[n] = wrong
             n += 1
 
@@ -71,7 +78,7 @@ def frame(beats, counts, tones, index):
             if n == count:
                 framed.errors += 1
                 while pos < len(beats):
-                    if beats[pos].tuser == 0:
+                    if indices(beats[pos]) == 0:
                         break
                     pos += 1
                     framed.discarded += 1

@@ -5,7 +5,7 @@ from .consts import N_ANT_FULL, STD_80211, ant_w, bits_per_dim
 
 def beat(llr, qam, nstreams, std, tone, symbol, flags, last):
     """flags holds rank_def, zsat, ped_sat, llr_clip, perr and, for a vector of an APRIORI
-    packet, extr as booleans."""
+    packet, extr as booleans, and pilot for a vector taken as a pilot."""
     tdata = 0
     tkeep = 0
     for j in range(nstreams):
@@ -20,7 +20,7 @@ def beat(llr, qam, nstreams, std, tone, symbol, flags, last):
                 tkeep |= 1 << byte
 
     tuser = (tone & 0x3FF) | ((symbol & 0xFFF) << 10)
-    for bit, name in enumerate(("rank_def", "zsat", "ped_sat", "llr_clip", "perr", "extr")):
+    for bit, name in enumerate(("rank_def", "zsat", "ped_sat", "llr_clip", "perr", "extr", "pilot")):
         if flags.get(name):
             tuser |= 1 << (22 + bit)
     return tdata, tkeep, tuser, int(bool(last))

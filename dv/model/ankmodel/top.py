@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, field
 
-from . import framing, ingest, kbest, llr, out, prior, qrd, rotate
+from . import framing, ingest, kbest, llr, out, pilot, prior, qrd, rotate
 from .consts import K_CODES, N_ANT_FULL, ant_w, h_beats
 
 
@@ -18,10 +18,14 @@ class Settings:
     symbols: int = 8
     rank_thresh: int = 0
     apriori: bool = False
+    pilot: bool = False
+    pilot_amp: int = 0
+    pilot_gain: int = 0
 
     def registers(self):
         k_code = {4: 0, 8: 1, 16: 2}[self.k]
         mode = self.nstreams | (k_code << 4) | (self.std << 8) | (int(self.apriori) << 9) | (self.clip << 16)
+        mode |= (int(self.pilot) << 10) | (self.pilot_amp << 11) | (self.pilot_gain << 12)
         qam = sum(code << (4 * j) for j, code in enumerate(self.qam))
         size = (self.tones - 1) | ((self.symbols - 1) << 16)
         return mode, qam, self.n0reg, size, self.rank_thresh
@@ -45,6 +49,9 @@ class Settings:
             symbols=((size >> 16) & 0xFFF) + 1,
             rank_thresh=rank_thresh & 0xFFFF,
             apriori=bool((mode >> 9) & 1),
+            pilot=bool((mode >> 10) & 1),
+            pilot_amp=(mode >> 11) & 1,
+            pilot_gain=(mode >> 12) & 3,
         )
 
     def check(self, antennas=N_ANT_FULL, qam_max=3, k_max=16):
@@ -74,6 +81,7 @@ class Vector:
     agree: tuple = (0, 0)
     priors: tuple = None
     penalties: list = None
+    pilot_codes: list = None
 
 
 @dataclass
@@ -85,6 +93,8 @@ class PacketResult:
     h_errors: int
     y_errors: int
     prior_errors: int = 0
+    pilot: list = None
+    phase_regs: list = None
 
     def counts(self, priors=False):
         """Counts of the packet, with those of the prior stream when priors is set."""
@@ -116,8 +126,10 @@ class Tone:
         return self.qrd.rank_def
 
 
-def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL, prior_framed=None):
-    """prior_framed holds the framed prior beats of an APRIORI packet."""
+def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL, prior_framed=None,
+               pilot_state=None):
+    """prior_framed holds the framed prior beats of an APRIORI packet. pilot_state carries the
+    tracked-symbol count and PILOT_PHASE registers from packet to packet (pilot.State)."""
     cfg = settings
     if cfg.apriori and prior_framed is None:
         raise ValueError("an APRIORI packet needs its framed prior beats")
@@ -134,6 +146,12 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL,
         a_re, a_im, x, e_t = ingest.ingest_tone(h_re, h_im, qam, cfg.nstreams, sqrt_n0, n_ant)
         tones.append(Tone(e_t, qrd.qrd_tone(a_re, a_im, x, cfg.nstreams, cfg.rank_thresh, n_ant)))
 
+    track = None
+    if cfg.pilot:
+        if pilot_state is None:
+            pilot_state = pilot.State(n_ant)
+        track = pilot.PacketTrack(cfg, pilot_state)
+
     # Detection of every y in order
     vectors = []
     count = cfg.tones * cfg.symbols
@@ -143,12 +161,26 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL,
         y_re, y_im = framing.y_vector(y_framed.data[n], width)
         z_re, z_im, zsat = rotate.rotate(t.qrd.QH_re, t.qrd.QH_im, y_re, y_im, t.e_t, n_ant)
         row_qam = [qam[p] for p in t.qrd.perm]
+        slices = t.qrd.slices
+        codes = None
+
+        # Phase rotation and pilot tap
+        if track:
+            if tone == 0:
+                track.begin_symbol(symbol)
+            z_re, z_im, slices, turned_sat = track.rotate(z_re, z_im, slices, t.qrd.perm, cfg.nstreams)
+            zsat = zsat or turned_sat
+            tuser = y_framed.tuser[n] if y_framed.tuser else None
+            codes = pilot.codes_of(tuser, width) if tuser is not None else None
+            if codes is not None:
+                track.add(z_re, z_im, slices, t.qrd.perm, row_qam, codes, cfg.nstreams)
+
         priors, tables, prior_perr = None, None, False
         if cfg.apriori:
             priors, tables = prior.vector_tables(prior_framed.data[n], qam, cfg.nstreams, cfg.std, t.qrd.perm,
                                                  cfg.n0reg, inv_exp, t.e_t, n_ant)
             prior_perr = prior_framed.perr[n]
-        paths, stages = kbest.detect(z_re, z_im, t.qrd.slices, t.qrd.perm, row_qam, cfg.nstreams,
+        paths, stages = kbest.detect(z_re, z_im, slices, t.qrd.perm, row_qam, cfg.nstreams,
                                      cfg.k, n_ant, tables)
         result = llr.llr_vector(paths, t.qrd.perm, qam, cfg.nstreams, t.e_t, cfg.n0reg,
                                 inv_mant, inv_exp, n0_zero, cfg.clip, cfg.std, n_ant, priors)
@@ -159,6 +191,7 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL,
             "llr_clip": result.llr_clip,
             "perr": y_framed.perr[n] or prior_perr,
             "extr": cfg.apriori,
+            "pilot": codes is not None,
         }
         beat = out.beat(result, qam, cfg.nstreams, cfg.std, tone, symbol, flags, n == count - 1)
         vector = Vector(tone, symbol, *beat, flags)
@@ -170,10 +203,17 @@ def run_packet(settings, h_framed, y_framed, keep_debug=False, n_ant=N_ANT_FULL,
             vector.llr = result
             vector.priors = priors
             vector.penalties = tables
+            vector.pilot_codes = codes
         vectors.append(vector)
+        if track and tone == cfg.tones - 1:
+            track.end_symbol()
 
     prior_errors = prior_framed.errors if cfg.apriori else 0
-    return PacketResult(cfg, derived, tones, vectors, h_framed.errors, y_framed.errors, prior_errors)
+    result = PacketResult(cfg, derived, tones, vectors, h_framed.errors, y_framed.errors, prior_errors)
+    if track:
+        result.pilot = track.history
+        result.phase_regs = list(pilot_state.phase_regs)
+    return result
 
 
 def run(packets, h_stream, y_stream, keep_debug=False, n_ant=N_ANT_FULL, prior_stream=()):
@@ -186,6 +226,7 @@ def run(packets, h_stream, y_stream, keep_debug=False, n_ant=N_ANT_FULL, prior_s
     h = framing.frame(h_stream, [h_beats(n_ant) * p.tones for p in packets], [p.tones for p in packets],
                       framing.h_index_of(n_ant))
     y = framing.frame(y_stream, [p.tones * p.symbols for p in packets], [p.tones for p in packets],
-                      framing.y_index)
+                      framing.y_index, pilot.INDEX_MASK)
     p = framing.frame_prior(prior_stream, packets)
-    return [run_packet(s, hf, yf, keep_debug, n_ant, pf) for s, hf, yf, pf in zip(packets, h, y, p)]
+    state = pilot.State(n_ant)
+    return [run_packet(s, hf, yf, keep_debug, n_ant, pf, state) for s, hf, yf, pf in zip(packets, h, y, p)]
