@@ -6,7 +6,8 @@ only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second reading of the plan against the
 requirements added four cases (R1 to R4). The eight-stream build was reviewed
 the same way before its design began, which gave DR14 to DR18, and so was
-the a priori input, which gave DR19 to DR23. Each fault below has its failing
+the a priori input, which gave DR19 to DR23, and pilot phase tracking, which
+gave DR24 to DR28. Each fault below has its failing
 case, its severity, the fix now in the design and the test or run that covers
 it. Where that test has not landed or does not pass yet, the last column says
 so.
@@ -230,6 +231,64 @@ Findings
        reporting the growth.
      - top_latency, top_small_latency, top_eight_latency, make long, make
        synth, make pnr
+   * - DR24
+     - Two of four streams, noiseless, one pilot tone a symbol,
+       R = [[1, 1], [0, 1]] in detection order and offsets of 0 and 30
+       degrees. The top row's tap is ``z_1 - R_12 q = e^(j30) q``, so stream 0
+       is given 30 degrees as well and is decided wrongly in symbols 2 and 3.
+       The tap had been taken as ``R_mm q_m e^(j delta_m)`` alone, while the
+       residual of the streams below enters it to first order after a step.
+     - serious
+     - The specification gives the full tap, ``u_m = z'_m - sum R'_mj q_j``,
+       and the settling and capture range that the model finds: at g = 0 and a
+       fixed order one more update per row from the bottom, so every phase is
+       in force from symbol 2N.
+     - Model tests test_pilot (Tap, Settling). The RTL tests of constant
+       offsets and phase steps are not built yet.
+   * - DR25
+     - A 4x4 tone with order (2, 0, 3, 1) needs ``e^(j(Phi0 - Phi2))`` at
+       pair 4 and the next tone another stream pair. Per-stream phasors alone
+       cost a second multiply per entry, and 36 CORDIC runs at eight antennas
+       put the update past the 1,024 clocks of the next symbol, so every
+       second boundary stalls.
+     - serious
+     - ank_pilot forms N + N(N-1)/2 phasors from binary-angle differences at
+       one a clock, and each pair selects its entries' phasors by the tone's
+       streams, one multiply an entry. The update latency is itemized at 93,
+       248 and 539 clocks in the small, full and eight-stream builds.
+     - Model tests test_pilot (Phasors). The short-packet stall test and the
+       eight-stream throughput run with pilots are not built yet.
+   * - DR26
+     - A build J job of 8,192 vectors with 0xFFFFFFFF at descriptor offset 44
+       reads 2^35 bytes past its y buffer. The list 64, 0x00FFFFFF, 128, 192
+       lost its last two entries when each entry was compared with the
+       previous entry rather than the last one taken.
+     - serious
+     - A count above the vector count makes an illegal job, the list is never
+       read past the count, and an entry is compared with the last entry
+       taken, so later entries are still taken. A read error ends the list
+       and sets LIST_ERR.
+     - Interface document only. The build J tests and the DMA proof of the
+       list merge are not built yet.
+   * - DR27
+     - With PILOT_GAIN 3 and a constant drift w per symbol the tracked error
+       over 16 symbols averages 5w against 7.5w untracked, so half the BER of
+       PILOT clear is not assured.
+     - minor
+     - The accuracy targets fix g = 0, the reset value of PILOT_GAIN.
+     - Model tests of the loop at every g (test_pilot, Loop). make accuracy
+       with pilots is not built yet.
+   * - DR28
+     - PILOT set and no pilot marks. A CORDIC at angle 0 still turns by
+       +-atan 2^-i at every step, and a Q1.15 phasor cannot hold 1, so z and R
+       differ in their last bits from PILOT clear.
+     - serious
+     - Phasors come from a generated quarter-wave table with 2 integer bits,
+       where angle 0 is exactly (16384, 0) and the rotation returns its
+       operand.
+     - Model tests test_pilot (Phasors, and PILOT set without marks bit-exact
+       with PILOT clear at 2, 4 and 8 antennas). The RTL test is not built
+       yet.
    * - R1
      - The final PED holds ``N0 sum |s_j|^2 / E_j`` from the extension rows. Four
        16-QAM streams with nearly cancelling columns give an LLR of the wrong

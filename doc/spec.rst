@@ -863,7 +863,8 @@ after the rotation in force::
 The first term makes the sum of ``t`` over a symbol's pilots a correlation
 weighted by ``R_mm``, whose angle is ``delta_m``. The second couples in the
 residual of the streams detected before row ``m``. It is second order once
-tracking runs, but first order after a step (Settling below).
+tracking runs, but first order after a step (Settling and capture range
+below).
 
 ``t`` is added into the accumulator of (pair ``p``, stream ``perm[m]``, slot
 ``G mod 2`` of the tracked-symbol count ``G``, see Table entries below)
@@ -1031,6 +1032,50 @@ stage reads its R slice ``ROT_PILOT_LAT`` clocks earlier relative to its
 vector, so the rotation of R fits before the metric unit and the stage
 latency stays ``layer_lat(KMAX)``. The tap and the accumulators sit beside the
 stage and add nothing to it.
+
+Settling and capture range
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A large phase step settles over several updates, because a row's tap
+carries the residual of the rows below it to first order. When every tone
+detects its streams in one order, the first update reads the bottom row's
+stream exactly, and each row above is read exactly one update later. At
+``g = 0`` the stream on the ``r``-th row from the bottom (``r = 1`` to ``N``)
+is then in force from symbol ``2r``, and every stream from symbol ``2N``. When
+the order changes from tone to tone, as on Rayleigh channels, the coupled
+error shrinks with every update rather than vanishing row by row, and
+settling takes a few symbols more.
+
+The constant-offset tests therefore expect every hard decision right from
+symbol ``2N`` when one channel serves every tone, and from symbol ``2N + 4``
+on Rayleigh channels. The figures below come from the model
+(``dv/model/pilot_settling.py``) on noiseless Rayleigh channels of 24 tones,
+every third tone a pilot with ``a`` and ``b`` drawn from +-1, ``A = 1``, K=8,
+CFG_N0 of 16 and each stream's offset drawn uniformly on the circle, ten
+packets per row. Each entry is the latest symbol from which every decision
+of a packet was right.
+
+============== ======== ======== ======== ========
+build, ``g``   QPSK     16-QAM   64-QAM   256-QAM
+============== ======== ======== ======== ========
+4x4, 0         4        6        8        8
+2x2, 0         4        5        7        7
+============== ======== ======== ======== ========
+
+Gains above 0 settle more slowly. At 4x4 over three packets of 48 symbols,
+16-QAM was right from symbol 6, 12 and 23 at ``g`` of 1, 2 and 3, and
+256-QAM from symbol 9, 17 and 36.
+
+The model found no limit to the capture range of a constant offset. The pilots
+are known, so the bottom row reads any angle, and the wrapped loop takes the
+shorter way round. At 4x4 256-QAM, with offsets of 15, 45, 90, 135, 170 and
+180 degrees in three patterns (every stream alike, alternating signs, and
+``theta``, ``theta/3``, ``-theta/2``, ``-theta`` on streams 0 to 3), four
+packets each, every packet settled, by symbol 10 at the latest. The capture
+range of a constant offset is thus the whole circle, up to 180 degrees. A
+steady drift is another matter: at ``g = 0`` the two-symbol lag leaves an
+error of two symbols' drift, and the largest drift that still settles has not
+been measured.
 
 Without pilot information
 ~~~~~~~~~~~~~~~~~~~~~~~~~
