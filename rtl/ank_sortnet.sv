@@ -156,4 +156,60 @@ module ank_sortnet
 
   assign o_cand = tail[TAIL];
 
+`ifndef SYNTHESIS
+  // Inputs LAT clocks back
+  cand_t [COUNT-1:0] in_r[LAT];
+
+  always_ff @(posedge i_clk) begin
+    in_r[0] <= i_cand;
+    for (int unsigned d = 1; d < LAT; d++) begin
+      in_r[d] <= in_r[d-1];
+    end
+  end
+
+  // The network has no reset, so its registers and the copy above start out
+  // unrelated. We check only from the clock at which both hold real inputs, and
+  // take the start from an initial value because a random start state must not
+  // move it.
+  /* verilator lint_off PROCASSINIT */
+  logic [LAT-1:0] filled_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    filled_r <= (filled_r << 1) | LAT'(1);
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  // Sort keys known, so every exchange is decided
+  function automatic logic keys_known(cand_t [COUNT-1:0] given);
+    logic [COUNT-1:0][KEY_W-1:0] keys;
+    for (int unsigned n = 0; n < COUNT; n++) begin
+      keys[n] = key_of(given[n]);
+    end
+    return !$isunknown(keys);
+  endfunction
+
+  // Each output entry as often among the outputs as among the inputs. Summed
+  // over the distinct entries, both counts reach COUNT, so no input is left out.
+  function automatic logic permuted(cand_t [COUNT-1:0] given, cand_t [COUNT-1:0] taken);
+    logic same;
+    same = 1'b1;
+    for (int unsigned r = 0; r < COUNT; r++) begin
+      int unsigned given_count;
+      int unsigned taken_count;
+      given_count = 0;
+      taken_count = 0;
+      for (int unsigned n = 0; n < COUNT; n++) begin
+        given_count += 32'(given[n] === taken[r]);
+        taken_count += 32'(taken[n] === taken[r]);
+      end
+      same &= given_count == taken_count;
+    end
+    return same;
+  endfunction
+
+  a_permutation :
+  assert property (@(posedge i_clk)
+    filled_r[LAT-1] && keys_known(in_r[LAT-1]) |-> permuted(in_r[LAT-1], o_cand));
+`endif
+
 endmodule
