@@ -382,8 +382,10 @@ jobdma_pread        the prior reader at a 20-beat landing       unbounded       
                     of legal APRIORI jobs
 sortnet             each per-path network's output is its       unbounded,       ``tb_sortnet``, ``tb_layer`` at both
                     input of 3 clocks before, permuted and      k-induction of   sizes: ``sortnet/sortnet_check.sv`` on
-                    sorted by (valid first, PED, branch rank),  depth 6          every network
-                    3 PED bits, 1, 2, 3, 4 and 6 branches
+                    sorted by (valid first, PED, branch rank),  depth 6          every network. The permutation also as
+                    3 PED bits, 1, 2, 3, 4 and 6 branches                        ``ank_sortnet``'s own ``a_permutation``
+                                                                                 in every bench with a network, the
+                                                                                 top-level benches included
 prior_line          one freely chosen clock's priors reach      unbounded,       ``tb_prior_line`` at three sizes,
                     every output exactly their offset later,    k-induction of   ``prior_line/prior_line_bind.sv``
                     at two antennas with KMAX 4 and 16 and at   depth 4
@@ -435,6 +437,16 @@ the row an exact argsort of ``|u - R s|``, ``e^2 >> 14`` is monotone in
 ``|e|``, and ``ank_mcu`` asserts it when the penalty table is zero. The
 network then returns them unchanged, which keeps packets without APRIORI
 bit-exact.
+
+``ank_sortnet`` asserts that its outputs are its inputs of 3 clocks before,
+reordered (``a_permutation``). It counts each output entry among the outputs
+and among the delayed inputs and wants the two counts equal, so a lost or
+repeated branch fails it, an invalid one included. Because the assertion sits
+in the RTL, it runs in every bench that builds a network, at two, four
+and eight antennas and in build J, in the simulator of ``make test`` and in
+Verilator under ``make coverage``. The network has no reset, so the check
+starts 3 clocks after time zero and skips a clock whose delayed sort keys are
+unknown.
 
 Each merge node keeps its k smallest. A node is a half-cleaner followed by a
 bitonic sorter, so it is a comparator network whose wiring depends on its
