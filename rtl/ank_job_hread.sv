@@ -5,6 +5,8 @@
 // beat as the tone's two 256-bit H beats, low half first. A failed beat lands
 // as zeros and marks its job. With i_cap high the issue side keeps at most
 // BURSTS_CAPPED bursts in flight, which leaves the read data to y and priors.
+// o_issue_filling tells that the issue side could still add a burst of the
+// job it took last.
 module ank_job_hread
   import ank_pkg::*;
 #(
@@ -38,6 +40,7 @@ module ank_job_hread
     // Job pointers of the issue and the stream side
     output logic [JOB_PTR_W-1:0] o_issue_ptr,
     output logic [JOB_PTR_W-1:0] o_stream_ptr,
+    output logic                 o_issue_filling,
 
     // H stream
     output logic                 o_h_tvalid,
@@ -76,10 +79,12 @@ module ank_job_hread
       .o_burst    (o_burst),
       .i_grant    (i_grant),
       .i_cap      (i_cap),
+      .i_hold     (1'b0),
       .i_rlast    (i_r_valid && i_r_last),
       .o_head_slot(o_err_slot),
       .i_beat_done(beat_done),
-      .o_ptr      (o_issue_ptr)
+      .o_ptr      (o_issue_ptr),
+      .o_filling  (o_issue_filling)
   );
 
   assign o_err_set = i_r_valid && i_r_err;

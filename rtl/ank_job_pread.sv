@@ -1,7 +1,8 @@
 // Prior reader of the DMA: prior bursts into the landing buffer, one stream beat per vector.
 //
 // Only legal jobs with APRIORI set have a prior buffer, so both sides walk the
-// table and pass over every other job. The issue side reads the buffer in
+// table and pass over every other job. While i_hold is high the issue side
+// does not start its next job. The issue side reads the buffer in
 // bursts ahead of use. The stream side sends the two 32-byte records of each
 // beat in buffer order, counting tone and symbol, and drops the unused record
 // of an odd job's last beat. A failed beat lands as zeros and marks its job.
@@ -24,6 +25,7 @@ module ank_job_pread
     output logic                    o_req,
     output burst_t                  o_burst,
     input  logic                    i_grant,
+    input  logic                    i_hold,
     input  logic                    i_r_valid,
     input  logic   [AXI_DATA_W-1:0] i_r_data,
     input  logic                    i_r_err,
@@ -84,10 +86,12 @@ module ank_job_pread
       .o_burst    (o_burst),
       .i_grant    (i_grant),
       .i_cap      (1'b0),
+      .i_hold     (i_hold),
       .i_rlast    (i_r_valid && i_r_last),
       .o_head_slot(o_err_slot),
       .i_beat_done(beat_done),
-      .o_ptr      (o_issue_ptr)
+      .o_ptr      (o_issue_ptr),
+      .o_filling  ()
   );
 
   assign o_err_set = i_r_valid && i_r_err;

@@ -6,7 +6,7 @@
 // The length of the next burst is registered ahead, so a new burst can be
 // formed every other clock and several bursts are in flight at once. While
 // i_cap is high, a burst goes out only with fewer than BURSTS_CAPPED in
-// flight. The job slot of every outstanding burst is queued to tell which job
+// flight, and while i_hold is high the next legal job is not taken. The job slot of every outstanding burst is queued to tell which job
 // an error response belongs to.
 module ank_job_rdissue
   import ank_pkg::*;
@@ -31,13 +31,15 @@ module ank_job_rdissue
     output burst_t o_burst,
     input  logic   i_grant,
     input  logic   i_cap,
+    input  logic   i_hold,
 
     // Bursts coming back and beats leaving the landing buffer
     input  logic              i_rlast,
     output logic [SLOT_W-1:0] o_head_slot,
     input  logic              i_beat_done,
 
-    output logic [JOB_PTR_W-1:0] o_ptr
+    output logic [JOB_PTR_W-1:0] o_ptr,
+    output logic                 o_filling
 );
 
   localparam int unsigned OUT_W = $clog2(BURSTS_OUT_MAX + 1);
@@ -74,6 +76,9 @@ module ank_job_rdissue
   assign o_burst = burst_r;
   assign form = active_r && len_ok_r && (!req_r || i_grant);
 
+  // A burst still to form or to offer, with room for it
+  assign o_filling = (active_r && !req_r) || o_req;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ptr_r         <= '0;
@@ -87,7 +92,7 @@ module ank_job_rdissue
       burst_r       <= '0;
       req_slot_r    <= '0;
     end else begin
-      if (!active_r && avail) begin
+      if (!active_r && avail && !(i_hold && i_job_legal[slot])) begin
         if (i_job_legal[slot]) begin
           active_r      <= 1'b1;
           active_slot_r <= slot;
@@ -184,6 +189,12 @@ module ank_job_rdissue
   a_burst_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    req_r |-> (burst_r.len != '0) && (32'(burst_r.len) <= BURST_BEATS_MAX));
+
+  a_held_job_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_hold && avail && i_job_legal[slot] |=> $stable(
+      ptr_r
+  ));
 
   a_no_release_unreserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_done |-> (reserved_r != '0));

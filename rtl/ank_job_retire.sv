@@ -22,7 +22,16 @@ module ank_job_retire
     input vec_flags_t [  JOB_SLOTS-1:0] i_flags,
     input logic       [  JOB_SLOTS-1:0] i_llr_done,
     input logic       [BEAT_ADDR_W-1:0] i_base,
-    input logic                         i_units_past,
+
+    // Unit pointers
+    input logic [JOB_PTR_W-1:0] i_push_ptr,
+    input logic [JOB_PTR_W-1:0] i_h_issue_ptr,
+    input logic [JOB_PTR_W-1:0] i_h_stream_ptr,
+    input logic [JOB_PTR_W-1:0] i_y_issue_ptr,
+    input logic [JOB_PTR_W-1:0] i_y_stream_ptr,
+    input logic [JOB_PTR_W-1:0] i_p_issue_ptr,
+    input logic [JOB_PTR_W-1:0] i_p_stream_ptr,
+    input logic [JOB_PTR_W-1:0] i_llr_ptr,
 
     // Status write
     output logic                          o_req,
@@ -40,6 +49,7 @@ module ank_job_retire
   logic        [     SLOT_W-1:0] slot;
   logic                          avail;
   logic                          no_data;
+  logic                          units_past;
   logic                          finished;
   logic                          req_r;
   logic                          wait_b_r;
@@ -50,7 +60,14 @@ module ank_job_retire
   assign slot = ptr_r[SLOT_W-1:0];
   assign avail = job_waiting(ptr_r, i_alloc_ptr, i_job_ready);
   assign no_data = i_jobs[slot].illegal || i_jobs[slot].desc_err;
-  assign finished = avail && i_units_past && (no_data || i_llr_done[slot]);
+  assign finished = avail && units_past && (no_data || i_llr_done[slot]);
+
+  // A job retires only once no unit pointer rests on it, so none is left
+  // behind RING_TAIL
+  assign units_past = (i_push_ptr != ptr_r) && (i_llr_ptr != ptr_r) &&
+                      (i_h_issue_ptr != ptr_r) && (i_h_stream_ptr != ptr_r) &&
+                      (i_y_issue_ptr != ptr_r) && (i_y_stream_ptr != ptr_r) &&
+                      (i_p_issue_ptr != ptr_r) && (i_p_stream_ptr != ptr_r);
 
   always_comb begin
     status           = '0;
@@ -100,7 +117,7 @@ module ank_job_retire
   // A status write only after the job's own writes and the previous status write
   a_status_after_llr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_grant |-> avail && i_units_past && (no_data || i_llr_done[slot]));
+                   i_grant |-> avail && units_past && (no_data || i_llr_done[slot]));
 
   a_one_status_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> req_r && !wait_b_r);

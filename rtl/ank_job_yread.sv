@@ -74,10 +74,12 @@ module ank_job_yread
       .o_burst    (o_burst),
       .i_grant    (i_grant),
       .i_cap      (1'b0),
+      .i_hold     (1'b0),
       .i_rlast    (i_r_valid && i_r_last),
       .o_head_slot(o_err_slot),
       .i_beat_done(beat_done),
-      .o_ptr      (o_issue_ptr)
+      .o_ptr      (o_issue_ptr),
+      .o_filling  ()
   );
 
   assign o_err_set = i_r_valid && i_r_err;

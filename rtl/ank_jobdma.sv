@@ -4,7 +4,8 @@
 // write's response, in ring order. Each unit walks the table with its own
 // pointer and takes the slot under it once the descriptor is in, so the k-th
 // legal job is the k-th context, H packet, y packet and LLR run of the core,
-// and the k-th legal job with APRIORI the k-th prior packet.
+// and the k-th legal job with APRIORI the k-th prior packet. The prior reader
+// starts a job's reads only behind that job's H reads.
 // A soft reset first drains the AXI port, then the data path reset clears the
 // table and every unit while the ring registers cancel the unretired jobs.
 module ank_jobdma
@@ -155,7 +156,8 @@ module ank_jobdma
   logic        [  JOB_PTR_W-1:0] p_issue_ptr;
   logic        [  JOB_PTR_W-1:0] p_stream_ptr;
   logic        [  JOB_PTR_W-1:0] llr_ptr;
-  logic                          units_past;
+  logic                          h_issue_filling;
+  logic                          p_hold;
 
   // Unit requests and responses
   logic                          desc_req;
@@ -351,30 +353,31 @@ module ank_jobdma
   ank_job_hread #(
       .BURSTS_CAPPED(H_BURSTS_CAPPED)
   ) u_hread (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_soft_req  (i_soft_req),
-      .i_alloc_ptr (alloc_ptr_r),
-      .i_job_ready (ready_r),
-      .i_job_legal (legal),
-      .i_jobs      (jobs_r),
-      .o_req       (h_req),
-      .o_burst     (h_burst),
-      .i_grant     (h_grant),
-      .i_cap       (h_cap_r),
-      .i_r_valid   (r_h_valid),
-      .i_r_data    (r_data),
-      .i_r_err     (r_err),
-      .i_r_last    (r_last),
-      .o_err_set   (h_err_set),
-      .o_err_slot  (h_err_slot),
-      .o_issue_ptr (h_issue_ptr),
-      .o_stream_ptr(h_stream_ptr),
-      .o_h_tvalid  (o_h_tvalid),
-      .i_h_tready  (i_h_tready),
-      .o_h_tdata   (o_h_tdata),
-      .o_h_tuser   (o_h_tuser),
-      .o_h_tlast   (o_h_tlast)
+      .i_clk          (i_clk),
+      .i_rst_n        (dp_rst_n),
+      .i_soft_req     (i_soft_req),
+      .i_alloc_ptr    (alloc_ptr_r),
+      .i_job_ready    (ready_r),
+      .i_job_legal    (legal),
+      .i_jobs         (jobs_r),
+      .o_req          (h_req),
+      .o_burst        (h_burst),
+      .i_grant        (h_grant),
+      .i_cap          (h_cap_r),
+      .i_r_valid      (r_h_valid),
+      .i_r_data       (r_data),
+      .i_r_err        (r_err),
+      .i_r_last       (r_last),
+      .o_err_set      (h_err_set),
+      .o_err_slot     (h_err_slot),
+      .o_issue_ptr    (h_issue_ptr),
+      .o_stream_ptr   (h_stream_ptr),
+      .o_issue_filling(h_issue_filling),
+      .o_h_tvalid     (o_h_tvalid),
+      .i_h_tready     (i_h_tready),
+      .o_h_tdata      (o_h_tdata),
+      .o_h_tuser      (o_h_tuser),
+      .o_h_tlast      (o_h_tlast)
   );
 
   ank_job_yread u_yread (
@@ -403,6 +406,21 @@ module ank_jobdma
       .o_y_tlast   (o_y_tlast)
   );
 
+  // Prior hold
+  // The prior reader starts a job only once H has its reads of that job in
+  // flight, which means H's issue side is past the job or is stopped by its
+  // burst limit or its landing room. Without this, y and priors take all 16
+  // read slots at start-up and the first QRD waits a memory round trip for
+  // its H. The hold waits only on H of the same job, whose reads never wait
+  // on that job's priors, so it cannot close a loop.
+  logic [JOB_PTR_W-1:0] h_issue_lead;
+  logic [JOB_PTR_W-1:0] p_issue_lead;
+
+  assign h_issue_lead = h_issue_ptr - retire_ptr;
+  assign p_issue_lead = p_issue_ptr - retire_ptr;
+  assign p_hold = (h_issue_lead <= p_issue_lead) ||
+                  ((h_issue_lead == p_issue_lead + JOB_PTR_W'(1)) && h_issue_filling);
+
   ank_job_pread u_pread (
       .i_clk         (i_clk),
       .i_rst_n       (dp_rst_n),
@@ -414,6 +432,7 @@ module ank_jobdma
       .o_req         (p_req),
       .o_burst       (p_burst),
       .i_grant       (p_grant),
+      .i_hold        (p_hold),
       .i_r_valid     (r_p_valid),
       .i_r_data      (r_data),
       .i_r_err       (r_err),
@@ -464,34 +483,34 @@ module ank_jobdma
       .o_ptr       (llr_ptr)
   );
 
-  // A job retires only once no unit pointer rests on it, so none is left
-  // behind RING_TAIL
-  assign units_past = (push_ptr != retire_ptr) && (h_issue_ptr != retire_ptr) &&
-                      (h_stream_ptr != retire_ptr) && (y_issue_ptr != retire_ptr) &&
-                      (y_stream_ptr != retire_ptr) && (p_issue_ptr != retire_ptr) &&
-                      (p_stream_ptr != retire_ptr) && (llr_ptr != retire_ptr);
-
   ank_job_retire u_retire (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_alloc_ptr (alloc_ptr_r),
-      .i_job_ready (ready_r),
-      .i_jobs      (jobs_r),
-      .i_h_err     (h_err_r),
-      .i_y_err     (y_err_r),
-      .i_llr_err   (llr_err_r),
-      .i_prior_err (prior_err_r),
-      .i_flags     (flags_r),
-      .i_llr_done  (llr_done),
-      .i_base      (base),
-      .i_units_past(units_past),
-      .o_req       (status_req),
-      .o_addr      (status_addr),
-      .o_status    (status_word),
-      .i_grant     (status_grant),
-      .i_b_valid   (b_status_valid),
-      .o_retire    (retire),
-      .o_retire_ptr(retire_ptr)
+      .i_clk         (i_clk),
+      .i_rst_n       (dp_rst_n),
+      .i_alloc_ptr   (alloc_ptr_r),
+      .i_job_ready   (ready_r),
+      .i_jobs        (jobs_r),
+      .i_h_err       (h_err_r),
+      .i_y_err       (y_err_r),
+      .i_llr_err     (llr_err_r),
+      .i_prior_err   (prior_err_r),
+      .i_flags       (flags_r),
+      .i_llr_done    (llr_done),
+      .i_base        (base),
+      .i_push_ptr    (push_ptr),
+      .i_h_issue_ptr (h_issue_ptr),
+      .i_h_stream_ptr(h_stream_ptr),
+      .i_y_issue_ptr (y_issue_ptr),
+      .i_y_stream_ptr(y_stream_ptr),
+      .i_p_issue_ptr (p_issue_ptr),
+      .i_p_stream_ptr(p_stream_ptr),
+      .i_llr_ptr     (llr_ptr),
+      .o_req         (status_req),
+      .o_addr        (status_addr),
+      .o_status      (status_word),
+      .i_grant       (status_grant),
+      .i_b_valid     (b_status_valid),
+      .o_retire      (retire),
+      .o_retire_ptr  (retire_ptr)
   );
 
   // The port keeps its counts through a soft reset, which starts only once

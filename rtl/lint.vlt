@@ -25,3 +25,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/ank_core.sv" -match "*'commit_*"
 // Build S leaves the build J outputs of the core open
 lint_off -rule UNUSEDSIGNAL -file "*/ank_mimo_s.sv" -match "*'ctx_level'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ank_mimo_s.sv" -match "*'soft_*"
+
+// Only the H reader reports whether its burst issue is still filling a job
+lint_off -rule PINCONNECTEMPTY -file "*/ank_job_yread.sv" -match "*o_filling*"
+lint_off -rule PINCONNECTEMPTY -file "*/ank_job_pread.sv" -match "*o_filling*"

@@ -55,6 +55,8 @@ bind ank_jobdma jobdma_sva u_jobdma_sva (
     .i_p_grant       (p_grant),
     .i_p_len         (p_burst.len),
     .i_p_done        (u_pread.beat_done),
+    .i_h_filling     (h_issue_filling),
+    .i_p_active      (u_pread.u_issue.active_r),
     .i_y_req         (y_req),
     .i_p_req         (p_req),
     .i_h_req         (h_req),

@@ -65,6 +65,8 @@ module jobdma_sva
     input logic                   i_p_grant,
     input logic [BURST_LEN_W-1:0] i_p_len,
     input logic                   i_p_done,
+    input logic                   i_h_filling,
+    input logic                   i_p_active,
 
     // Read requests and the ends of each reader's bursts
     input logic i_y_req,
@@ -375,6 +377,16 @@ module jobdma_sva
   a_status_after_units :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
                    i_status_grant |-> units_past(unit_ptrs, i_retire_ptr));
+
+  // A job's priors start only once its H reads are in flight: H's issue side
+  // is past the job, or has taken it and cannot add a burst now
+  a_prior_behind_h :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+                   $rose(i_p_active) |-> $past(
+                       (JOB_PTR_W'(i_h_issue_ptr - i_retire_ptr) >
+                        JOB_PTR_W'(i_p_issue_ptr - i_retire_ptr)) &&
+                       ((JOB_PTR_W'(i_h_issue_ptr - i_p_issue_ptr) != JOB_PTR_W'(1)) ||
+                        !i_h_filling)));
 
   a_status_prior_bits :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)

@@ -335,6 +335,7 @@ module tb_jobdma;
     logic [4:0]      flag_mask;
     int unsigned     tag;
     bit              fetched;
+    bit              h_read;
     bit              h_err;
     bit              y_err;
     bit              llr_err;
@@ -674,6 +675,7 @@ module tb_jobdma;
   int              y_over_prior = 0;
   int              prior_over_h = 0;
   int              prior_page_ends = 0;
+  int              priors_behind_h = 0;
   bit              ar_prev_valid = 1'b0;
   bit              ar_prev_taken = 1'b0;
   bit              aw_prev_valid = 1'b0;
@@ -763,6 +765,7 @@ module tb_jobdma;
       end else if (burst.kind == KIND_H) begin
         j = hread_q[0];
         burst.job = j;
+        jobs[j].h_read = 1'b1;
         burst.first = hread_off;
         check(
             araddr == addr_t'(jobs[j].h_addr) + addr_t'(hread_off * BEAT_BYTES) &&
@@ -828,6 +831,15 @@ module tb_jobdma;
         j = pread_q[0];
         burst.job = j;
         burst.first = pread_off;
+        // A job's priors wait for its H reads, unless H is held up by the
+        // bursts and beats of earlier jobs
+        if (pread_off == 0) begin
+          if (jobs[j].h_read) priors_behind_h++;
+          else
+            check(read_bursts[AXI_ID_H].size() != 0 || h_held != 0, $sformatf(
+                  "job %0d: first prior read ahead of the job's H reads, with the H reader idle", j
+                  ));
+        end
         check(
             araddr == addr_t'(jobs[j].prior_addr) + addr_t'(pread_off * BEAT_BYTES) &&
                   burst.beats == burst_beats(

@@ -1706,11 +1706,11 @@ task automatic test_read_priority();
   contended_before = contended_grants;
   y_before = y_over_prior;
   prior_before = prior_over_h;
-  setup_ring(addr_t'(40'hB6_0000_0000), 8);
-  repeat (6) list.push_back(sized(48 + $urandom % 48, 4 + $urandom % 5));
+  setup_ring(addr_t'(40'hB6_0000_0000), 16);
+  repeat (10) list.push_back(sized(48 + $urandom % 48, 4 + $urandom % 5));
   post_jobs(list, ids);
   set_enable(1'b1);
-  wait_for(6, "read_priority");
+  wait_for(10, "read_priority");
   $display("%0d: %0d contended read grants, %0d of y over priors, %0d of priors over H", cycle,
            contended_grants - contended_before, y_over_prior - y_before,
            prior_over_h - prior_before);
@@ -1751,6 +1751,49 @@ task automatic test_prior_skip();
           "job %0d answered before job %0d", ids[n], ids[n-1]));
   end
   check_rest("prior_skip");
+  finish_test();
+endtask
+
+// No reader starves: jobs with and without priors and an illegal job against a
+// memory whose read latency varies by up to 600 clocks a burst, so that bursts
+// of different IDs return in any order, while the core takes each stream at
+// its own random rate. Every job's H, y and priors must come through with
+// every beat as expected, and the priors of a job behind its H reads.
+task automatic test_no_starve();
+  settings_t list[$];
+  int        ids [$];
+  int        behind_before;
+  settings_t s;
+
+  begin_test("no_starve");
+  setup_ring(addr_t'(40'hB8_0000_0000), 16);
+  u_mem.base_latency = 20;
+  u_mem.extra_latency = 600;
+  u_mem.reorder = 1'b1;
+  u_mem.interleave = 1'b1;
+  pct_h = 60;
+  pct_y = 60;
+  pct_p = 60;
+  behind_before = priors_behind_h;
+  for (int n = 0; n < 12; n++) begin
+    if (n == 5) begin
+      s = illegal_settings($urandom % 4);
+    end else begin
+      s = sized(16 + $urandom % 112, 1 + $urandom % 8);
+    end
+    s.mode[9] = (n % 4 != 2);
+    list.push_back(s);
+  end
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(12, "no_starve");
+  foreach (ids[i]) begin
+    check(jobs[ids[i]].retired && !jobs[ids[i]].h_err && !jobs[ids[i]].y_err &&
+          !jobs[ids[i]].prior_err, $sformatf("job %0d did not complete cleanly", ids[i]));
+  end
+  check(priors_behind_h - behind_before >= 4, $sformatf(
+        "only %0d jobs had their priors read behind their H", priors_behind_h - behind_before));
+  check_rest("no_starve");
   finish_test();
 endtask
 
@@ -1807,6 +1850,7 @@ initial begin
   if (selected("prior_soft")) test_prior_soft();
   if (selected("read_priority")) test_read_priority();
   if (selected("prior_skip")) test_prior_skip();
+  if (selected("no_starve")) test_no_starve();
   if (selected("random")) begin
     for (int r = 0; r < int'(random_rounds); r++) test_random(r);
   end
