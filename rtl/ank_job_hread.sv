@@ -5,8 +5,7 @@
 // beat as the tone's two 256-bit H beats, low half first. A failed beat lands
 // as zeros and marks its job. With i_cap high the issue side keeps at most
 // BURSTS_CAPPED bursts in flight, which leaves the read data to y and priors.
-// o_issue_filling tells that the issue side could still add a burst of the
-// job it took last.
+// Every job before o_issue_granted_ptr has all its H bursts granted.
 module ank_job_hread
   import ank_pkg::*;
 #(
@@ -40,7 +39,7 @@ module ank_job_hread
     // Job pointers of the issue and the stream side
     output logic [JOB_PTR_W-1:0] o_issue_ptr,
     output logic [JOB_PTR_W-1:0] o_stream_ptr,
-    output logic                 o_issue_filling,
+    output logic [JOB_PTR_W-1:0] o_issue_granted_ptr,
 
     // H stream
     output logic                 o_h_tvalid,
@@ -68,23 +67,23 @@ module ank_job_hread
       .DEPTH        (DEPTH),
       .BURSTS_CAPPED(BURSTS_CAPPED)
   ) u_issue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_alloc_ptr(i_alloc_ptr),
-      .i_job_ready(i_job_ready),
-      .i_job_legal(i_job_legal),
-      .i_job_addr (job_addr),
-      .i_job_beats(job_beats),
-      .o_req      (o_req),
-      .o_burst    (o_burst),
-      .i_grant    (i_grant),
-      .i_cap      (i_cap),
-      .i_hold     (1'b0),
-      .i_rlast    (i_r_valid && i_r_last),
-      .o_head_slot(o_err_slot),
-      .i_beat_done(beat_done),
-      .o_ptr      (o_issue_ptr),
-      .o_filling  (o_issue_filling)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc_ptr  (i_alloc_ptr),
+      .i_job_ready  (i_job_ready),
+      .i_job_legal  (i_job_legal),
+      .i_job_addr   (job_addr),
+      .i_job_beats  (job_beats),
+      .o_req        (o_req),
+      .o_burst      (o_burst),
+      .i_grant      (i_grant),
+      .i_cap        (i_cap),
+      .i_hold       (1'b0),
+      .i_rlast      (i_r_valid && i_r_last),
+      .o_head_slot  (o_err_slot),
+      .i_beat_done  (beat_done),
+      .o_ptr        (o_issue_ptr),
+      .o_granted_ptr(o_issue_granted_ptr)
   );
 
   assign o_err_set = i_r_valid && i_r_err;

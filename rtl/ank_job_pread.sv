@@ -75,23 +75,23 @@ module ank_job_pread
   ank_job_rdissue #(
       .DEPTH(DEPTH)
   ) u_issue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_alloc_ptr(i_alloc_ptr),
-      .i_job_ready(i_job_ready),
-      .i_job_legal(prior_job),
-      .i_job_addr (job_addr),
-      .i_job_beats(job_beats),
-      .o_req      (o_req),
-      .o_burst    (o_burst),
-      .i_grant    (i_grant),
-      .i_cap      (1'b0),
-      .i_hold     (i_hold),
-      .i_rlast    (i_r_valid && i_r_last),
-      .o_head_slot(o_err_slot),
-      .i_beat_done(beat_done),
-      .o_ptr      (o_issue_ptr),
-      .o_filling  ()
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc_ptr  (i_alloc_ptr),
+      .i_job_ready  (i_job_ready),
+      .i_job_legal  (prior_job),
+      .i_job_addr   (job_addr),
+      .i_job_beats  (job_beats),
+      .o_req        (o_req),
+      .o_burst      (o_burst),
+      .i_grant      (i_grant),
+      .i_cap        (1'b0),
+      .i_hold       (i_hold),
+      .i_rlast      (i_r_valid && i_r_last),
+      .o_head_slot  (o_err_slot),
+      .i_beat_done  (beat_done),
+      .o_ptr        (o_issue_ptr),
+      .o_granted_ptr()
   );
 
   assign o_err_set = i_r_valid && i_r_err;

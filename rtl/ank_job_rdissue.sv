@@ -6,8 +6,10 @@
 // The length of the next burst is registered ahead, so a new burst can be
 // formed every other clock and several bursts are in flight at once. While
 // i_cap is high, a burst goes out only with fewer than BURSTS_CAPPED in
-// flight, and while i_hold is high the next legal job is not taken. The job slot of every outstanding burst is queued to tell which job
-// an error response belongs to.
+// flight, and while i_hold is high the next legal job is not taken. The job
+// slot of every outstanding burst is queued to tell which job an error
+// response belongs to. Every job before o_granted_ptr has all its bursts
+// granted.
 module ank_job_rdissue
   import ank_pkg::*;
 #(
@@ -39,7 +41,7 @@ module ank_job_rdissue
     input  logic              i_beat_done,
 
     output logic [JOB_PTR_W-1:0] o_ptr,
-    output logic                 o_filling
+    output logic [JOB_PTR_W-1:0] o_granted_ptr
 );
 
   localparam int unsigned OUT_W = $clog2(BURSTS_OUT_MAX + 1);
@@ -50,7 +52,7 @@ module ank_job_rdissue
   logic [     SLOT_W-1:0] slot;
   logic                   avail;
   logic                   active_r;
-  logic [     SLOT_W-1:0] active_slot_r;
+  logic [  JOB_PTR_W-1:0] active_ptr_r;
   logic [BEAT_ADDR_W-1:0] addr_r;
   logic [JOB_BEATS_W-1:0] remain_r;
   logic [BURST_LEN_W-1:0] len_r;
@@ -63,7 +65,7 @@ module ank_job_rdissue
   // Offered burst
   logic                   req_r;
   burst_t                 burst_r;
-  logic   [   SLOT_W-1:0] req_slot_r;
+  logic   [JOB_PTR_W-1:0] req_ptr_r;
   logic   [RESERVE_W-1:0] reserved_r;
   logic   [    OUT_W-1:0] out_r;
   logic                   room;
@@ -76,28 +78,28 @@ module ank_job_rdissue
   assign o_burst = burst_r;
   assign form = active_r && len_ok_r && (!req_r || i_grant);
 
-  // A burst still to form or to offer, with room for it
-  assign o_filling = (active_r && !req_r) || o_req;
+  // Oldest job with a burst still to form or to be granted
+  assign o_granted_ptr = req_r ? req_ptr_r : active_r ? active_ptr_r : ptr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ptr_r         <= '0;
-      active_r      <= 1'b0;
-      active_slot_r <= '0;
-      addr_r        <= '0;
-      remain_r      <= '0;
-      len_r         <= '0;
-      len_ok_r      <= 1'b0;
-      req_r         <= 1'b0;
-      burst_r       <= '0;
-      req_slot_r    <= '0;
+      ptr_r        <= '0;
+      active_r     <= 1'b0;
+      active_ptr_r <= '0;
+      addr_r       <= '0;
+      remain_r     <= '0;
+      len_r        <= '0;
+      len_ok_r     <= 1'b0;
+      req_r        <= 1'b0;
+      burst_r      <= '0;
+      req_ptr_r    <= '0;
     end else begin
       if (!active_r && avail && !(i_hold && i_job_legal[slot])) begin
         if (i_job_legal[slot]) begin
-          active_r      <= 1'b1;
-          active_slot_r <= slot;
-          addr_r        <= i_job_addr[slot];
-          remain_r      <= i_job_beats[slot];
+          active_r     <= 1'b1;
+          active_ptr_r <= ptr_r;
+          addr_r       <= i_job_addr[slot];
+          remain_r     <= i_job_beats[slot];
         end
         ptr_r <= ptr_r + JOB_PTR_W'(1);
       end
@@ -108,12 +110,12 @@ module ank_job_rdissue
       end
 
       if (form) begin
-        req_r      <= 1'b1;
-        burst_r    <= '{addr: addr_r, len: len_r};
-        req_slot_r <= active_slot_r;
-        addr_r     <= addr_r + BEAT_ADDR_W'(len_r);
-        remain_r   <= remain_r - JOB_BEATS_W'(len_r);
-        len_ok_r   <= 1'b0;
+        req_r     <= 1'b1;
+        burst_r   <= '{addr: addr_r, len: len_r};
+        req_ptr_r <= active_ptr_r;
+        addr_r    <= addr_r + BEAT_ADDR_W'(len_r);
+        remain_r  <= remain_r - JOB_BEATS_W'(len_r);
+        len_ok_r  <= 1'b0;
         if (remain_r == JOB_BEATS_W'(len_r)) begin
           active_r <= 1'b0;
         end
@@ -155,7 +157,7 @@ module ank_job_rdissue
 
   always_ff @(posedge i_clk) begin
     if (i_grant) begin
-      slot_fifo_r[fifo_wr_r] <= req_slot_r;
+      slot_fifo_r[fifo_wr_r] <= req_ptr_r[SLOT_W-1:0];
     end
   end
 

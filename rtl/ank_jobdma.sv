@@ -156,7 +156,7 @@ module ank_jobdma
   logic        [  JOB_PTR_W-1:0] p_issue_ptr;
   logic        [  JOB_PTR_W-1:0] p_stream_ptr;
   logic        [  JOB_PTR_W-1:0] llr_ptr;
-  logic                          h_issue_filling;
+  logic        [  JOB_PTR_W-1:0] h_granted_ptr;
   logic                          p_hold;
 
   // Unit requests and responses
@@ -353,31 +353,31 @@ module ank_jobdma
   ank_job_hread #(
       .BURSTS_CAPPED(H_BURSTS_CAPPED)
   ) u_hread (
-      .i_clk          (i_clk),
-      .i_rst_n        (dp_rst_n),
-      .i_soft_req     (i_soft_req),
-      .i_alloc_ptr    (alloc_ptr_r),
-      .i_job_ready    (ready_r),
-      .i_job_legal    (legal),
-      .i_jobs         (jobs_r),
-      .o_req          (h_req),
-      .o_burst        (h_burst),
-      .i_grant        (h_grant),
-      .i_cap          (h_cap_r),
-      .i_r_valid      (r_h_valid),
-      .i_r_data       (r_data),
-      .i_r_err        (r_err),
-      .i_r_last       (r_last),
-      .o_err_set      (h_err_set),
-      .o_err_slot     (h_err_slot),
-      .o_issue_ptr    (h_issue_ptr),
-      .o_stream_ptr   (h_stream_ptr),
-      .o_issue_filling(h_issue_filling),
-      .o_h_tvalid     (o_h_tvalid),
-      .i_h_tready     (i_h_tready),
-      .o_h_tdata      (o_h_tdata),
-      .o_h_tuser      (o_h_tuser),
-      .o_h_tlast      (o_h_tlast)
+      .i_clk              (i_clk),
+      .i_rst_n            (dp_rst_n),
+      .i_soft_req         (i_soft_req),
+      .i_alloc_ptr        (alloc_ptr_r),
+      .i_job_ready        (ready_r),
+      .i_job_legal        (legal),
+      .i_jobs             (jobs_r),
+      .o_req              (h_req),
+      .o_burst            (h_burst),
+      .i_grant            (h_grant),
+      .i_cap              (h_cap_r),
+      .i_r_valid          (r_h_valid),
+      .i_r_data           (r_data),
+      .i_r_err            (r_err),
+      .i_r_last           (r_last),
+      .o_err_set          (h_err_set),
+      .o_err_slot         (h_err_slot),
+      .o_issue_ptr        (h_issue_ptr),
+      .o_stream_ptr       (h_stream_ptr),
+      .o_issue_granted_ptr(h_granted_ptr),
+      .o_h_tvalid         (o_h_tvalid),
+      .i_h_tready         (i_h_tready),
+      .o_h_tdata          (o_h_tdata),
+      .o_h_tuser          (o_h_tuser),
+      .o_h_tlast          (o_h_tlast)
   );
 
   ank_job_yread u_yread (
@@ -407,19 +407,17 @@ module ank_jobdma
   );
 
   // Prior hold
-  // The prior reader starts a job only once H has its reads of that job in
-  // flight, which means H's issue side is past the job or is stopped by its
-  // burst limit or its landing room. Without this, y and priors take all 16
-  // read slots at start-up and the first QRD waits a memory round trip for
-  // its H. The hold waits only on H of the same job, whose reads never wait
-  // on that job's priors, so it cannot close a loop.
-  logic [JOB_PTR_W-1:0] h_issue_lead;
+  // The prior reader starts a job only once H's issue side has every burst of
+  // that job granted. At start-up this keeps the priors off the read slots
+  // and out of the memory's turns while the first QRD waits for its H, and in
+  // steady state H is jobs ahead. The hold waits only on H of the same job,
+  // whose reads never wait on that job's priors, so it cannot close a loop.
+  logic [JOB_PTR_W-1:0] h_granted_lead;
   logic [JOB_PTR_W-1:0] p_issue_lead;
 
-  assign h_issue_lead = h_issue_ptr - retire_ptr;
+  assign h_granted_lead = h_granted_ptr - retire_ptr;
   assign p_issue_lead = p_issue_ptr - retire_ptr;
-  assign p_hold = (h_issue_lead <= p_issue_lead) ||
-                  ((h_issue_lead == p_issue_lead + JOB_PTR_W'(1)) && h_issue_filling);
+  assign p_hold = (h_granted_lead <= p_issue_lead);
 
   ank_job_pread u_pread (
       .i_clk         (i_clk),

@@ -26,6 +26,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/ank_core.sv" -match "*'commit_*"
 lint_off -rule UNUSEDSIGNAL -file "*/ank_mimo_s.sv" -match "*'ctx_level'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ank_mimo_s.sv" -match "*'soft_*"
 
-// Only the H reader reports whether its burst issue is still filling a job
-lint_off -rule PINCONNECTEMPTY -file "*/ank_job_yread.sv" -match "*o_filling*"
-lint_off -rule PINCONNECTEMPTY -file "*/ank_job_pread.sv" -match "*o_filling*"
+// Only the H reader reports how far its bursts are granted
+lint_off -rule PINCONNECTEMPTY -file "*/ank_job_yread.sv" -match "*o_granted_ptr*"
+lint_off -rule PINCONNECTEMPTY -file "*/ank_job_pread.sv" -match "*o_granted_ptr*"

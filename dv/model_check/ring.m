@@ -569,9 +569,11 @@ begin
   y_ptr := next(y_ptr);
 end;
 
--- The prior reader reads only for legal jobs with APRIORI
+-- The prior reader reads only for legal jobs with APRIORI, and only once H
+-- has read the job
 rule "prior read address"
   reset_state = RUNNING & fetched(p_ptr) & job[p_ptr].kind = LEGAL & job[p_ptr].priors
+  & dist(h_ptr) > dist(p_ptr)
   & !ar_valid & reads_out() < READS_MAX & p_land_count < P_ROOM
 ==>
 begin

@@ -19,9 +19,10 @@ module fv_jobdma_land
     input logic [JOB_SLOTS-1:0][BEAT_ADDR_W-1:0] i_job_addr,
     input logic [JOB_SLOTS-1:0][JOB_BEATS_W-1:0] i_job_beats,
 
-    // Burst cap, port grant, read data beats and bursts ending, beats leaving
-    // the buffer
+    // Burst cap, hold, port grant, read data beats and bursts ending, beats
+    // leaving the buffer
     input logic i_cap,
+    input logic i_hold,
     input logic i_grant,
     input logic i_rbeat,
     input logic i_rlast,
@@ -34,6 +35,7 @@ module fv_jobdma_land
   burst_t                 burst;
   logic   [   SLOT_W-1:0] head_slot;
   logic   [JOB_PTR_W-1:0] issue_ptr;
+  logic   [JOB_PTR_W-1:0] granted_ptr;
   logic                   grant;
 
   assign grant = i_grant && req;
@@ -43,21 +45,23 @@ module fv_jobdma_land
       .BURSTS_OUT_MAX(BURSTS_OUT_MAX),
       .BURSTS_CAPPED (BURSTS_CAPPED)
   ) dut (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_alloc_ptr(i_alloc_ptr),
-      .i_job_ready(i_job_ready),
-      .i_job_legal(i_job_legal),
-      .i_job_addr (i_job_addr),
-      .i_job_beats(i_job_beats),
-      .o_req      (req),
-      .o_burst    (burst),
-      .i_grant    (grant),
-      .i_cap      (i_cap),
-      .i_rlast    (i_rlast),
-      .o_head_slot(head_slot),
-      .i_beat_done(i_beat_done),
-      .o_ptr      (issue_ptr)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc_ptr  (i_alloc_ptr),
+      .i_job_ready  (i_job_ready),
+      .i_job_legal  (i_job_legal),
+      .i_job_addr   (i_job_addr),
+      .i_job_beats  (i_job_beats),
+      .o_req        (req),
+      .o_burst      (burst),
+      .i_grant      (grant),
+      .i_cap        (i_cap),
+      .i_hold       (i_hold),
+      .i_rlast      (i_rlast),
+      .o_head_slot  (head_slot),
+      .i_beat_done  (i_beat_done),
+      .o_ptr        (issue_ptr),
+      .o_granted_ptr(granted_ptr)
   );
 
   // Reset in the first clock
@@ -83,6 +87,17 @@ module fv_jobdma_land
       held_r        <= held_r + COUNT_W'(i_rbeat) - COUNT_W'(i_beat_done);
       bursts_r      <= bursts_r + COUNT_W'(grant) - COUNT_W'(i_rlast);
     end
+  end
+
+  // A legal job waiting under the hold, and the pointer in that clock
+  logic                 waiting_r = 1'b0;
+  logic [JOB_PTR_W-1:0] ptr_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    waiting_r <= i_rst_n && i_hold && !dut.active_r && job_waiting(
+        issue_ptr, i_alloc_ptr, i_job_ready
+    ) && i_job_legal[issue_ptr[SLOT_W-1:0]];
+    ptr_r <= issue_ptr;
   end
 
   // Data only for beats asked for, a burst ends on a beat, only held beats
@@ -121,6 +136,12 @@ module fv_jobdma_land
       assert (!req || ((burst.len != '0) && (32'(burst.len) <= BURST_BEATS_MAX)));
       assert (!req || (32'(burst.addr[PAGE_OFF_W-1:0]) + 32'(burst.len) <= PAGE_BEATS));
 
+      // a held legal job is not taken, and the granted pointer rests on the
+      // job being cut or, with no burst left, on the walk
+      assert (!waiting_r || (issue_ptr == ptr_r));
+      assert ((dut.active_r || dut.req_r) || (granted_ptr == issue_ptr));
+      assert (!(dut.active_r && !dut.req_r) || (granted_ptr == issue_ptr - 1'b1));
+
       // lemma: the unit's own reservation is what the ports show
       assert (32'(dut.reserved_r) == 32'(outstanding_r) + 32'(held_r));
       assert (32'(dut.out_r) == 32'(bursts_r));
@@ -133,6 +154,7 @@ module fv_jobdma_land
       cover (32'(outstanding_r) + 32'(held_r) == DEPTH);
       cover (32'(bursts_r) == BURSTS_OUT_MAX);
       cover (i_cap && grant && (32'(bursts_r) == BURSTS_CAPPED - 1));
+      cover (waiting_r && (JOB_PTR_W'(issue_ptr - granted_ptr) >= JOB_PTR_W'(2)));
     end
   end
 

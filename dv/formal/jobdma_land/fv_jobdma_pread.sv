@@ -22,8 +22,9 @@ module fv_jobdma_pread
     input logic [7:0] i_desc_addr,
     input logic       i_retire,
 
-    // Port grant, read data beats and bursts ending, the core taking a record
+    // Port grant, the hold, read data beats and bursts ending, the core taking a record
     input logic                  i_grant,
+    input logic                  i_hold,
     input logic                  i_rbeat,
     input logic                  i_rlast,
     input logic                  i_rerr,
@@ -131,6 +132,7 @@ module fv_jobdma_pread
       .o_req         (req),
       .o_burst       (burst),
       .i_grant       (grant),
+      .i_hold        (i_hold),
       .i_r_valid     (i_rbeat),
       .i_r_data      (i_rdata),
       .i_r_err       (i_rerr),

@@ -6,10 +6,10 @@
 module fv_jobdma_ring
   import ank_pkg::*;
 #(
-    // The prior reader's pointers, issue side and stream side. The other
-    // units' pointers stand behind a free input.
-    parameter int unsigned UNITS = 2,
-    parameter int unsigned PRIOR_STREAM = 1
+    // Pointers of the context push, the H, y and prior readers' issue and
+    // stream sides and the LLR writer, in the retire unit's port order
+    parameter int unsigned UNITS = 8,
+    parameter int unsigned PRIOR_STREAM = 6
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,7 +29,6 @@ module fv_jobdma_ring
     input logic              i_desc_err,
     input logic              i_desc_apriori,
     input logic [ UNITS-1:0] i_unit_step,
-    input logic              i_units_past,
     input logic              i_prior_err_set,
     input logic [SLOT_W-1:0] i_prior_err_slot,
     input logic              i_llr_finish,
@@ -174,11 +173,10 @@ module fv_jobdma_ring
     end
   end
 
-  // The prior reader's pointers, each walking the jobs whose descriptors are
-  // in, as the DMA's units do. A job retires only once these and the other
-  // units' pointers are past it.
+  // Unit pointers, each walking the jobs whose descriptors are in, as the
+  // DMA's units do. The retire unit's own gate must keep every job until all
+  // of them are past it.
   logic [JOB_PTR_W-1:0] unit_ptr_r [UNITS];
-  logic                 prior_past;
   logic                 units_past;
 
   always_ff @(posedge i_clk) begin
@@ -192,15 +190,13 @@ module fv_jobdma_ring
   end
 
   always_comb begin
-    prior_past = 1'b1;
+    units_past = 1'b1;
     for (int u = 0; u < UNITS; u++) begin
       if (unit_ptr_r[u] == retire_ptr) begin
-        prior_past = 1'b0;
+        units_past = 1'b0;
       end
     end
   end
-
-  assign units_past = i_units_past && prior_past;
 
   // Prior read errors mark a job of the table that the prior stream has not
   // passed, because a job's records leave the landing buffer only after its
@@ -236,26 +232,33 @@ module fv_jobdma_ring
   logic                          b_valid;
 
   ank_job_retire retire_unit (
-      .i_clk       (i_clk),
-      .i_rst_n     (dp_rst_n),
-      .i_alloc_ptr (alloc_ptr_r),
-      .i_job_ready (ready_r),
-      .i_jobs      (jobs_r),
-      .i_h_err     ('0),
-      .i_y_err     ('0),
-      .i_llr_err   ('0),
-      .i_prior_err (prior_err_r),
-      .i_flags     ('0),
-      .i_llr_done  (llr_done_r),
-      .i_base      (base),
-      .i_units_past(units_past),
-      .o_req       (status_req),
-      .o_addr      (status_addr),
-      .o_status    (status_word),
-      .i_grant     (grant),
-      .i_b_valid   (b_valid),
-      .o_retire    (retire),
-      .o_retire_ptr(retire_ptr)
+      .i_clk         (i_clk),
+      .i_rst_n       (dp_rst_n),
+      .i_alloc_ptr   (alloc_ptr_r),
+      .i_job_ready   (ready_r),
+      .i_jobs        (jobs_r),
+      .i_h_err       ('0),
+      .i_y_err       ('0),
+      .i_llr_err     ('0),
+      .i_prior_err   (prior_err_r),
+      .i_flags       ('0),
+      .i_llr_done    (llr_done_r),
+      .i_base        (base),
+      .i_push_ptr    (unit_ptr_r[0]),
+      .i_h_issue_ptr (unit_ptr_r[1]),
+      .i_h_stream_ptr(unit_ptr_r[2]),
+      .i_y_issue_ptr (unit_ptr_r[3]),
+      .i_y_stream_ptr(unit_ptr_r[4]),
+      .i_p_issue_ptr (unit_ptr_r[5]),
+      .i_p_stream_ptr(unit_ptr_r[6]),
+      .i_llr_ptr     (unit_ptr_r[7]),
+      .o_req         (status_req),
+      .o_addr        (status_addr),
+      .o_status      (status_word),
+      .i_grant       (grant),
+      .i_b_valid     (b_valid),
+      .o_retire      (retire),
+      .o_retire_ptr  (retire_ptr)
   );
 
   // Status writes: no address during a soft reset, one response per write
@@ -360,10 +363,9 @@ module fv_jobdma_ring
       assert (!grant || jobs_r[retire_ptr[SLOT_W-1:0]].illegal ||
               jobs_r[retire_ptr[SLOT_W-1:0]].desc_err || llr_done_r[retire_ptr[SLOT_W-1:0]]);
 
-      // a status write only once the prior reader's pointers are past the
-      // job, so neither is left behind RING_TAIL, and it carries the job's
-      // PRIOR_ERR and EXTR
-      assert (!grant || prior_past);
+      // a status write only once every unit pointer is past the job, so none
+      // is left behind RING_TAIL, and it carries the job's PRIOR_ERR and EXTR
+      assert (!grant || units_past);
       assert (!grant || (status_word.prior_err == prior_err_r[retire_ptr[SLOT_W-1:0]]));
       assert (!grant || (status_word.extr == (jobs_r[retire_ptr[SLOT_W-1:0]].ctx.apriori &&
                                               !jobs_r[retire_ptr[SLOT_W-1:0]].illegal &&
@@ -427,7 +429,7 @@ module fv_jobdma_ring
       for (int u = 0; u < UNITS; u++) begin
         assert (JOB_PTR_W'(unit_ptr_r[u] - retire_ptr) <= JOB_PTR_W'(desc_ptr_r - retire_ptr));
       end
-      assert (!(retire_unit.req_r || pending_r) || prior_past);
+      assert (!(retire_unit.req_r || pending_r) || units_past);
       assert (!(retire_unit.req_r || pending_r) ||
               ((retire_unit.status_r.prior_err == prior_err_r[oldest]) &&
                (retire_unit.status_r.extr == (jobs_r[oldest].ctx.apriori &&

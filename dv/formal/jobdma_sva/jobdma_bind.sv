@@ -55,7 +55,7 @@ bind ank_jobdma jobdma_sva u_jobdma_sva (
     .i_p_grant       (p_grant),
     .i_p_len         (p_burst.len),
     .i_p_done        (u_pread.beat_done),
-    .i_h_filling     (h_issue_filling),
+    .i_h_granted_ptr (h_granted_ptr),
     .i_p_active      (u_pread.u_issue.active_r),
     .i_y_req         (y_req),
     .i_p_req         (p_req),

@@ -65,7 +65,7 @@ module jobdma_sva
     input logic                   i_p_grant,
     input logic [BURST_LEN_W-1:0] i_p_len,
     input logic                   i_p_done,
-    input logic                   i_h_filling,
+    input logic [  JOB_PTR_W-1:0] i_h_granted_ptr,
     input logic                   i_p_active,
 
     // Read requests and the ends of each reader's bursts
@@ -378,15 +378,12 @@ module jobdma_sva
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
                    i_status_grant |-> units_past(unit_ptrs, i_retire_ptr));
 
-  // A job's priors start only once its H reads are in flight: H's issue side
-  // is past the job, or has taken it and cannot add a burst now
+  // A job's priors start only once its H reads are all granted
   a_prior_behind_h :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
                    $rose(i_p_active) |-> $past(
-                       (JOB_PTR_W'(i_h_issue_ptr - i_retire_ptr) >
-                        JOB_PTR_W'(i_p_issue_ptr - i_retire_ptr)) &&
-                       ((JOB_PTR_W'(i_h_issue_ptr - i_p_issue_ptr) != JOB_PTR_W'(1)) ||
-                        !i_h_filling)));
+                       JOB_PTR_W'(i_h_granted_ptr - i_retire_ptr) >
+                       JOB_PTR_W'(i_p_issue_ptr - i_retire_ptr)));
 
   a_status_prior_bits :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)

@@ -831,14 +831,11 @@ module tb_jobdma;
         j = pread_q[0];
         burst.job = j;
         burst.first = pread_off;
-        // A job's priors wait for its H reads, unless H is held up by the
-        // bursts and beats of earlier jobs
+        // A job's priors wait until all its H reads are out
         if (pread_off == 0) begin
-          if (jobs[j].h_read) priors_behind_h++;
-          else
-            check(read_bursts[AXI_ID_H].size() != 0 || h_held != 0, $sformatf(
-                  "job %0d: first prior read ahead of the job's H reads, with the H reader idle", j
-                  ));
+          check(jobs[j].h_read && !(j inside {hread_q}), $sformatf(
+                "job %0d: first prior read before the job's last H read (H read %0b, H queue %p, offset %0d, dut h %0d p %0d)", j, jobs[j].h_read, hread_q, hread_off, u_dut.h_issue_ptr, u_dut.p_issue_ptr));
+          priors_behind_h++;
         end
         check(
             araddr == addr_t'(jobs[j].prior_addr) + addr_t'(pread_off * BEAT_BYTES) &&
