@@ -197,12 +197,15 @@ Findings
      - Fixed read priority y, then priors, then H. H gets the 16 bytes left
        and its QRD still ends well inside the job. Full rate needs at least
        5 symbols a packet, which the README states.
-     - topj_prior_rate_full in make long, DMA unit bench (priority). Address
-       priority alone left H a third of the read data, because the memory
-       returns every ID's due bursts in turn, so the H reader is also capped
-       at 4 bursts in flight while an APRIORI job's y streams and H works on a
-       later job. The run reaches 96.80% from the first read (99.10% from the
-       first record) and misses 97% at start-up, a listed known issue.
+     - topj_prior_rate_full in make long, DMA unit bench (read_priority,
+       no_starve). Address priority alone left H a third of the read data,
+       because the memory returns every ID's due bursts in turn, so the H
+       reader is also capped at 4 bursts in flight while an APRIORI job's y
+       streams and H works on a later job. The prior reader also starts a job only once every H burst
+       of that job is granted, so at start-up y and priors no longer take all
+       16 read slots before job 0's H. The run reaches 96.94% from the first
+       read (99.07% from the first record) and still misses 97%, a listed
+       known issue. About 80 clocks are lost at each job change.
    * - DR22
      - A one-thread source presents y beat 0 and waits for its handshake
        before the prior beat, while y's ready waits for the prior's valid, so

@@ -958,6 +958,25 @@ clocks allow at most 19 bytes a clock, so H gets 16 to 19 and the next job's
 current job. Its QRD still ends before the job changes. In flight at the 200-clock memory that is about 3.4
 bursts of y, 6.8 of priors and 3.4 of H, 14 of the 16 allowed.
 
+The prior reader starts a job only once the H reader has had every burst of
+that job granted. ``ank_job_rdissue`` reports the oldest job that still has a
+burst to cut or to grant, and ``ank_jobdma`` holds the prior reader while
+that job is not ahead of the prior reader's next job (both counted from the
+oldest job of the table). At start-up y, priors and H all want job 0 at
+once. Without the hold, y and priors would take the 16 read slots before H
+and the first QRD would wait a memory round trip for its H. With it, the
+priors of job 0 go out behind its H reads and still arrive before the core
+takes its first vector. In steady state H is read jobs ahead of the priors,
+so the hold does not act. A job without APRIORI or an illegal job is passed
+over as before.
+
+The hold waits only on the H reads of the same job. Those need landing room,
+so the H stream must move, and the QRD that takes it waits only for a bank
+that earlier jobs free. Earlier jobs need only their own priors, which the
+prior reader has issued already, so the hold never waits on itself. A soft
+reset's drain waits only for bursts already granted, so a held prior reader
+does not delay it.
+
 Landing buffers of ``Y_LAND_BEATS``, ``H_LAND_BEATS`` and ``P_LAND_BEATS``
 (128 beats, 8 KB each) cover this with room for the memory's extra latency,
 and a burst is issued only when its beats fit beside the beats held and the
@@ -1013,6 +1032,8 @@ Rules the design keeps
   reader's outstanding beats plus the beats it holds never exceed its landing
   buffer. Under the cap an H burst is issued only with fewer than 4 in flight.
 * Read addresses are granted in a fixed priority, y, priors, H, descriptors.
+* The prior reader issues the first burst of a job only after every H burst
+  of that job has been granted.
 * Nothing is read from the prior buffer of a job without APRIORI, and an error
   response to a prior read replaces the failed records with zeros and sets the
   job's PRIOR_ERR.
@@ -1042,10 +1063,10 @@ requests meet (``make model``, outside CI). ``dv/model_check/ring.m`` works on
 messages. Software posts descriptors, moves RING_HEAD, sets and clears ENABLE
 and starts soft resets at any time. It sets APRIORI on every other job that
 it posts into a slot, so jobs with and without priors follow each other in all
-four orders. The memory takes one address at a time,
-returns each read ID in order and the four IDs in any order, may take W beats
-before their address, returns B in address order and may answer any read or
-write with an error. A response that no outstanding request of the block
+four orders. The prior reader reads a job only after the H reader has. The
+memory takes one address at a time, returns each read ID in order and the
+four IDs in any order, may take W beats before their address, returns B in
+address order and may answer any read or write with an error. A response that no outstanding request of the block
 expects is an error of the model. Data is modelled as a tag, the generation
 of the buffer that software last wrote, or zeros after an error, so a beat
 made from another job's H or y, or written into a buffer that software has

@@ -475,6 +475,11 @@ no longer needed for K=8 and K=16. It still runs under ``make formal-long``,
 where its K=8 task passes at depth 16 and the others stay undecided.
 
 The ring proof holds for rings of up to 8 slots at base 0. Its harness
+walks all eight unit pointers over the job table and feeds them to
+``ank_job_retire``, so the proof covers the retire unit's own gate. With the
+prior reader's two pointers taken out of that gate in a copy of the unit, the
+proof fails, and a bounded run of the same harness finds a status request
+for a job that the prior reader still rests on at step 11. The harness
 asserts, beside the properties, the lemmas that make them inductive. The job
 table holds the jobs from RING_TAIL on in ring order, and the retire unit's
 state is the status write in flight. In a soft reset RING_TAIL and
@@ -575,6 +580,8 @@ rows       drawn from                                              test
            (``eight_lines.txt``)                                   bench
 43 to 50   lines that exist only or mainly for the a priori input  the unit's full-size bench
            (``apriori_lines.txt``)
+51         the retire gate's line on the prior reader's pointers   ``unit_jobdma``
+           (``gate_lines.txt``)
 ========== ======================================================= ==========================
 
 A row is caught when its test fails a check or stops on an error, and a
@@ -611,11 +618,16 @@ row line                            kind    result    how
 47  ``ank_job_fetch.sv:162``        data    caught    ``unit_jobdma``: every APRIORI job illegal
 48  ``ank_mcu_branch.sv:80``        data    caught    ``unit_mcu``: PEDs differ from the
                                                       reference
-49  ``ank_job_pread.sv:166``        data    proved    the record counter is one bit, so adding
+49  ``ank_job_pread.sv:171``        data    proved    the record counter is one bit, so adding
                                                       and subtracting one agree
 50  ``ank_sortnet.sv:97``           data    proved    the six-branch network's registers move
                                                       but its latency and sort stay
 === =============================== ======= ========= ==========================================
+
+Row 51 (``ank_job_retire.sv:70``, data) turns the prior issue pointer's
+inequality into an equality, so a job retires only while that pointer rests
+on it. ``unit_jobdma`` catches it (``make mutants ONLY=51``): the first job
+never retires and the bench's watchdog ends the regs test.
 
 Row 41 of the eight-antenna draw survived its bench until ``qrd_eight`` got the
 rank thresholds one above and exactly at ``2 R_mm``. With ``JOBS=3`` on a
@@ -746,6 +758,11 @@ soft_repost     soft reset with descriptor, H and y reads at the longest
                 clock after, no access to the cancelled jobs' buffers
 late_llr_b      a job's last LLR response held 2,500 clocks while the next
                 job's bursts go, its status address only after that response
+no_starve       twelve jobs with and without priors and an illegal one against
+                read latencies of 20 to 620 clocks a burst, so that bursts of
+                different IDs return in any order, and random stream rates:
+                every job completes, and every job's first prior read comes
+                after its last H read
 random          12 rounds of random rings, sizes, latencies, ready rates and
                 errors on fixed seeds
 =============== ================================================================ ========
