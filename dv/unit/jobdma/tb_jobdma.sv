@@ -834,7 +834,8 @@ module tb_jobdma;
         // A job's priors wait until all its H reads are out
         if (pread_off == 0) begin
           check(jobs[j].h_read && !(j inside {hread_q}), $sformatf(
-                "job %0d: first prior read before the job's last H read (H read %0b, H queue %p, offset %0d, dut h %0d p %0d)", j, jobs[j].h_read, hread_q, hread_off, u_dut.h_issue_ptr, u_dut.p_issue_ptr));
+                "job %0d: first prior read before its last H read (H read %0b, H jobs %p, at beat %0d)",
+                j, jobs[j].h_read, hread_q, hread_off));
           priors_behind_h++;
         end
         check(
