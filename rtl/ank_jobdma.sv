@@ -103,7 +103,7 @@ module ank_jobdma
   localparam int unsigned EV_JOB_DONE = 0;
   localparam int unsigned EV_RING_EMPTY = 1;
   localparam int unsigned EV_BUS_ERR = 2;
-  localparam int unsigned H_BURSTS_CAPPED = 4;
+  localparam int unsigned H_BURSTS_CAPPED = 3;
 
   // Data path reset, registered for its fan-out like the core's
   logic dp_rst_n_r;
@@ -329,9 +329,9 @@ module ank_jobdma
 
   // H read cap
   // While an APRIORI job's y streams, a later job's H keeps at most
-  // H_BURSTS_CAPPED bursts in flight. The memory returns the bursts of every ID
-  // in turn, so an uncapped H would take a third of the read data and starve
-  // the priors. H of the streaming job itself is never capped.
+  // H_BURSTS_CAPPED bursts in flight, because the memory serves every ID in
+  // turn. Three bursts leave H about 14 bytes a clock, under the 16 that y and
+  // priors leave free, where four took 17 and starved the priors.
   logic [   SLOT_W-1:0] y_stream_slot;
   logic [JOB_PTR_W-1:0] h_issue_ahead;
   logic                 h_cap_r;
