@@ -201,13 +201,13 @@ Findings
      - topj_prior_rate_full in make long, DMA unit bench (read_priority,
        no_starve). Address priority alone left H a third of the read data,
        because the memory returns every ID's due bursts in turn, so the H
-       reader is also capped at 4 bursts in flight while an APRIORI job's y
-       streams and H works on a later job. The prior reader also starts a job
-       only once every H burst of that job is granted, so at start-up y and
-       priors no longer take all 16 read slots before job 0's H. The run
-       reaches 96.94% from the first read (99.07% from the first record) and
-       still misses 97%, a listed known issue. About 80 clocks are lost at
-       each job change.
+       reader is also capped at 3 bursts in flight while an APRIORI job's y
+       streams and H works on a later job. A cap of 4 still let H take 15 to
+       18 bytes a clock and cost about 80 clocks of prior stalls per job. The
+       prior reader also starts a job only once every H burst of that job is
+       granted, so at start-up y and priors no longer take all 16 read slots
+       before job 0's H. The run reaches 97.61% from the first read (99.80%
+       from the first record).
    * - DR22
      - A one-thread source presents y beat 0 and waits for its handshake
        before the prior beat, while y's ready waits for the prior's valid, so

@@ -505,10 +505,10 @@ so write responses return in the order of the write addresses.
   end of the buffer or where a burst would cross a 4 KB boundary. A burst is
   issued only when its reader's landing buffer has room for all its beats. At
   most 8 bursts of one reader and 16 read bursts in all are outstanding. While
-  the core takes the y of a job with APRIORI, at most 4 H bursts of a later
+  the core takes the y of a job with APRIORI, at most 3 H bursts of a later
   job are outstanding. When several readers could issue in the same clock, y
   goes first, then priors, then H, then descriptors. Priors go before H, and H
-  is held to 4 bursts, so that a job's priors keep up with its y while the
+  is held to 3 bursts, so that a job's priors keep up with its y while the
   next job's H streams.
 * LLR bursts follow the same length rule. A burst's address is issued only
   when all its beats are in the write buffer, and its W beats follow in

@@ -1340,13 +1340,23 @@ fixed read priority (y, then priors, then H, then descriptors) only orders the
 address issue, though. The memory returns the due bursts of every ID in turn,
 so an H reader with 8 bursts in flight would still take about a third of the
 read data, and the priors would fall behind. The H reader therefore keeps at
-most ``H_BURSTS_CAPPED`` (4) bursts in flight while the job whose y the core
+most ``H_BURSTS_CAPPED`` (3) bursts in flight while the job whose y the core
 takes has APRIORI and H is read for a later job. H of the job whose y streams
-is never capped, because the core waits for it. Four 1 KB bursts per 216
-clocks allow at most 19 bytes a clock, so H gets 16 to 19 and the next job's
-64 KB of H takes about 3,500 to 4,100 clocks, well inside the 8,192 of the
-current job. Its QRD still ends before the job changes. In flight at the 200-clock memory that is about 3.4
-bursts of y, 6.8 of priors and 3.4 of H, 14 of the 16 allowed.
+is never capped, because the core waits for it. Three 1 KB bursts per 216
+clocks allow at most 14 bytes a clock, so H stays under the 16 that y and
+priors leave free, and the next job's 64 KB of H takes about 5,000 clocks,
+inside the 8,192 of the current job. Its QRD still ends before the job
+changes. In flight at the 200-clock memory that is about 3.4 bursts of y, 6.8
+of priors and 3 of H, 13 of the 16 allowed.
+
+A cap of 4 was not enough. In topj_prior_rate_full of make long, H then took
+15 to 18 bytes a clock for about 4,000 clocks of every job, more than the 16
+left beside y and priors, and the prior stream ran dry on about 80 clocks per
+job. These stalls were spread over the time that the next job's H was read,
+not bunched at the job change. The prior reader had its 8 bursts and all 128
+beats of its landing buffer in flight, so only a smaller share for H could
+help. With 3, H takes 12 to 14 bytes a clock and the priors run dry on about
+17 clocks per job.
 
 The prior reader starts a job only once the H reader has had every burst of
 that job granted. ``ank_job_rdissue`` reports the oldest job that still has a
@@ -1372,7 +1382,7 @@ Landing buffers of ``Y_LAND_BEATS``, ``H_LAND_BEATS`` and ``P_LAND_BEATS``
 and a burst is issued only when its beats fit beside the beats held and the
 beats of the reader's outstanding bursts. Up to 8 bursts of each reader and
 ``READS_OUT_MAX`` (16) in all can be outstanding, which is above the 11 that
-the peak needs without priors and the 14 with them.
+the peak needs without priors and the 13 with them.
 
 The LLR writer packs two records a beat, 32 bytes a clock at full rate. A
 beat leaves the write buffer when it is sent on W, not when its response
@@ -1420,7 +1430,7 @@ Rules the design keeps
 * RING_TAIL never passes RING_HEAD or RING_FETCH.
 * Outstanding reads never exceed 16 in all, nor 8 of one reader, and a
   reader's outstanding beats plus the beats it holds never exceed its landing
-  buffer. Under the cap an H burst is issued only with fewer than 4 in flight.
+  buffer. Under the cap an H burst is issued only with fewer than 3 in flight.
 * Read addresses are granted in a fixed priority, y, priors, H, descriptors.
 * The prior reader issues the first burst of a job only after every H burst
   of that job has been granted.
