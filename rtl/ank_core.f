@@ -9,6 +9,7 @@ rtl/ank_regs.sv
 rtl/ank_ctx_queue.sv
 rtl/ank_noise_derive.sv
 rtl/ank_frame.sv
+rtl/ank_col_scale.sv
 rtl/ank_ingest_h.sv
 rtl/ank_ingest_y.sv
 rtl/ank_ingest_p.sv
@@ -18,6 +19,7 @@ rtl/ank_cordic_rot.sv
 rtl/ank_qrd_delay.sv
 rtl/ank_qrd_pass.sv
 rtl/ank_qrd_chain.sv
+rtl/ank_qrd_square.sv
 rtl/ank_qrd_stage.sv
 rtl/ank_qrd_last.sv
 rtl/ank_qrd.sv

@@ -52,24 +52,7 @@ module ank_ingest_h
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef prod_t [1:0] cprod_t;
 
-  // Column scale as constant products
-  function automatic prod_t scale_signed(input logic signed [IQ_W-1:0] value, input qam_e qam,
-                                         input logic active);
-    prod_t wide;
-    prod_t scaled;
-    wide   = PROD_W'(value);
-    scaled = '0;
-    if (active) begin
-      unique case (qam)
-        QAM4: scaled = wide * prod_t'(COL_SCALE[0]);
-        QAM16: scaled = wide * prod_t'(COL_SCALE[1]);
-        QAM64: scaled = wide * prod_t'(COL_SCALE[2]);
-        default: scaled = wide * prod_t'(COL_SCALE[3]);
-      endcase
-    end
-    return scaled;
-  endfunction
-
+  // Extension column scale as constant products
   function automatic logic [PROD_W-1:0] scale_unsigned(input logic [SQRT_N0_W-1:0] value,
                                                        input qam_e qam, input logic active);
     logic [PROD_W-1:0] wide;
@@ -238,6 +221,7 @@ module ank_ingest_h
   cprod_t     [        N_ANT-1:0][COLS_PER_BEAT-1:0] s2_prod_r;
   logic       [        N_ANT-1:0][       PROD_W-1:0] s2_ext_r;
   qam_e       [COLS_PER_BEAT-1:0]                    s1_col_qam;
+  cprod_t     [        N_ANT-1:0][COLS_PER_BEAT-1:0] s1_prod;
 
   // A column at or above N_ANT never holds a stream, so its products are zero
   always_comb begin
@@ -246,6 +230,23 @@ module ank_ingest_h
       column = COLS_PER_BEAT * 32'(s1_meta_r.sub) + 32'(k);
       s1_col_active[k] = (column < 32'(s1_meta_r.ctx.cfg.nstreams)) && (column < N_ANT);
       s1_col_qam[k] = s1_meta_r.ctx.cfg.qam[ANT_IDX_W'(column)];
+    end
+  end
+
+  // Column scale of every component
+  for (genvar r = 0; r < N_ANT; r++) begin : g_scale_row
+    for (genvar k = 0; k < COLS_PER_BEAT; k++) begin : g_scale_col
+      ank_col_scale u_scale_re (
+          .i_value  (s1_data_r[r][k].re),
+          .i_qam    (s1_col_qam[k]),
+          .o_product(s1_prod[r][k][0])
+      );
+
+      ank_col_scale u_scale_im (
+          .i_value  (s1_data_r[r][k].im),
+          .i_qam    (s1_col_qam[k]),
+          .o_product(s1_prod[r][k][1])
+      );
     end
   end
 
@@ -261,8 +262,7 @@ module ank_ingest_h
         s2_meta_r <= s1_meta_r;
         for (int k = 0; k < COLS_PER_BEAT; k++) begin
           for (int r = 0; r < N_ANT; r++) begin
-            s2_prod_r[r][k][0] <= scale_signed(s1_data_r[r][k].re, s1_col_qam[k], s1_col_active[k]);
-            s2_prod_r[r][k][1] <= scale_signed(s1_data_r[r][k].im, s1_col_qam[k], s1_col_active[k]);
+            s2_prod_r[r][k] <= s1_col_active[k] ? s1_prod[r][k] : '0;
           end
         end
         for (int j = 0; j < N_ANT; j++) begin

@@ -301,11 +301,16 @@ module ank_qrd_stage
   side_t side_out_r;
   logic live_out_r;
 
-  always_comb begin
-    for (int c = 0; c < COLS; c++) begin
-      square_re[c] = q16_g[c].re * q16_g[c].re;
-      square_im[c] = q16_g[c].im * q16_g[c].im;
-    end
+  for (genvar c = 0; c < COLS; c++) begin : g_square
+    ank_qrd_square u_square_re (
+        .i_value (q16_g[c].re),
+        .o_square(square_re[c])
+    );
+
+    ank_qrd_square u_square_im (
+        .i_value (q16_g[c].im),
+        .o_square(square_im[c])
+    );
   end
 
   always_ff @(posedge i_clk) begin

@@ -4,6 +4,7 @@ rtl/ank_cordic_vec.sv
 rtl/ank_cordic_rot.sv
 rtl/ank_qrd_pass.sv
 rtl/ank_qrd_chain.sv
+rtl/ank_qrd_square.sv
 rtl/ank_qrd_stage.sv
 rtl/ank_qrd_last.sv
 rtl/ank_qrd.sv
