@@ -11,6 +11,12 @@ names by instance name, and each unit module of the netlist is then proved
 against the RTL module and parameters of the box it stands for. Every step
 runs through eq_step.py, and the block passes only if every step is proved.
 
+A leaf (--leaves) is a kept module that holds one operator on few input bits,
+such as a squarer, whose netlist eqcheck does not meet structurally. Its step
+runs eq_leaf.py instead, which simulates the netlist module against its RTL
+for every input value. The modules above a leaf are proved with it as a box,
+as for any other unit.
+
 The folder gets refs/ (references), one folder per step with eq_step.py's
 result.txt, units.txt with a row per step, and result.txt with one line for
 the whole block that syn/pnr_report.py reads. With --reuse, a step whose
@@ -142,6 +148,9 @@ class Planner:
                         if kind in boxes}
 
         text, instances = self.netlist[netlist_module]
+        leaf = module in self.args.leaves
+        if leaf and parameters:
+            raise PlanError(f"{netlist_module}: the leaf {module} has parameters")
         children = []
         for kind, name in instances:
             if kind not in self.netlist:
@@ -149,6 +158,8 @@ class Planner:
             if name not in instance_box:
                 raise PlanError(f"{netlist_module}: the reference has no box for instance {name}")
             children.append((kind, name, instance_box[name]))
+        if leaf and children:
+            raise PlanError(f"{netlist_module}: the leaf {module} holds units")
         missing = set(instance_box) - {name for _, name, _ in children}
         if missing:
             raise PlanError(f"{netlist_module}: no unit instance for the boxes of "
@@ -171,7 +182,7 @@ class Planner:
         self.steps[netlist_module] = {
             "name": netlist_module, "module": module, "parameters": parameters,
             "golden": reference, "boxes": boxes_path, "candidate": candidate,
-            "ports": module_ports(text), "cells": cells, "units": len(children)}
+            "ports": module_ports(text), "cells": cells, "units": len(children), "leaf": leaf}
 
         for kind, _, box in children:
             self.plan(kind, *boxes[box])
@@ -285,8 +296,25 @@ def own_stages(step, args, threads):
     return stages
 
 
+def run_leaf(step, args, folder):
+    """Every input value of a leaf's netlist module against its RTL, in simulation."""
+    command = [sys.executable, str(TOOLS_DIR / "eq_leaf.py"), "--name", step["name"],
+               "--dir", str(folder), "--module", step["module"],
+               "--candidate", str(step["candidate"]), "--wall", str(args.wall),
+               "--cell-models", *args.cell_models]
+    with open(args.dir / f"{step['name'].replace('$', '_')}.log", "w") as log:
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+    result = folder / "result.txt"
+    match = RESULT_RE.match(result.read_text().strip()) if result.is_file() else None
+    if not match:
+        return dict(step, verdict="failed", seconds=0, detail="no result line")
+    return dict(step, verdict=match.group(3), seconds=int(match.group(4)), detail=match.group(5))
+
+
 def run_step(step, args, threads, rss):
     folder = args.dir / step["name"].replace("$", "_")
+    if step["leaf"]:
+        return run_leaf(step, args, folder)
     settings, clocks = settings_for(step, args.set, args.clock)
     earlier = reused(step, args, folder, settings, clocks)
     if earlier:
@@ -350,6 +378,10 @@ def main():
     parser.add_argument("--clock", nargs="+", default=["i_clk"])
     parser.add_argument("--hints", help="stages of synthesis, for a block without units")
     parser.add_argument("--set", action="append", default=[], help="a line of every job")
+    parser.add_argument("--leaves", nargs="*", default=[],
+                        help="units proved by simulating every input value (eq_leaf.py)")
+    parser.add_argument("--cell-models", nargs="*", default=[],
+                        help="simulation models of the cells, for the leaves")
     parser.add_argument("--threads", type=int, default=2, help="threads in all")
     parser.add_argument("--jobs", type=int, default=1, help="steps side by side")
     parser.add_argument("--wall", type=int, default=3600, help="budget of each step in seconds")
@@ -361,6 +393,8 @@ def main():
     parser.add_argument("--reuse", type=Path,
                         help="the previous run's folder, whose proofs of unchanged steps stand")
     args = parser.parse_args()
+    if args.leaves and not args.cell_models:
+        parser.error("--leaves needs --cell-models")
     if args.reuse:
         args.reuse = args.reuse.resolve()
         version = subprocess.run(["eqcheck", "--version"], capture_output=True, text=True)
@@ -422,13 +456,15 @@ def main():
     verdict = "equal" if not failed else next(
         (v for v in ("different", "failed", "undecided") if any(r["verdict"] == v for r in failed)))
     taken = sum(1 for r in results if r["detail"].startswith("the proof of the previous run"))
+    simulated = sum(1 for r in proved if r["leaf"])
     detail = ("only the named steps: " if args.only else "")
     detail += (f"{len(proved)} of {len(results)} modules proved ({taken} taken from the previous "
-              f"run), references in {plan_seconds:.0f} s, "
+              f"run, {simulated} leaves on every input value), references in {plan_seconds:.0f} s, "
               f"slowest {slowest['name']} {slowest['seconds']} s")
     for r in failed:
         detail += f"; {r['name']} ({r['module']}) {r['verdict']}: {r['detail']}"
-    line = (f"step=units tool=eqcheck verdict={verdict} seconds={time.monotonic() - start:.0f} "
+    tools = "eqcheck,poppy" if any(r["leaf"] for r in results) else "eqcheck"
+    line = (f"step=units tool={tools} verdict={verdict} seconds={time.monotonic() - start:.0f} "
             f"detail={' '.join(detail.split())}\n")
     (args.dir / "result.txt").write_text(line)
     print(line, end="")
