@@ -13,6 +13,11 @@
 # with them is too large for one proof. At four antennas its stages, the last
 # stage and their pass chains are units too, because the QRD's own logic
 # around the passes did not decide within an hour in one proof.
+#
+# A leaf is a unit that holds one operator on at most 18 input bits, a squarer
+# or a product by constants, whose netlist the proof of the unit above did not
+# match structurally. It is checked on every input value instead, and the
+# units above it are proved with the leaf as a black box.
 BLOCK ?= mimo_s_small
 CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
@@ -25,15 +30,18 @@ block_params_mimo_s_small = N_ANT 2 QAM_MAX 1 KMAX 4
 block_params_qrd          = N_ANT 4
 block_params_qrd2         = N_ANT 2
 
-qrd_units                 = ank_qrd ank_qrd_pass
+qrd_units                 = ank_qrd ank_qrd_pass ank_qrd_square
 qrd_shared                = ank_cordic_vec ank_cordic_rot
-block_units_mimo_s_small  = ank_regs ank_ingest $(qrd_units) ank_rstore ank_rotate ank_layer \
+block_units_mimo_s_small  = ank_regs ank_ingest ank_col_scale $(qrd_units) ank_rstore ank_rotate ank_layer \
                             ank_llr ank_out
 block_units_qrd           = $(qrd_units) ank_qrd_stage ank_qrd_last ank_qrd_chain
 block_units_qrd2          = $(qrd_units)
 block_shared_mimo_s_small = $(qrd_shared)
 block_shared_qrd          = $(qrd_shared)
 block_shared_qrd2         = $(qrd_shared)
+block_leaves_mimo_s_small = ank_col_scale ank_qrd_square
+block_leaves_qrd          = ank_qrd_square
+block_leaves_qrd2         = ank_qrd_square
 
 block_macros_mimo_s_small = fakeram7_128x64 fakeram7_256x32 fakeregfile_128x64
 block_macros_jobdma       = fakeregfile_128x64 fakeregfile_64x64
@@ -48,6 +56,7 @@ export DESIGN_NICKNAME  = $(BLOCK)
 export VERILOG_TOP_PARAMS = $(block_params_$(BLOCK))
 export SYNTH_KEEP_MODULES = $(block_units_$(BLOCK))
 export SYNTH_SHARED_MODULES = $(block_shared_$(BLOCK))
+export EQ_LEAF_MODULES  = $(block_leaves_$(BLOCK))
 export VERILOG_FILES    = $(SYNTH_NETLIST_FILES)
 export SDC_FILE         = $(CONFIG_DIR)../ank.sdc
 
