@@ -193,12 +193,17 @@ eq-only: $(PNR_DIR)/$(EQ_BLOCK)/synth/netlist.v tools/unit_stages.tcl
 # netlist against the hierarchical one must pass, and must each fail on a
 # planted fault (an inverter made a buffer in a unit, in the top, and in the
 # flat netlist, and the two units' modules swapped in the top).
+#
+# On the squarer leaf, synthesized alone: the run of every input value must
+# pass, and must fail on a planted fault, on a missing netlist and on a run
+# that is given no time.
 EQ_SELFTEST_DIR = $(PNR_DIR)/eq_selftest
 EQ_UNIT_SELFTEST = $(EQ_SELFTEST_DIR)/units
 eq_expect = verdict=$$(sed -n 's/.* verdict=\([a-z]*\) .*/\1/p' $(EQ_SELFTEST_DIR)/$(1)/result.txt); \
             test "$$verdict" = $(2) || { echo "eq-selftest: $(1) gave '$$verdict', not $(2)"; exit 1; }
 EQ_SELFTEST_UNITS = RTL_LISTS=tools/eq_selftest/units.f $(EQ_UNITS) --top eq_unit_top --units eq_unit_sum \
                     $(EQ_RTL_SETTINGS)
+EQ_SELFTEST_LEAF = python3 tools/eq_leaf.py --module ank_qrd_square --cell-models $(CELL_MODELS)
 
 .PHONY: eq-selftest
 
@@ -250,6 +255,18 @@ eq-selftest:
 	$(EQ_STEP) --name flat_fault --dir $(EQ_SELFTEST_DIR)/flat_fault --top eq_unit_top \
 		--golden $(EQ_UNIT_SELFTEST)/netlist_hier.v --candidate $(EQ_UNIT_SELFTEST)/fault_flat.v \
 		$(EQ_GATE_SETTINGS_eqcheck) || true
+	SYNTH_LAYOUT=1 gatesyn tools/synth.tcl ank_qrd_square $(EQ_SELFTEST_DIR)/leaf \
+		> $(EQ_SELFTEST_DIR)/leaf.log 2>&1 || { tail -20 $(EQ_SELFTEST_DIR)/leaf.log; exit 1; }
+	python3 tools/eq_fault.py --invert ank_qrd_square $(EQ_SELFTEST_DIR)/leaf/netlist_hier.v \
+		$(EQ_SELFTEST_DIR)/leaf/fault.v
+	$(EQ_SELFTEST_LEAF) --name leaf --dir $(EQ_SELFTEST_DIR)/leaf_clean \
+		--candidate $(EQ_SELFTEST_DIR)/leaf/netlist_hier.v || true
+	$(EQ_SELFTEST_LEAF) --name leaf_fault --dir $(EQ_SELFTEST_DIR)/leaf_fault \
+		--candidate $(EQ_SELFTEST_DIR)/leaf/fault.v || true
+	$(EQ_SELFTEST_LEAF) --name leaf_missing --dir $(EQ_SELFTEST_DIR)/leaf_missing \
+		--candidate $(EQ_SELFTEST_DIR)/leaf/missing.v || true
+	$(EQ_SELFTEST_LEAF) --name leaf_time --dir $(EQ_SELFTEST_DIR)/leaf_time \
+		--candidate $(EQ_SELFTEST_DIR)/leaf/netlist_hier.v --wall 0 || true
 	@$(call eq_expect,replace,equal)
 	@$(call eq_expect,reset,different)
 	@$(call eq_expect,replace_fault,different)
@@ -261,4 +278,8 @@ eq-selftest:
 	@$(call eq_expect,units_fault_swap,different)
 	@$(call eq_expect,flat,equal)
 	@$(call eq_expect,flat_fault,different)
-	@echo "eq-selftest: all eleven steps gave the expected verdict"
+	@$(call eq_expect,leaf_clean,equal)
+	@$(call eq_expect,leaf_fault,different)
+	@$(call eq_expect,leaf_missing,failed)
+	@$(call eq_expect,leaf_time,failed)
+	@echo "eq-selftest: all fifteen steps gave the expected verdict"
