@@ -17,7 +17,9 @@
 # A leaf is a unit that holds one operator on at most 18 input bits, a squarer
 # or a product by constants, whose netlist the proof of the unit above did not
 # match structurally. It is checked on every input value instead, and the
-# units above it are proved with the leaf as a black box.
+# units above it are proved with the leaf as a black box. The squarers are
+# leaves only where the stages are units: at two antennas no output of the
+# QRD reads them, so synthesis leaves them out and they have no module.
 BLOCK ?= mimo_s_small
 CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
@@ -30,18 +32,17 @@ block_params_mimo_s_small = N_ANT 2 QAM_MAX 1 KMAX 4
 block_params_qrd          = N_ANT 4
 block_params_qrd2         = N_ANT 2
 
-qrd_units                 = ank_qrd ank_qrd_pass ank_qrd_square
+qrd_units                 = ank_qrd ank_qrd_pass
 qrd_shared                = ank_cordic_vec ank_cordic_rot
 block_units_mimo_s_small  = ank_regs ank_ingest ank_col_scale $(qrd_units) ank_rstore ank_rotate ank_layer \
                             ank_llr ank_out
-block_units_qrd           = $(qrd_units) ank_qrd_stage ank_qrd_last ank_qrd_chain
+block_units_qrd           = $(qrd_units) ank_qrd_stage ank_qrd_last ank_qrd_chain ank_qrd_square
 block_units_qrd2          = $(qrd_units)
 block_shared_mimo_s_small = $(qrd_shared)
 block_shared_qrd          = $(qrd_shared)
 block_shared_qrd2         = $(qrd_shared)
-block_leaves_mimo_s_small = ank_col_scale ank_qrd_square
+block_leaves_mimo_s_small = ank_col_scale
 block_leaves_qrd          = ank_qrd_square
-block_leaves_qrd2         = ank_qrd_square
 
 block_macros_mimo_s_small = fakeram7_128x64 fakeram7_256x32 fakeregfile_128x64
 block_macros_jobdma       = fakeregfile_128x64 fakeregfile_64x64
