@@ -301,16 +301,33 @@ module ank_qrd_stage
   side_t side_out_r;
   logic live_out_r;
 
-  for (genvar c = 0; c < COLS; c++) begin : g_square
-    ank_qrd_square u_square_re (
-        .i_value (q16_g[c].re),
-        .o_square(square_re[c])
-    );
+  // Only the norms of positions after STAGE are downdated, so a word column
+  // that holds none of them gets no squarer. Synthesis would drop it, and the
+  // equivalence proof needs a netlist module for every squarer of the text.
+  function automatic bit column_downdated(int unsigned c);
+    bit downdated;
+    downdated = 1'b0;
+    for (int unsigned j = STAGE + 1; j < N_ANT; j++) begin
+      if (j % COLS == c) downdated = 1'b1;
+    end
+    return downdated;
+  endfunction
 
-    ank_qrd_square u_square_im (
-        .i_value (q16_g[c].im),
-        .o_square(square_im[c])
-    );
+  for (genvar c = 0; c < COLS; c++) begin : g_square
+    if (column_downdated(c)) begin : g_used
+      ank_qrd_square u_square_re (
+          .i_value (q16_g[c].re),
+          .o_square(square_re[c])
+      );
+
+      ank_qrd_square u_square_im (
+          .i_value (q16_g[c].im),
+          .o_square(square_im[c])
+      );
+    end else begin : g_unused
+      assign square_re[c] = '0;
+      assign square_im[c] = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
