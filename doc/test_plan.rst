@@ -630,7 +630,12 @@ Netlists and layout
 ``ank_qrd`` at four antennas and ``ank_jobdma`` of the full build J. Each must
 have every net routed, no router DRC violation, no negative setup or hold
 slack at the WC and BC corners at 2,604 ps, and a routed netlist proved equal
-to its RTL. The target then runs ``top_small_random_2`` twice at gate level,
+to its RTL. The proof goes unit by unit. Two operators are modules of their
+own for it, the H column scale (``ank_col_scale``) and the squarer of the QRD
+stages (``ank_qrd_square``). Each netlist module of these leaves is run
+against its RTL on every input value by the testbenches in ``dv/leaf`` (2^18
+and 2^16 values), and the units around them are proved with the leaves as
+black boxes. The target then runs ``top_small_random_2`` twice at gate level,
 on the small build's synthesized netlist (``make gatesim``) and on its routed
 netlist (``make gatesim-routed``). Both runs start from X with ``+x_check=1``,
 so beside the bit-exact comparison with the model, H and y ready, LLR valid,
