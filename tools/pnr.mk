@@ -26,6 +26,7 @@ pnr_module   = $(call pnr_setting,$(1),DESIGN_NAME)
 pnr_params   = $(call pnr_setting,$(1),params)
 pnr_units    = $(call pnr_setting,$(1),SYNTH_KEEP_MODULES)
 pnr_shared   = $(call pnr_setting,$(1),SYNTH_SHARED_MODULES)
+pnr_leaves   = $(call pnr_setting,$(1),EQ_LEAF_MODULES)
 
 # Stock flow with laypnr and the layout constraints
 pnr_flow_dir = $(abspath $(PNR_DIR))/$(1)/flow
@@ -48,7 +49,9 @@ PNR_MACRO_LIBS = $(filter $(PNR_LIB_DIR)/fake%,$(PNR_EQ_LIBS))
 # anything but a proof
 EQ_STEP = python3 tools/eq_step.py --threads $(PNR_THREADS) --wall $(EQ_WALL_S) --rss $(EQ_RSS_GB)
 
-# The RTL against the synthesized netlist, unit by unit. Mode replace holds
+# The RTL against the synthesized netlist, unit by unit. A leaf unit is run
+# through every input value by Poppy with the cell models (eq_leaf.py) in place
+# of eqcheck. Mode replace holds
 # each power-up of the netlist to one of the RTL, after EQ_RESET_CYCLES clocks
 # of reset. Up to EQ_JOBS steps run side by side and share PNR_THREADS threads
 # and EQ_UNITS_RSS_GB of memory. Under make -j each step beyond the first also
@@ -57,7 +60,8 @@ EQ_RTL_SETTINGS = --set 'mode: replace' --set 'reset: {i_rst_n: 0}' \
                   --set 'reset_cycles: $(EQ_RESET_CYCLES)' --set 'golden_x: free' \
                   --set 'coarse_cells: true'
 EQ_UNITS = python3 tools/eq_units.py --threads $(PNR_THREADS) --jobs $(EQ_JOBS) --wall $(EQ_WALL_S) \
-           --rss $(EQ_UNITS_RSS_GB) --libs $(PNR_EQ_LIBS)
+           --rss $(EQ_UNITS_RSS_GB) --libs $(PNR_EQ_LIBS) --cell-models $(CELL_MODELS)
+LEAF_BENCHES = $(wildcard dv/leaf/tb_*.sv)
 
 # Netlist against netlist, gate to gate, with registers paired one to one: the
 # flat netlist against the hierarchical one, and the routed netlist against
@@ -122,12 +126,13 @@ $(call pnr_results,$(1))/6_final.v: $(PNR_DIR)/$(1)/synth/netlist.v $(PNR_CONFIG
 # only on a proof. The previous run's unit folder stays as units.last, so a
 # module whose inputs and job have not changed keeps its proof.
 $(PNR_DIR)/$(1)/eq/units/pass: $(PNR_DIR)/$(1)/synth/netlist.v tools/eq_units.py tools/eq_step.py \
-		tools/unit_ref.tcl
+		tools/unit_ref.tcl tools/eq_leaf.py $(LEAF_BENCHES)
 	rm -rf $(PNR_DIR)/$(1)/eq/units.last $(PNR_DIR)/$(1)/eq/pass
 	if [ -d $(PNR_DIR)/$(1)/eq/units ]; then mv $(PNR_DIR)/$(1)/eq/units $(PNR_DIR)/$(1)/eq/units.last; fi
 	$(EQ_UNITS) --dir $(PNR_DIR)/$(1)/eq/units --reuse $(PNR_DIR)/$(1)/eq/units.last \
 		--netlist $(PNR_DIR)/$(1)/synth/netlist_hier.v \
 		--top $$(call pnr_module,$(1)) --params $$(call pnr_params,$(1)) --units $$(call pnr_units,$(1)) $$(call pnr_shared,$(1)) \
+		--leaves $$(call pnr_leaves,$(1)) \
 		$$(if $$(wildcard $(PNR_DIR)/$(1)/synth/stages),--hints $(PNR_DIR)/$(1)/synth/stages) $(EQ_RTL_SETTINGS)
 	touch $$@
 
@@ -170,6 +175,7 @@ eq-only: $(PNR_DIR)/$(EQ_BLOCK)/synth/netlist.v tools/unit_stages.tcl
 	$(EQ_UNITS) --dir $(PNR_DIR)/$(EQ_BLOCK)/eq/only --netlist $(PNR_DIR)/$(EQ_BLOCK)/synth/netlist_hier.v \
 		--top $(call pnr_module,$(EQ_BLOCK)) --params $(call pnr_params,$(EQ_BLOCK)) \
 		--units $(call pnr_units,$(EQ_BLOCK)) $(call pnr_shared,$(EQ_BLOCK)) --only $(EQ_ONLY) \
+		--leaves $(call pnr_leaves,$(EQ_BLOCK)) \
 		$(if $(filter 1,$(EQ_OWN_STAGES)),--own-stages) \
 		$(if $(wildcard $(PNR_DIR)/$(EQ_BLOCK)/synth/stages),--hints $(PNR_DIR)/$(EQ_BLOCK)/synth/stages) \
 		$(EQ_RTL_SETTINGS)
@@ -187,12 +193,17 @@ eq-only: $(PNR_DIR)/$(EQ_BLOCK)/synth/netlist.v tools/unit_stages.tcl
 # netlist against the hierarchical one must pass, and must each fail on a
 # planted fault (an inverter made a buffer in a unit, in the top, and in the
 # flat netlist, and the two units' modules swapped in the top).
+#
+# On the squarer leaf, synthesized alone: the run of every input value must
+# pass, and must fail on a planted fault, on a missing netlist and on a run
+# that is given no time.
 EQ_SELFTEST_DIR = $(PNR_DIR)/eq_selftest
 EQ_UNIT_SELFTEST = $(EQ_SELFTEST_DIR)/units
 eq_expect = verdict=$$(sed -n 's/.* verdict=\([a-z]*\) .*/\1/p' $(EQ_SELFTEST_DIR)/$(1)/result.txt); \
             test "$$verdict" = $(2) || { echo "eq-selftest: $(1) gave '$$verdict', not $(2)"; exit 1; }
 EQ_SELFTEST_UNITS = RTL_LISTS=tools/eq_selftest/units.f $(EQ_UNITS) --top eq_unit_top --units eq_unit_sum \
                     $(EQ_RTL_SETTINGS)
+EQ_SELFTEST_LEAF = python3 tools/eq_leaf.py --module ank_qrd_square --cell-models $(CELL_MODELS)
 
 .PHONY: eq-selftest
 
@@ -244,6 +255,18 @@ eq-selftest:
 	$(EQ_STEP) --name flat_fault --dir $(EQ_SELFTEST_DIR)/flat_fault --top eq_unit_top \
 		--golden $(EQ_UNIT_SELFTEST)/netlist_hier.v --candidate $(EQ_UNIT_SELFTEST)/fault_flat.v \
 		$(EQ_GATE_SETTINGS_eqcheck) || true
+	SYNTH_LAYOUT=1 gatesyn tools/synth.tcl ank_qrd_square $(EQ_SELFTEST_DIR)/leaf \
+		> $(EQ_SELFTEST_DIR)/leaf.log 2>&1 || { tail -20 $(EQ_SELFTEST_DIR)/leaf.log; exit 1; }
+	python3 tools/eq_fault.py --invert ank_qrd_square $(EQ_SELFTEST_DIR)/leaf/netlist_hier.v \
+		$(EQ_SELFTEST_DIR)/leaf/fault.v
+	$(EQ_SELFTEST_LEAF) --name leaf --dir $(EQ_SELFTEST_DIR)/leaf_clean \
+		--candidate $(EQ_SELFTEST_DIR)/leaf/netlist_hier.v || true
+	$(EQ_SELFTEST_LEAF) --name leaf_fault --dir $(EQ_SELFTEST_DIR)/leaf_fault \
+		--candidate $(EQ_SELFTEST_DIR)/leaf/fault.v || true
+	$(EQ_SELFTEST_LEAF) --name leaf_missing --dir $(EQ_SELFTEST_DIR)/leaf_missing \
+		--candidate $(EQ_SELFTEST_DIR)/leaf/missing.v || true
+	$(EQ_SELFTEST_LEAF) --name leaf_time --dir $(EQ_SELFTEST_DIR)/leaf_time \
+		--candidate $(EQ_SELFTEST_DIR)/leaf/netlist_hier.v --wall 0 || true
 	@$(call eq_expect,replace,equal)
 	@$(call eq_expect,reset,different)
 	@$(call eq_expect,replace_fault,different)
@@ -255,4 +278,8 @@ eq-selftest:
 	@$(call eq_expect,units_fault_swap,different)
 	@$(call eq_expect,flat,equal)
 	@$(call eq_expect,flat_fault,different)
-	@echo "eq-selftest: all eleven steps gave the expected verdict"
+	@$(call eq_expect,leaf_clean,equal)
+	@$(call eq_expect,leaf_fault,different)
+	@$(call eq_expect,leaf_missing,failed)
+	@$(call eq_expect,leaf_time,failed)
+	@echo "eq-selftest: all fifteen steps gave the expected verdict"
