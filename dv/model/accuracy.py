@@ -127,17 +127,7 @@ def agreement(reference, values, qam, nstreams):
 
 def float_llr(h_port, y_port, decomposition, qam, nstreams, n0, k, std):
     """Float K-best LLRs of one received vector, [stream][dim][bit]."""
-    qh_f, r_f, perm_f = decomposition
-    z = qh_f[:nstreams] @ y_port
-    paths = floating.kbest(z, r_f, [qam[p] for p in perm_f], nstreams, k)
-    candidates = []
-    for _, row_symbols, _ in paths:
-        cand = [0j] * nstreams
-        for m in range(nstreams):
-            cand[perm_f[m]] = row_symbols[m]
-        candidates.append(cand)
-    metrics = [floating.metric(y_port, h_port, qam, nstreams, c) for c in candidates]
-    return floating.maxlog(candidates, metrics, qam, nstreams, n0, std)
+    return floating.detect_tone(y_port, h_port, decomposition, qam, nstreams, n0, k, std)[0]
 
 
 # Bit-true model against the float model, without the RTL

@@ -198,3 +198,108 @@ def exact(y, h, qam, nstreams, n0, std):
     hn = h[:, :nstreams] * column_scale(qam)[:nstreams]
     metrics = np.sum(np.abs(y[:, None] - hn @ np.array(candidates).T) ** 2, axis=0)
     return maxlog(candidates, metrics, qam, nstreams, n0, std)
+
+
+# Pilot phase tracking
+
+def wrap(angle):
+    """Angle in [-pi, pi), as a binary angle wraps."""
+    return (np.asarray(angle, dtype=float) + np.pi) % (2 * np.pi) - np.pi
+
+
+def pilot_scale(qam, amp):
+    """A sqrt(E) of every stream, the pilot amplitude in lattice units."""
+    return np.array([amp * np.sqrt(2 * (pam_levels(q) ** 2 - 1) / 3) for q in qam])
+
+
+def rotate_tone(z, r, perm, phase):
+    """z' and R' of a tone in detection order under the stream phases in force."""
+    rows = np.asarray(phase, dtype=float)[list(perm)]
+    return z * np.exp(-1j * rows), r * np.exp(1j * (rows[None, :] - rows[:, None]))
+
+
+def correlation(z, r, perm, values, qam, nstreams, amp=1.0):
+    """One pilot vector's u_m (a_m - j b_m), summed per stream, from the rotated z' and R'.
+
+    values holds a + jb of every stream (0 where it sends nothing) in stream order.
+    """
+    values = np.asarray(values, dtype=complex)[:nstreams]
+    q = (pilot_scale(qam[:nstreams], amp) * values)[list(perm)]
+    c = np.zeros(nstreams, dtype=complex)
+    for m in range(nstreams):
+        u = z[m] - sum(r[m, j] * q[j] for j in range(m + 1, nstreams))
+        c[perm[m]] += u * np.conj(values[perm[m]])
+    return c
+
+
+def advance(phase, following, c, gain):
+    """(Phi(s+2), theta_hat(s)) from the phases in force for symbols s and s+1 and the
+    correlations of symbol s. A stream with c = 0 keeps its phase and has no estimate (NaN)."""
+    measured = np.asarray(c) != 0
+    estimate = wrap(np.asarray(phase) + np.angle(c))
+    after = wrap(np.asarray(following) + wrap(estimate - following) * 2.0 ** -gain)
+    return np.where(measured, after, following), np.where(measured, estimate, np.nan)
+
+
+def track(decompositions, y, pilot, values, qam, nstreams, gain, amp=1.0):
+    """Phases in force and estimates by [symbol][stream], from the pilot vectors alone.
+
+    decompositions holds sqrd's result per tone, y the received vectors by [symbol][tone],
+    pilot the pilot marks by [symbol][tone] and values a + jb by [symbol][tone][stream].
+    Symbols 0 and 1 use phase 0, and symbol s's correlations set the phases of symbol s+2.
+    """
+    symbols = len(y)
+    force = np.zeros((symbols + 2, nstreams))
+    estimate = np.full((symbols, nstreams), np.nan)
+    for s in range(symbols):
+        c = np.zeros(nstreams, dtype=complex)
+        for t in np.flatnonzero(pilot[s]):
+            qh, r, perm = decompositions[t]
+            z, r_rot = rotate_tone(qh[:nstreams] @ y[s][t], r, perm, force[s])
+            c += correlation(z, r_rot, perm, values[s][t], qam, nstreams, amp)
+        force[s + 2], estimate[s] = advance(force[s], force[s + 1], c, gain)
+    return force[:symbols], estimate
+
+
+def detect_tone(y, h, decomposition, qam, nstreams, n0, k, std, phase=None):
+    """Float K-best LLRs and best candidate of one vector against a kept decomposition.
+
+    With phase (radians by stream) z and R are rotated to the phases in force first, and the
+    metric is taken against H with its columns turned by the same phases.
+    """
+    qh, r, perm = decomposition
+    z = qh[:nstreams] @ y
+    if phase is not None:
+        z, r = rotate_tone(z, r, perm, phase)
+        h = h[:, :nstreams] * np.exp(1j * np.asarray(phase, dtype=float))[None, :]
+    paths = kbest(z, r, [qam[p] for p in perm], nstreams, k)
+    candidates = []
+    for _, row_symbols, _ in paths:
+        s = [0j] * nstreams
+        for m in range(nstreams):
+            s[perm[m]] = row_symbols[m]
+        candidates.append(s)
+    metrics = [metric(y, h, qam, nstreams, s) for s in candidates]
+    return maxlog(candidates, metrics, qam, nstreams, n0, std), candidates[0]
+
+
+def detect_packet(h, y, pilot, values, qam, nstreams, n0, k, std, gain=None, amp=1.0, decompositions=None):
+    """Float LLRs of a packet by [symbol][tone], with the phases in force and the estimates.
+
+    gain=None detects without tracking, every phase 0 and nothing rotated. Pilot vectors are
+    detected like the others.
+    """
+    if decompositions is None:
+        decompositions = [sqrd(h_tone, qam, nstreams, n0) for h_tone in h]
+    symbols, tones = len(y), len(h)
+    if gain is None:
+        force = np.zeros((symbols, nstreams))
+        estimate = np.full((symbols, nstreams), np.nan)
+    else:
+        force, estimate = track(decompositions, y, pilot, values, qam, nstreams, gain, amp)
+    llrs = []
+    for s in range(symbols):
+        phase = None if gain is None else force[s]
+        llrs.append([detect_tone(y[s][t], h[t], decompositions[t], qam, nstreams, n0, k, std, phase)[0]
+                     for t in range(tones)])
+    return llrs, force, estimate
