@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """BER and LLR sign agreement of the RTL, or of the bit-true model, against the floating-point model,
-without and with a priori LLRs."""
+without and with a priori LLRs, and the floating-point figures of pilot phase tracking."""
 
 import argparse
 import concurrent.futures
@@ -18,7 +18,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_top  # noqa: E402
-from ankmodel import floating, framing, ingest, kbest, llr, out, prior, qrd, rotate  # noqa: E402
+from ankmodel import drift, floating, framing, ingest, kbest, llr, out, prior, qrd, rotate  # noqa: E402
 from ankmodel.consts import K_CODES, ant_w, bits_per_dim, h_beats, pam_levels  # noqa: E402
 from ankmodel.fixed import to_signed  # noqa: E402
 
@@ -51,6 +51,16 @@ PRIOR_SPEC = {"kind": "gauss", "sigma": PRIOR_SIGMA}
 SISO_QAM = 1
 SISO_STREAMS = 2
 SISO_KS = (4, 16)
+# Pilot tracking: 4x4 64-QAM packets of the drift scenario, the float tracker at every
+# PILOT_GAIN against no tracking and against the same vectors without drift. The settling
+# runs are noiseless, with the N0 of SETTLE_SNR in the QRD and stream k offset by
+# SETTLE_PATTERN[k] times the offset.
+PILOT_GAINS = (0, 1, 2, 3)
+PILOT_RATIO = 0.5
+SETTLE_SNR = 30.0
+SETTLE_OFFSETS = tuple(range(5, 50, 5))
+SETTLE_PATTERN = np.array([1.0, -1.0, 1.0, -1.0])
+SETTLE_ORDER = (0, 1, 2, 3)
 TONES = 1024
 SYMBOLS = 8
 DUMP = "llr_seen.hex"
@@ -305,6 +315,146 @@ def find_snr(vectors, qam, nstreams, k, seed, jobs=1, n_ant=4):
         return (low + high) / 2
     slope = (np.log(below[1]) - np.log(above[1])) / (below[0] - above[0])
     return above[0] + (np.log(BER_TARGET) - np.log(above[1])) / slope
+
+
+# Pilot tracking in floating point
+
+def data_errors(llrs, packet, std=0):
+    """Bit errors and bits over the data vectors of a packet, and the vectors with an error by symbol."""
+    count = 0
+    total = 0
+    wrong = np.zeros(packet.symbols, dtype=int)
+    for s in range(packet.symbols):
+        for t in np.flatnonzero(packet.data()[s]):
+            errors_t, bits_t = errors(llrs[s][t], tx_bits(packet.idx[s, t], packet.qam, packet.nstreams, std))
+            count += errors_t
+            total += bits_t
+            wrong[s] += errors_t > 0
+    return count, total, wrong
+
+
+def pilot_figures(indices, snr_db, seed, gains=PILOT_GAINS, k=8, std=0, tones=drift.TONES):
+    """Float bit errors of the drift scenario's packets: without drift, drifting without tracking,
+    and drifting with the tracker at each gain, with the tracker's phase error on symbols 2 on.
+    The tracker at gain 0 also runs with its taps summed in the physical scale ("0 physical")."""
+    n0 = n0reg_of(snr_db, 4) / 16
+    trackers = [(str(g), g, True) for g in gains] + ([("0 physical", 0, False)] if 0 in gains else [])
+    stats = dict(packets=0, data_vectors=0, pilot_vectors=0, bits=0, still_errors=0, untracked_errors=0,
+                 untracked_square=0.0, phase_count=0,
+                 tracked={name: dict(errors=0, square=0.0) for name, _, _ in trackers})
+    for index in indices:
+        packet = drift.scenario([seed, index], n0, tones=tones)
+        decompositions = [floating.sqrd(h, packet.qam, 4, n0) for h in packet.h]
+        drifting = packet.received()
+        still = packet.received(np.zeros_like(packet.phase))
+        runs = [("still", still, None, True), ("untracked", drifting, None, True)]
+        runs += [(name, drifting, gain, weighted) for name, gain, weighted in trackers]
+        for name, y, gain, weighted in runs:
+            llrs, force, _ = floating.detect_packet(packet.h, y, packet.pilot, packet.values, packet.qam, 4, n0, k,
+                                                    std, gain, packet.amp, decompositions, weighted)
+            count, total, _ = data_errors(llrs, packet, std)
+            square = float(np.sum(floating.wrap(force[2:] - packet.phase[2:]) ** 2))
+            if gain is None:
+                stats[f"{name}_errors"] += count
+                if name == "untracked":
+                    stats["untracked_square"] += square
+            else:
+                stats["tracked"][name]["errors"] += count
+                stats["tracked"][name]["square"] += square
+        stats["packets"] += 1
+        stats["data_vectors"] += int(packet.data().sum())
+        stats["pilot_vectors"] += int(packet.pilot.sum())
+        stats["bits"] += total
+        stats["phase_count"] += packet.phase[2:].size
+    return stats
+
+
+def settling(offset_deg, fixed, gain, seed, k=8, std=0, tones=drift.TONES):
+    """Vectors with a wrong hard decision by symbol, on a noiseless packet whose streams keep constant
+    offsets, and the first symbol from which every decision is right (None if the last has errors)."""
+    n0 = n0reg_of(SETTLE_SNR, 4) / 16
+    rng = np.random.default_rng([seed, int(fixed)])
+    offsets = np.deg2rad(offset_deg) * SETTLE_PATTERN
+    packet = drift.packet(rng, drift.constant(offsets), n0, tones=tones, order=SETTLE_ORDER if fixed else None,
+                          noise=False)
+    llrs, force, _ = floating.detect_packet(packet.h, packet.received(), packet.pilot, packet.values, packet.qam,
+                                            4, n0, k, std, gain)
+    _, _, wrong = data_errors(llrs, packet, std)
+    right = np.flatnonzero(wrong == 0)
+    tail = [s for s in right if not wrong[s:].any()]
+    error = np.rad2deg(np.abs(floating.wrap(force - offsets))).max(axis=1)
+    return dict(offset=offset_deg, fixed=fixed, gain=gain, wrong=wrong.tolist(),
+                settled=int(tail[0]) if tail else None, phase_error=error.round(4).tolist())
+
+
+def pilot_run(args):
+    """The float figures of the pilot tracking target and the settling on constant offsets."""
+    start = time.time()
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    gains = PILOT_GAINS if args.gains is None else tuple(args.gains)
+    if args.settling:
+        tasks = [(offset, fixed, gain) for fixed in (True, False) for gain in gains for offset in SETTLE_OFFSETS]
+        with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            results = list(pool.map(settling, *zip(*tasks), [args.seed] * len(tasks)))
+        print(f"noiseless 4x4 64-QAM, {drift.TONES} tones by {drift.SYMBOLS} symbols, {drift.PILOTS} pilot "
+              f"tones a symbol, N0 of {SETTLE_SNR} dB in the QRD, offsets times {SETTLE_PATTERN.tolist()}")
+        print("first symbol with every hard decision right from it on (- where the last symbol still errs)")
+        for fixed in (True, False):
+            for gain in gains:
+                row = [r for r in results if r["fixed"] == fixed and r["gain"] == gain]
+                cells = " ".join(f"{'-' if r['settled'] is None else r['settled']:>3}" for r in row)
+                name = f"order {SETTLE_ORDER}" if fixed else "varying order"
+                print(f"  {name:>21}, g={gain}: offsets {SETTLE_OFFSETS[0]}..{SETTLE_OFFSETS[-1]}: {cells}")
+        (build / "settling.json").write_text(json.dumps(results, indent=1) + "\n")
+        print(f"{time.time() - start:.0f} s")
+        return 0
+
+    snr = args.snr
+    if snr is None and args.snr_from and Path(args.snr_from).exists():
+        snr = json.loads(Path(args.snr_from).read_text())["snr_db"]
+    if snr is None:
+        print(f"Searching the SNR of float BER {BER_TARGET} at 4x4 over {args.search_vectors} vectors", flush=True)
+        snr = find_snr(args.search_vectors, [2] * 4, 4, 8, args.seed, args.jobs)
+    data_per_packet = drift.TONES * drift.SYMBOLS - drift.PILOTS * drift.SYMBOLS
+    packets = -(-args.vectors // data_per_packet)
+    jobs = max(1, min(args.jobs, packets))
+    parts = [list(range(packets))[p::jobs] for p in range(jobs)]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        stats = summed(pool.map(pilot_figures, parts, [snr] * jobs, [args.seed + 3] * jobs, [gains] * jobs))
+
+    bits = stats["bits"]
+    still = stats["still_errors"] / bits
+    untracked = stats["untracked_errors"] / bits
+    print(f"4x4 64-QAM K=8, SNR {snr:.2f} dB (CFG_N0 {n0reg_of(snr, 4)}), {stats['packets']} packets of "
+          f"{drift.TONES} tones by {drift.SYMBOLS} symbols, {stats['data_vectors']} data vectors and "
+          f"{stats['pilot_vectors']} pilot vectors, {bits} data bits, {time.time() - start:.0f} s")
+    print(f"float BER without drift {still:.4g} ({stats['still_errors']} errors)")
+    rms = np.rad2deg(np.sqrt(stats["untracked_square"] / stats["phase_count"]))
+    print(f"float BER drifting, no tracking {untracked:.4g} ({stats['untracked_errors']} errors), "
+          f"RMS phase error from symbol 2 {rms:.3f} deg")
+    for name, tracked in stats["tracked"].items():
+        rate = tracked["errors"] / bits
+        rms = np.rad2deg(np.sqrt(tracked["square"] / stats["phase_count"]))
+        print(f"float BER drifting, tracker g={name} {rate:.4g} ({tracked['errors']} errors), "
+              f"over no tracking {rate / untracked:.3f}, over no drift {rate / still:.3f}, "
+              f"RMS phase error from symbol 2 {rms:.3f} deg")
+    (build / "pilot.json").write_text(json.dumps(dict(stats, snr_db=snr), indent=1) + "\n")
+
+    # The RTL's target asks for at most PILOT_RATIO of the untracked BER at g = 0, which the
+    # float tracker must leave room for
+    failures = []
+    if not BER_TARGET / OPERATING_SPAN <= still <= BER_TARGET * OPERATING_SPAN:
+        failures.append(f"float BER without drift {still:.4g} is not within a factor {OPERATING_SPAN} "
+                        f"of the operating point {BER_TARGET}")
+    if "0" in stats["tracked"]:
+        ratio = stats["tracked"]["0"]["errors"] / stats["untracked_errors"] if stats["untracked_errors"] else 0.0
+        print(f"float tracker g=0 over no tracking {ratio:.3f} (the RTL's target against PILOT clear is at most "
+              f"{PILOT_RATIO})")
+    print("the RTL figures of the pilot tracking target are not measured: the RTL has no pilot tracking")
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    return 1 if failures else 0
 
 
 # RTL run: vectors from the generator, LLRs as the testbench saw them at the port
@@ -759,13 +909,20 @@ def main():
     parser.add_argument("--search-vectors", type=int, default=20000)
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--jobs", type=int, default=1, help="simulations or model processes at once")
-    parser.add_argument("--build", default="build/accuracy", help="folder of the RTL run")
+    parser.add_argument("--build", help="folder of the run, build/accuracy or build/accuracy_pilot by default")
     parser.add_argument("--packets-per-sim", type=int, default=5)
     parser.add_argument("--score", metavar="FOLDER", help="score one simulated folder and stop")
     parser.add_argument("--model-only", action="store_true",
                         help="bit-true model against the float model, without the RTL")
     parser.add_argument("--apriori", action="store_true",
                         help=f"packets with Gaussian priors of sigma {PRIOR_SIGMA} (4x4 target or model only)")
+    parser.add_argument("--pilot", action="store_true",
+                        help="pilot tracking target on the drift scenario; only --float-only runs")
+    parser.add_argument("--float-only", action="store_true",
+                        help="with --pilot, the float tracker's figures without the RTL")
+    parser.add_argument("--settling", action="store_true",
+                        help="with --pilot --float-only, the settling on noiseless constant offsets")
+    parser.add_argument("--gains", type=int, nargs="+", choices=PILOT_GAINS, help="tracker gains of --pilot")
     parser.add_argument("--siso", action="store_true",
                         help="float K-best with priors against the exact soft-in soft-out detector, reported")
     parser.add_argument("--n-ant", type=int, choices=sorted(TARGETS), default=4,
@@ -777,8 +934,18 @@ def main():
     parser.add_argument("--reference", choices=("kbest", "exact"), default="kbest", help="model only")
     args = parser.parse_args()
 
+    if args.build is None:
+        args.build = "build/accuracy_pilot" if args.pilot else "build/accuracy"
     if args.score:
         return score_folder(args.score)
+    if args.pilot:
+        if not args.float_only:
+            print("FAIL: only the float figures of the pilot tracking target can run (--pilot --float-only), "
+                  "because the RTL has no pilot tracking yet")
+            return 1
+        return pilot_run(args)
+    if args.float_only or args.settling or args.gains:
+        parser.error("--float-only, --settling and --gains go with --pilot")
     if args.siso:
         return siso_run(args)
     width = ant_w(args.n_ant)

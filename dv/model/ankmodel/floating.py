@@ -212,6 +212,18 @@ def pilot_scale(qam, amp):
     return np.array([amp * np.sqrt(2 * (pam_levels(q) ** 2 - 1) / 3) for q in qam])
 
 
+def tone_weight(h, qam, nstreams, n0):
+    """2^-b for the largest component of the tone's extended matrix in [2^b, 2^(b+1)).
+
+    The detector sums each tone's taps in its own scale, which ingest sets from that
+    component, so the tracker weights tones by it too.
+    """
+    c = column_scale(qam)[:nstreams]
+    hn = h[:, :nstreams] * c
+    largest = max(np.abs(hn.real).max(), np.abs(hn.imag).max(), np.sqrt(n0) * c.max())
+    return 2.0 ** -np.floor(np.log2(largest)) if largest > 0 else 1.0
+
+
 def rotate_tone(z, r, perm, phase):
     """z' and R' of a tone in detection order under the stream phases in force."""
     rows = np.asarray(phase, dtype=float)[list(perm)]
@@ -241,11 +253,12 @@ def advance(phase, following, c, gain):
     return np.where(measured, after, following), np.where(measured, estimate, np.nan)
 
 
-def track(decompositions, y, pilot, values, qam, nstreams, gain, amp=1.0):
+def track(decompositions, y, pilot, values, qam, nstreams, gain, amp=1.0, weights=None):
     """Phases in force and estimates by [symbol][stream], from the pilot vectors alone.
 
     decompositions holds sqrd's result per tone, y the received vectors by [symbol][tone],
     pilot the pilot marks by [symbol][tone] and values a + jb by [symbol][tone][stream].
+    weights holds a factor per tone on its taps (tone_weight), 1 where it is None.
     Symbols 0 and 1 use phase 0, and symbol s's correlations set the phases of symbol s+2.
     """
     symbols = len(y)
@@ -256,7 +269,8 @@ def track(decompositions, y, pilot, values, qam, nstreams, gain, amp=1.0):
         for t in np.flatnonzero(pilot[s]):
             qh, r, perm = decompositions[t]
             z, r_rot = rotate_tone(qh[:nstreams] @ y[s][t], r, perm, force[s])
-            c += correlation(z, r_rot, perm, values[s][t], qam, nstreams, amp)
+            tap = correlation(z, r_rot, perm, values[s][t], qam, nstreams, amp)
+            c += tap if weights is None else weights[t] * tap
         force[s + 2], estimate[s] = advance(force[s], force[s + 1], c, gain)
     return force[:symbols], estimate
 
@@ -283,20 +297,23 @@ def detect_tone(y, h, decomposition, qam, nstreams, n0, k, std, phase=None):
     return maxlog(candidates, metrics, qam, nstreams, n0, std), candidates[0]
 
 
-def detect_packet(h, y, pilot, values, qam, nstreams, n0, k, std, gain=None, amp=1.0, decompositions=None):
+def detect_packet(h, y, pilot, values, qam, nstreams, n0, k, std, gain=None, amp=1.0, decompositions=None,
+                  weighted=True):
     """Float LLRs of a packet by [symbol][tone], with the phases in force and the estimates.
 
     gain=None detects without tracking, every phase 0 and nothing rotated. Pilot vectors are
-    detected like the others.
+    detected like the others. weighted=False sums the taps in the physical scale instead of
+    each tone's own.
     """
     if decompositions is None:
         decompositions = [sqrd(h_tone, qam, nstreams, n0) for h_tone in h]
+    weights = [tone_weight(h_tone, qam, nstreams, n0) for h_tone in h] if weighted else None
     symbols, tones = len(y), len(h)
     if gain is None:
         force = np.zeros((symbols, nstreams))
         estimate = np.full((symbols, nstreams), np.nan)
     else:
-        force, estimate = track(decompositions, y, pilot, values, qam, nstreams, gain, amp)
+        force, estimate = track(decompositions, y, pilot, values, qam, nstreams, gain, amp, weights)
     llrs = []
     for s in range(symbols):
         phase = None if gain is None else force[s]

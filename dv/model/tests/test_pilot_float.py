@@ -1,11 +1,15 @@
 """Drift generator and the floating-point pilot phase tracker."""
 
+import io
+import sys
 import unittest
+from unittest import mock
 
 import numpy as np
 
 import accuracy
-from ankmodel import drift, floating
+from ankmodel import drift, floating, ingest
+from ankmodel.consts import E_T_BASE
 
 from . import common
 
@@ -13,12 +17,13 @@ N0_QUIET = accuracy.n0reg_of(40.0, 4) / 16
 OFFSETS = np.deg2rad([20.0, -15.0, 30.0, -25.0])
 
 
-def tracked(packet, gain, pilot=None, values=None):
-    tones = np.flatnonzero((packet.pilot if pilot is None else pilot).any(axis=0))
+def tracked(packet, gain, pilot=None):
+    pilot = packet.pilot if pilot is None else pilot
+    tones = np.flatnonzero(pilot.any(axis=0))
     decompositions = {t: floating.sqrd(packet.h[t], packet.qam, packet.nstreams, packet.n0) for t in tones}
-    return floating.track(decompositions, packet.received(), packet.pilot if pilot is None else pilot,
-                          packet.values if values is None else values, packet.qam, packet.nstreams, gain,
-                          packet.amp)
+    weights = {t: floating.tone_weight(packet.h[t], packet.qam, packet.nstreams, packet.n0) for t in tones}
+    return floating.track(decompositions, packet.received(), pilot, packet.values, packet.qam, packet.nstreams,
+                          gain, packet.amp, weights)
 
 
 def error_deg(force, phase):
@@ -95,6 +100,23 @@ class Rotation(unittest.TestCase):
         z_rot, r_rot = floating.rotate_tone(z, r, perm, np.zeros(4))
         np.testing.assert_array_equal(z_rot, z)
         np.testing.assert_array_equal(r_rot, r)
+
+
+class Weight(unittest.TestCase):
+    def test_weight_is_the_tone_exponent(self):
+        rng = np.random.default_rng(15)
+        for snr in (25.0, 0.0):
+            n0reg = accuracy.n0reg_of(snr, 4)
+            sqrt_n0 = ingest.derive(n0reg)[0]
+            for _ in range(200):
+                h = common.rayleigh(rng, 2048.0 * rng.uniform(0.05, 4.0), (4, 4))
+                h_re, h_im = common.port(h.real), common.port(h.imag)
+                qam = list(rng.integers(0, 4, 4))
+                e_t = ingest.ingest_tone(h_re, h_im, qam, 4, sqrt_n0)[3]
+
+                # Ingest scales the columns to 2^18 before it picks the exponent
+                weight = floating.tone_weight(h_re + 1j * h_im, qam, 4, n0reg / 16)
+                self.assertEqual(e_t, E_T_BASE - 18 + np.log2(weight))
 
 
 class Loop(unittest.TestCase):
@@ -202,6 +224,31 @@ class Detection(unittest.TestCase):
             for t in range(4):
                 plain, _ = floating.detect(y[s, t], packet.h[t], packet.qam, 4, 100.0, 8, 0)
                 self.assertEqual(repr(llrs[s][t]), repr(plain))
+
+
+class Runner(unittest.TestCase):
+    def test_figures_count_data_vectors_only(self):
+        stats = accuracy.pilot_figures([0], 25.64, 1, gains=(0,), tones=32)
+        self.assertEqual(stats["data_vectors"], 16 * 16)
+        self.assertEqual(stats["pilot_vectors"], 16 * 16)
+        self.assertEqual(stats["bits"], 16 * 16 * 24)
+        self.assertEqual(sorted(stats["tracked"]), ["0", "0 physical"])
+        self.assertLess(stats["tracked"]["0"]["errors"], stats["untracked_errors"])
+
+    def test_settling(self):
+        result = accuracy.settling(30, True, 0, 1, tones=32)
+        self.assertEqual(result["wrong"][:2], [16, 16])
+        self.assertIsNotNone(result["settled"])
+        self.assertFalse(any(result["wrong"][result["settled"]:]))
+        self.assertGreater(result["wrong"][result["settled"] - 1], 0)
+
+    def test_rtl_run_refused(self):
+        for argv in (["--pilot"], ["--pilot", "--model-only"]):
+            with mock.patch.object(sys, "argv", ["accuracy.py"] + argv), \
+                    mock.patch("sys.stdout", new_callable=io.StringIO) as printed:
+                self.assertEqual(accuracy.main(), 1)
+            self.assertIn("FAIL", printed.getvalue())
+            self.assertIn("no pilot tracking", printed.getvalue())
 
 
 if __name__ == "__main__":
