@@ -53,11 +53,12 @@ SISO_STREAMS = 2
 SISO_KS = (4, 16)
 # Pilot tracking: 4x4 64-QAM packets of the drift scenario, the float tracker at every
 # PILOT_GAIN against no tracking and against the same vectors without drift. The settling
-# runs are noiseless, with the N0 of SETTLE_SNR in the QRD and stream k offset by
-# SETTLE_PATTERN[k] times the offset.
+# runs are noiseless, with stream k offset by SETTLE_PATTERN[k] times the offset. They take
+# the N0 of 50 dB into the QRD because at 30 dB the MMSE bias alone leaves about one
+# noiseless vector in 4,000 wrong, which would hide the settling.
 PILOT_GAINS = (0, 1, 2, 3)
 PILOT_RATIO = 0.5
-SETTLE_SNR = 30.0
+SETTLE_SNR = 50.0
 SETTLE_OFFSETS = tuple(range(5, 50, 5))
 SETTLE_PATTERN = np.array([1.0, -1.0, 1.0, -1.0])
 SETTLE_ORDER = (0, 1, 2, 3)
@@ -369,21 +370,36 @@ def pilot_figures(indices, snr_db, seed, gains=PILOT_GAINS, k=8, std=0, tones=dr
     return stats
 
 
+def decisions(llrs, packet):
+    """Hard decisions of the data vectors, by [symbol] a list of bit tuples."""
+    return [[tuple(int(v <= 0) for stream in llrs[s][t] for dim in stream for v in dim)
+             for t in np.flatnonzero(packet.data()[s])] for s in range(packet.symbols)]
+
+
 def settling(offset_deg, fixed, gain, seed, k=8, std=0, tones=drift.TONES):
-    """Vectors with a wrong hard decision by symbol, on a noiseless packet whose streams keep constant
-    offsets, and the first symbol from which every decision is right (None if the last has errors)."""
+    """Vectors decided otherwise than without offsets, by symbol, on a noiseless packet whose streams
+    keep constant offsets, and the first symbol from which none is (None if the last symbol has one).
+
+    The reference is the same packet detected without offsets and without tracking, because the
+    MMSE bias leaves a few vectors wrong on a noiseless channel too; wrong counts those against
+    the symbols sent."""
     n0 = n0reg_of(SETTLE_SNR, 4) / 16
     rng = np.random.default_rng([seed, int(fixed)])
     offsets = np.deg2rad(offset_deg) * SETTLE_PATTERN
     packet = drift.packet(rng, drift.constant(offsets), n0, tones=tones, order=SETTLE_ORDER if fixed else None,
                           noise=False)
+    decompositions = [floating.sqrd(h, packet.qam, 4, n0) for h in packet.h]
+    still, _, _ = floating.detect_packet(packet.h, packet.received(np.zeros_like(packet.phase)), packet.pilot,
+                                         packet.values, packet.qam, 4, n0, k, std, None, packet.amp, decompositions)
     llrs, force, _ = floating.detect_packet(packet.h, packet.received(), packet.pilot, packet.values, packet.qam,
-                                            4, n0, k, std, gain)
-    _, _, wrong = data_errors(llrs, packet, std)
-    right = np.flatnonzero(wrong == 0)
-    tail = [s for s in right if not wrong[s:].any()]
+                                            4, n0, k, std, gain, packet.amp, decompositions)
+    reference = decisions(still, packet)
+    tracked = decisions(llrs, packet)
+    moved = np.array([sum(a != b for a, b in zip(reference[s], tracked[s])) for s in range(packet.symbols)])
+    tail = [s for s in range(packet.symbols) if not moved[s:].any()]
     error = np.rad2deg(np.abs(floating.wrap(force - offsets))).max(axis=1)
-    return dict(offset=offset_deg, fixed=fixed, gain=gain, wrong=wrong.tolist(),
+    return dict(offset=offset_deg, fixed=fixed, gain=gain, moved=moved.tolist(),
+                wrong=data_errors(llrs, packet, std)[2].tolist(), still_wrong=data_errors(still, packet, std)[2].tolist(),
                 settled=int(tail[0]) if tail else None, phase_error=error.round(4).tolist())
 
 
@@ -399,7 +415,8 @@ def pilot_run(args):
             results = list(pool.map(settling, *zip(*tasks), [args.seed] * len(tasks)))
         print(f"noiseless 4x4 64-QAM, {drift.TONES} tones by {drift.SYMBOLS} symbols, {drift.PILOTS} pilot "
               f"tones a symbol, N0 of {SETTLE_SNR} dB in the QRD, offsets times {SETTLE_PATTERN.tolist()}")
-        print("first symbol with every hard decision right from it on (- where the last symbol still errs)")
+        print("first symbol from which every hard decision is that of the packet without offsets "
+              "(- where the last symbol still differs)")
         for fixed in (True, False):
             for gain in gains:
                 row = [r for r in results if r["fixed"] == fixed and r["gain"] == gain]

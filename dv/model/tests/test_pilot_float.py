@@ -237,10 +237,10 @@ class Runner(unittest.TestCase):
 
     def test_settling(self):
         result = accuracy.settling(30, True, 0, 1, tones=32)
-        self.assertEqual(result["wrong"][:2], [16, 16])
+        self.assertEqual(result["moved"][:2], [16, 16])
         self.assertIsNotNone(result["settled"])
-        self.assertFalse(any(result["wrong"][result["settled"]:]))
-        self.assertGreater(result["wrong"][result["settled"] - 1], 0)
+        self.assertFalse(any(result["moved"][result["settled"]:]))
+        self.assertGreater(result["moved"][result["settled"] - 1], 0)
 
     def test_rtl_run_refused(self):
         for argv in (["--pilot"], ["--pilot", "--model-only"]):
