@@ -399,8 +399,13 @@ def settling(offset_deg, fixed, gain, seed, k=8, std=0, tones=drift.TONES):
     tail = [s for s in range(packet.symbols) if not moved[s:].any()]
     error = np.rad2deg(np.abs(floating.wrap(force - offsets))).max(axis=1)
     return dict(offset=offset_deg, fixed=fixed, gain=gain, moved=moved.tolist(),
-                wrong=data_errors(llrs, packet, std)[2].tolist(), still_wrong=data_errors(still, packet, std)[2].tolist(),
+                wrong=data_errors(llrs, packet, std)[2].tolist(),
+                still_wrong=data_errors(still, packet, std)[2].tolist(),
                 settled=int(tail[0]) if tail else None, phase_error=error.round(4).tolist())
+
+
+def quotient(numerator, denominator):
+    return numerator / denominator if denominator else float("inf")
 
 
 def pilot_run(args):
@@ -454,7 +459,7 @@ def pilot_run(args):
         rate = tracked["errors"] / bits
         rms = np.rad2deg(np.sqrt(tracked["square"] / stats["phase_count"]))
         print(f"float BER drifting, tracker g={name} {rate:.4g} ({tracked['errors']} errors), "
-              f"over no tracking {rate / untracked:.3f}, over no drift {rate / still:.3f}, "
+              f"over no tracking {quotient(rate, untracked):.3f}, over no drift {quotient(rate, still):.3f}, "
               f"RMS phase error from symbol 2 {rms:.3f} deg")
     (build / "pilot.json").write_text(json.dumps(dict(stats, snr_db=snr), indent=1) + "\n")
 
@@ -465,9 +470,10 @@ def pilot_run(args):
         failures.append(f"float BER without drift {still:.4g} is not within a factor {OPERATING_SPAN} "
                         f"of the operating point {BER_TARGET}")
     if "0" in stats["tracked"]:
-        ratio = stats["tracked"]["0"]["errors"] / stats["untracked_errors"] if stats["untracked_errors"] else 0.0
+        ratio = quotient(stats["tracked"]["0"]["errors"], stats["untracked_errors"])
+        room = "" if ratio <= PILOT_RATIO else ", so the float model leaves the RTL no room for it"
         print(f"float tracker g=0 over no tracking {ratio:.3f} (the RTL's target against PILOT clear is at most "
-              f"{PILOT_RATIO})")
+              f"{PILOT_RATIO}{room})")
     print("the RTL figures of the pilot tracking target are not measured: the RTL has no pilot tracking")
     for failure in failures:
         print(f"FAIL: {failure}")
