@@ -367,6 +367,10 @@ def main():
     only = {name for name in args.only.split(",") if name}
     run_model = not args.no_units and (not only or "model" in only)
     if only:
+        unknown = sorted(only - {t["name"] for t in tests} - {"model"})
+        if unknown:
+            print(f"no such test: {', '.join(unknown)}", file=sys.stderr)
+            return 2
         tests = [t for t in tests if t["name"] in only]
 
     # Longest first, so that none of them starts last
