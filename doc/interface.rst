@@ -803,6 +803,8 @@ energy, and keeps its value otherwise. A read returns the value held in its
 setup clock. Soft reset keeps the registers and ``i_rst_n`` clears them. The
 eight registers are mapped in every build, in build J as well, and streams
 from the build's antenna count up read zero.
+STATUS.IDLE stays low while an update runs, so once IDLE is set the
+registers hold the estimates of every tracked symbol detected.
 
 Build J
 -------

@@ -1087,6 +1087,43 @@ symbols carry no pilot mark keeps every phase at 0, and because the phasor of
 angle 0 multiplies exactly, its outputs are bit-exact with the same packet
 with ``PILOT`` clear. Only the admission of its symbols can wait on updates.
 
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+The rotator, the first stage of every pair and ``ank_pilot`` exchange the
+following. Every signal is in the one clock of the block.
+
+======================= ======================= ==========================================
+signal                  from, to                content
+======================= ======================= ==========================================
+look-ahead              rotator, each stage     bank, tone, perm, stream count, tracked
+                        to the next             flag and parity of the vector that enters
+                                                the stage ``ROT_PILOT_LAT`` clocks later,
+                                                so a pair's first stage can read and turn
+                                                its R slice before the vector arrives
+table entries           ``ank_pilot``, rotator  both phasor table entries, held in
+                        and pair stages         registers; a vector reads the entry of
+                                                its parity, and an untracked vector is
+                                                not turned
+tap record              first stage of each     ``t`` of one row with its stream and slot,
+                        pair, ``ank_pilot``     ``PILOT_TAP_LAT`` (6) clocks after the
+                                                vector entered the stage; the record of
+                                                the build's last pair also marks the last
+                                                vector of a tracked symbol, with ``g`` and
+                                                whether symbol ``s + 2`` is in the packet
+update count            ``ank_pilot``, rotator  updates finished since reset, modulo 8; it
+                                                counts in the clock after the entry is
+                                                written and the slot cleared
+phase write             ``ank_pilot``, register ``theta_k`` of one stream a clock, as the
+                        file                    update finds it
+======================= ======================= ==========================================
+
+The rotator admits the first vector of tracked symbol ``G`` only while
+``G`` minus the update count, modulo 8, is at most 1, which is the admission
+rule of Table entries and ownership. STATUS.IDLE also waits for a running
+update, so PILOT_PHASE read once IDLE is set holds the estimates of every
+tracked symbol detected so far.
+
 Pipeline and flow control
 -------------------------
 

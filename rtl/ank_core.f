@@ -37,6 +37,7 @@ rtl/ank_sort_halves.sv
 rtl/ank_sorter.sv
 rtl/ank_paths.sv
 rtl/ank_layer.sv
+rtl/ank_pilot.sv
 rtl/ank_llr_min.sv
 rtl/ank_llr_scale.sv
 rtl/ank_llr.sv

@@ -35,7 +35,7 @@ module ank_core
     input  logic                        i_y_tvalid,
     output logic                        o_y_tready,
     input  logic [y_tdata_w(N_ANT)-1:0] i_y_tdata,
-    input  logic [       Y_TUSER_W-1:0] i_y_tuser,
+    input  logic [y_tuser_w(N_ANT)-1:0] i_y_tuser,
     input  logic                        i_y_tlast,
 
     // Prior stream
@@ -140,44 +140,56 @@ module ank_core
   // Detection chain, two real layers per antenna
   localparam int unsigned LAYERS = 2 * N_ANT;
 
-  logic       [       LAYERS:0] chain_valid;
-  logic       [       LAYERS:0] chain_half;
-  vec_sb_t    [       LAYERS:0] chain_sb;
-  list_t      [       LAYERS:0] chain_list;
+  logic            [       LAYERS:0] chain_valid;
+  logic            [       LAYERS:0] chain_half;
+  vec_sb_t         [       LAYERS:0] chain_sb;
+  list_t           [       LAYERS:0] chain_list;
   // Second stages of a pair issue no R read, so half of these stay unread
   /* verilator lint_off UNUSEDSIGNAL */
-  store_rd_t  [     LAYERS-1:0] layer_r_rd;
+  store_rd_t       [     LAYERS-1:0] layer_r_rd;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Priors from the rotator, by row and by stream, and their delay lines. A
   // build with fewer antennas has no stage for the upper entries.
-  prior_row_t [    ANT_MAX-1:0] prior_rows;
-  llr_vec_t                     prior_streams;
+  prior_row_t      [    ANT_MAX-1:0] prior_rows;
+  llr_vec_t                          prior_streams;
   /* verilator lint_off UNUSEDSIGNAL */
-  prior_dim_t [ LAYERS_MAX-1:0] prior_stage;
+  prior_dim_t      [ LAYERS_MAX-1:0] prior_stage;
   /* verilator lint_on UNUSEDSIGNAL */
-  llr_vec_t                     prior_llr;
+  llr_vec_t                          prior_llr;
+
+  // Pilot tracking: look-ahead along the chain, tap records of the pairs, the
+  // phasor table and the phase register writes
+  /* verilator lint_off UNUSEDSIGNAL */
+  vec_ahead_t      [       LAYERS:0] chain_ahead;
+  pilot_tap_t      [     LAYERS-1:0] layer_tap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pilot_tap_t      [    ANT_MAX-1:0] pilot_tap;
+  pilot_entry_t    [            1:0] pilot_table;
+  logic            [PILOT_CNT_W-1:0] pilot_updates;
+  pilot_phase_wr_t                   phase_wr;
+  logic                              pilot_busy;
 
   // Back end
-  logic                         llr_valid;
-  llr_vec_t                     llr;
-  llr_sb_t                      llr_sb;
-  logic                         credit_return;
-  logic                         out_empty;
+  logic                              llr_valid;
+  llr_vec_t                          llr;
+  llr_sb_t                           llr_sb;
+  logic                              credit_return;
+  logic                              out_empty;
 
   // Events
-  events_t                      events;
-  logic       [PROTO_ERR_W-1:0] ev_proto_err;
-  logic                         ev_ctx_taken;
-  logic                         ev_rank_def;
-  logic                         ev_zsat;
-  logic                         ev_ped_sat;
-  logic                         ev_llr_clip;
-  logic                         ev_vector_out;
-  logic                         ev_packet_done;
-  logic                         ev_stall;
-  logic                         idle;
-  logic                         drained;
+  events_t                           events;
+  logic            [PROTO_ERR_W-1:0] ev_proto_err;
+  logic                              ev_ctx_taken;
+  logic                              ev_rank_def;
+  logic                              ev_zsat;
+  logic                              ev_ped_sat;
+  logic                              ev_llr_clip;
+  logic                              ev_vector_out;
+  logic                              ev_packet_done;
+  logic                              ev_stall;
+  logic                              idle;
+  logic                              drained;
 
   ank_regs #(
       .N_ANT  (N_ANT),
@@ -207,7 +219,8 @@ module ank_core
       .i_ext_err    (i_ext_err),
       .i_job_events (i_job_events),
       .i_dma_drained(i_dma_drained),
-      .o_soft_req   (o_soft_req)
+      .o_soft_req   (o_soft_req),
+      .i_phase_wr   (phase_wr)
   );
 
   assign ctx_push      = BUILD_J ? i_ctx_push : commit_push;
@@ -327,6 +340,9 @@ module ank_core
       .i_qh_rdata     (qh_rdata),
       .i_meta_rdata   (meta_rdata),
       .i_credit_return(credit_return),
+      .i_pilot_table  (pilot_table),
+      .i_pilot_updates(pilot_updates),
+      .o_ahead        (chain_ahead[0]),
       .o_valid        (chain_valid[0]),
       .o_half         (chain_half[0]),
       .o_sb           (chain_sb[0]),
@@ -360,29 +376,47 @@ module ank_core
         .QAM_MAX(QAM_MAX),
         .KMAX   (KMAX)
     ) u_layer (
-        .i_clk    (i_clk),
-        .i_rst_n  (dp_rst_n),
-        .i_valid  (chain_valid[s]),
-        .i_half   (chain_half[s]),
-        .i_sb     (chain_sb[s]),
-        .i_list   (chain_list[s]),
-        .i_prior  (prior_stage[s]),
-        .o_r_rd   (layer_r_rd[s]),
-        .i_r_rdata(r_rdata[s/2]),
-        .o_valid  (chain_valid[s+1]),
-        .o_half   (chain_half[s+1]),
-        .o_sb     (chain_sb[s+1]),
-        .o_list   (chain_list[s+1])
+        .i_clk        (i_clk),
+        .i_rst_n      (dp_rst_n),
+        .i_valid      (chain_valid[s]),
+        .i_half       (chain_half[s]),
+        .i_sb         (chain_sb[s]),
+        .i_list       (chain_list[s]),
+        .i_prior      (prior_stage[s]),
+        .o_r_rd       (layer_r_rd[s]),
+        .i_r_rdata    (r_rdata[s/2]),
+        .o_valid      (chain_valid[s+1]),
+        .o_half       (chain_half[s+1]),
+        .o_sb         (chain_sb[s+1]),
+        .o_list       (chain_list[s+1]),
+        .i_ahead      (chain_ahead[s]),
+        .i_pilot_table(pilot_table),
+        .o_ahead      (chain_ahead[s+1]),
+        .o_tap        (layer_tap[s])
     );
   end
 
   for (genvar p = 0; p < ANT_MAX; p++) begin : g_r_rd
     if (p < N_ANT) begin : g_pair
-      assign r_rd[p] = layer_r_rd[2*p];
+      assign r_rd[p]      = layer_r_rd[2*p];
+      assign pilot_tap[p] = layer_tap[2*p];
     end else begin : g_absent
-      assign r_rd[p] = '0;
+      assign r_rd[p]      = '0;
+      assign pilot_tap[p] = '0;
     end
   end
+
+  ank_pilot #(
+      .N_ANT(N_ANT)
+  ) u_pilot (
+      .i_clk     (i_clk),
+      .i_rst_n   (dp_rst_n),
+      .i_tap     (pilot_tap),
+      .o_table   (pilot_table),
+      .o_updates (pilot_updates),
+      .o_phase_wr(phase_wr),
+      .o_busy    (pilot_busy)
+  );
 
   ank_llr #(
       .N_ANT  (N_ANT),
@@ -430,7 +464,8 @@ module ank_core
 
   // Status and events
   assign idle = (bank_state[0] == BANK_FREE) && (bank_state[1] == BANK_FREE) &&
-                (ctx_level == 2'd0) && !ingest_busy && !qrd_busy && drained && out_empty;
+                (ctx_level == 2'd0) && !ingest_busy && !qrd_busy && drained && out_empty &&
+                !pilot_busy;
 
   assign events.vector_out = ev_vector_out;
   assign events.packet_done = ev_packet_done;

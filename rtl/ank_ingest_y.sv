@@ -16,7 +16,9 @@ module ank_ingest_y
     input  logic                        i_y_tvalid,
     output logic                        o_y_tready,
     input  logic [y_tdata_w(N_ANT)-1:0] i_y_tdata,
-    input  logic [       Y_TUSER_W-1:0] i_y_tuser,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [y_tuser_w(N_ANT)-1:0] i_y_tuser,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        i_y_tlast,
 
     input  logic                i_size_push,
@@ -110,7 +112,7 @@ module ank_ingest_y
       .i_rst_n     (i_rst_n),
       .i_valid     (i_y_tvalid),
       .o_ready     (o_y_tready),
-      .i_index     (i_y_tuser),
+      .i_index     (i_y_tuser[Y_TUSER_W-1:0]),
       .i_last      (i_y_tlast),
       .i_ctx_valid (size_level_r != '0),
       .i_tones_m1  (head_size.tones_m1),

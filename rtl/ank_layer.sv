@@ -28,7 +28,17 @@ module ank_layer
     output logic       o_valid,
     output logic       o_half,
     output vec_sb_t    o_sb,
-    output list_t      o_list
+    output list_t      o_list,
+
+    // Look-ahead of i_valid and of o_valid, each ROT_PILOT_LAT clocks early
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vec_ahead_t         i_ahead,
+    input  pilot_entry_t [1:0] i_pilot_table,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output vec_ahead_t         o_ahead,
+
+    // Tap record, PILOT_TAP_LAT clocks after the vector enters a first stage
+    output pilot_tap_t o_tap
 );
 
   localparam bit FIRST_OF_PAIR = (STAGE % 2) == 1;
@@ -205,6 +215,9 @@ module ank_layer
   );
 
   assign o_sb = sb_r[SB_DELAY-1];
+
+  assign o_ahead = '0;
+  assign o_tap = '0;
 
 `ifndef SYNTHESIS
   // Input tags STAGE_LAT clocks back, to check the total latency

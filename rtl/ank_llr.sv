@@ -97,6 +97,7 @@ module ank_llr
     logic                         perr;
     logic                         ped_sat;
     logic                         apriori;
+    logic                         pilot;
   } vec_info_t;
 
   typedef logic [PAIRS-1:0][TRI_W-1:0] lane_tri_t;
@@ -324,6 +325,7 @@ module ank_llr
     info_nxt.perr     = sb_in.perr;
     info_nxt.ped_sat  = lane_ped_sat;
     info_nxt.apriori  = sb_in.apriori;
+    info_nxt.pilot    = sb_in.pilot.mark;
   end
 
   // Pipeline control
@@ -570,6 +572,7 @@ module ank_llr
     sb_nxt.qam            = info_r[7].qam;
     sb_nxt.llr_std        = info_r[7].llr_std;
     sb_nxt.extr           = info_r[7].apriori;
+    sb_nxt.pilot          = info_r[7].pilot;
     sb_nxt.flags.perr     = info_r[7].perr;
     sb_nxt.flags.llr_clip = |bit_clip;
     sb_nxt.flags.ped_sat  = info_r[7].ped_sat;

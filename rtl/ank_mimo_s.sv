@@ -30,7 +30,7 @@ module ank_mimo_s
     input  logic                        i_y_tvalid,
     output logic                        o_y_tready,
     input  logic [y_tdata_w(N_ANT)-1:0] i_y_tdata,
-    input  logic [       Y_TUSER_W-1:0] i_y_tuser,
+    input  logic [y_tuser_w(N_ANT)-1:0] i_y_tuser,
     input  logic                        i_y_tlast,
 
     // Prior stream

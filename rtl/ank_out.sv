@@ -42,7 +42,7 @@ module ank_out
   localparam int unsigned USED_BYTES = llr_bytes(QAM_MAX);
   localparam int unsigned KEPT_BYTES = N_ANT * USED_BYTES;
   localparam int unsigned FLAGS_W = $bits(vec_flags_t);
-  localparam int unsigned TUSER_USED_W = SYMBOL_W + TONE_W + FLAGS_W + 1;
+  localparam int unsigned TUSER_USED_W = SYMBOL_W + TONE_W + FLAGS_W + 2;
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 3);
 
   typedef struct packed {
@@ -89,8 +89,8 @@ module ank_out
     return beat;
   endfunction
 
-  if (TUSER_USED_W != O_TUSER_EXTR + 1) begin : g_bad_tuser
-    $error("ank_out: the extr flag lands on tuser bit %0d", TUSER_USED_W - 1);
+  if (TUSER_USED_W != O_TUSER_PILOT + 1 || O_TUSER_PILOT != O_TUSER_EXTR + 1) begin : g_bad_tuser
+    $error("ank_out: the pilot flag lands on tuser bit %0d", TUSER_USED_W - 1);
   end
 
   // Byte order
@@ -118,6 +118,7 @@ module ank_out
       end
     end
     beat_in.tuser = {
+      i_sb.pilot,
       i_sb.extr,
       i_sb.flags.perr,
       i_sb.flags.llr_clip,

@@ -27,6 +27,10 @@ package ank_pkg;
   localparam int unsigned O_TKEEP_W = O_TDATA_W / 8;
   localparam int unsigned O_TUSER_W = 32;
   localparam int unsigned O_TUSER_EXTR = 27;
+  localparam int unsigned O_TUSER_PILOT = 28;
+  localparam int unsigned PILOT_MARK_BIT = 22;
+  localparam int unsigned PILOT_CODE_BASE = 32;
+  localparam int unsigned PILOT_CODE_W = 4;
 
   function automatic int unsigned ant_w(int unsigned n_ant);
     return (n_ant > 4) ? n_ant : 4;
@@ -38,6 +42,12 @@ package ank_pkg;
 
   function automatic int unsigned y_tdata_w(int unsigned n_ant);
     return 32 * ant_w(n_ant);
+  endfunction
+
+  // y tuser of build S: tone and symbol (Y_TUSER_W bits, which framing
+  // compares), the pilot mark and a 4-bit pilot code per stream from bit 32
+  function automatic int unsigned y_tuser_w(int unsigned n_ant);
+    return PILOT_CODE_BASE + PILOT_CODE_W * ant_w(n_ant);
   endfunction
 
   function automatic int unsigned o_tdata_w(int unsigned n_ant);
@@ -114,6 +124,27 @@ package ank_pkg;
   localparam int unsigned SOFT_RESET_CYCLES = 4;
   localparam int unsigned CTX_QUEUE_DEPTH = 2;
 
+  // Pilot phase tracking. Angles are binary, 2^ANG_W to a turn, and phasors
+  // have PH_FRAC fractional bits. PQ[amp][qam] is A sqrt(E_j) with PQ_FRAC
+  // fractional bits.
+  localparam int unsigned ANG_W = 16;
+  localparam int unsigned PH_ANG_W = 12;
+  localparam int unsigned PH_W = 16;
+  localparam int unsigned PH_FRAC = 14;
+  localparam int unsigned PQ_W = 12;
+  localparam int unsigned PQ_FRAC = 8;
+  localparam int unsigned PILOT_GAIN_W = 2;
+  localparam int unsigned PILOT_TAP_W = 25;
+  localparam int unsigned PILOT_ACC_W = 35;
+  localparam int unsigned PILOT_PAIRS_MAX = ANT_MAX * (ANT_MAX - 1) / 2;
+  localparam int unsigned PILOT_CNT_W = 3;
+  localparam int unsigned ROT_PILOT_LAT = 2;
+  localparam int unsigned PILOT_TAP_LAT = 6;
+  localparam logic [PQ_W-1:0] PQ[2][4] = '{
+      '{12'd362, 12'd810, 12'd1659, 12'd3338},
+      '{12'd256, 12'd572, 12'd1173, 12'd2360}
+  };
+
   typedef enum logic [1:0] {
     QAM4   = 2'd0,
     QAM16  = 2'd1,
@@ -161,6 +192,9 @@ package ank_pkg;
     logic                apriori;
     logic [CLIP_W-1:0]   clip;
     logic [15:0]         rank_thresh;
+    logic                pilot;
+    logic                pilot_amp;
+    logic [PILOT_GAIN_W-1:0] pilot_gain;
   } ctx_t;
 
   // Settings with the noise terms derived by ingest
@@ -223,7 +257,97 @@ package ank_pkg;
     logic                  last;
     logic                  perr;
     logic                  apriori;
+    // Pilot mark and codes in stream order, taken only on a counted beat of a
+    // PILOT packet, and zero for absent streams
+    logic                                     pilot;
+    logic [ANT_MAX-1:0][PILOT_CODE_W-1:0]     codes;
   } y_vec_t;
+
+  // Phasor, PH_FRAC fractional bits
+  typedef struct packed {
+    logic signed [PH_W-1:0] im;
+    logic signed [PH_W-1:0] re;
+  } phasor_t;
+
+  localparam phasor_t PHASOR_ONE = '{re: 16'sd16384, im: 16'sd0};
+
+  // One phasor table entry: P_k = e^(-j Psi_k) of every stream for the
+  // rotator, and Q_ab = e^(j (Psi_b - Psi_a)) of every pair a < b for the
+  // layers, at pilot_pair(a, b). Entries beyond the build are zero.
+  typedef struct packed {
+    phasor_t [PILOT_PAIRS_MAX-1:0] pair;
+    phasor_t [ANT_MAX-1:0]         stream;
+  } pilot_entry_t;
+
+  function automatic int unsigned pilot_pair(int unsigned a, int unsigned b);
+    return a * (2 * ANT_MAX - a - 1) / 2 + (b - a - 1);
+  endfunction
+
+  // Entry of angle 0 on every stream of a build, as after reset
+  function automatic pilot_entry_t pilot_entry_zero(int unsigned n_ant);
+    pilot_entry_t entry;
+    entry = '0;
+    for (int unsigned a = 0; a < ANT_MAX; a++) begin
+      if (a < n_ant) begin
+        entry.stream[a] = PHASOR_ONE;
+      end
+      for (int unsigned b = a + 1; b < ANT_MAX; b++) begin
+        if (b < n_ant) begin
+          entry.pair[pilot_pair(a, b)] = PHASOR_ONE;
+        end
+      end
+    end
+    return entry;
+  endfunction
+
+  // Pilot fields of a vector's sideband, set by the rotator. Codes are in
+  // detection order (row m holds the code of stream perm[m]) and zero on rows
+  // from nstreams up and on vectors that are no pilot.
+  typedef struct packed {
+    logic                                 tracked;
+    logic                                 parity;
+    logic                                 amp;
+    logic [PILOT_GAIN_W-1:0]              gain;
+    logic                                 mark;
+    logic [ANT_MAX-1:0][PILOT_CODE_W-1:0] codes;
+    logic                                 symbol_last;
+    logic                                 symbol_ahead;
+  } pilot_sb_t;
+
+  // Look-ahead of a vector, ROT_PILOT_LAT clocks before it enters a stage:
+  // what the first stage of a pair needs to read and turn its R slice
+  typedef struct packed {
+    logic                              valid;
+    logic                              half;
+    logic                              bank;
+    logic [TONE_W-1:0]                 tone;
+    logic [STREAMS_W-1:0]              nstreams;
+    logic [ANT_MAX-1:0][ANT_IDX_W-1:0] perm;
+    logic                              tracked;
+    logic                              parity;
+  } vec_ahead_t;
+
+  // Tap record of one pair toward ank_pilot. valid adds t into the
+  // accumulator (pair, stream, slot). last marks the last vector of the
+  // tracked symbol of that slot, with the loop shift and whether symbol s + 2
+  // is in the same packet; ank_pilot reads it from the build's last pair.
+  typedef struct packed {
+    logic                          valid;
+    logic                          slot;
+    logic [ANT_IDX_W-1:0]          stream;
+    logic signed [PILOT_TAP_W-1:0] t_re;
+    logic signed [PILOT_TAP_W-1:0] t_im;
+    logic                          last;
+    logic [PILOT_GAIN_W-1:0]       gain;
+    logic                          ahead;
+  } pilot_tap_t;
+
+  // One PILOT_PHASE write, ank_pilot to the register file
+  typedef struct packed {
+    logic                 we;
+    logic [ANT_IDX_W-1:0] stream;
+    logic [ANG_W-1:0]     theta;
+  } pilot_phase_wr_t;
 
   // Prior beat of one vector, ingest to rotator: the port's bytes, stream j in
   // bytes 8j to 8j+7 in the packet's bit order, and the framing fault flag
@@ -292,6 +416,7 @@ package ank_pkg;
     llr_std_e                      llr_std;
     logic [PEN_MANT_W-1:0]         pen_mant;
     logic signed [PEN_SHIFT_W-1:0] pen_shift;
+    pilot_sb_t                     pilot;
   } vec_sb_t;
 
   // One surviving path in a list lane
@@ -345,6 +470,7 @@ package ank_pkg;
     qam_e [ANT_MAX-1:0]  qam;
     llr_std_e            llr_std;
     logic                extr;
+    logic                pilot;
     vec_flags_t          flags;
   } llr_sb_t;
 

@@ -47,7 +47,12 @@ module ank_regs
     input  logic [           2:0] i_job_events,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  i_dma_drained,
-    output logic                  o_soft_req
+    output logic                  o_soft_req,
+
+    // PILOT_PHASE writes from ank_pilot
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pilot_phase_wr_t i_phase_wr
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Register map

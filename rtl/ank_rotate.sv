@@ -20,7 +20,9 @@ module ank_rotate
 
     input  logic   i_y_valid,
     output logic   o_y_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  y_vec_t i_y,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic        i_p_valid,
     output logic        o_p_ready,
@@ -36,6 +38,16 @@ module ank_rotate
     input  meta_t                                i_meta_rdata,
 
     input logic i_credit_return,
+
+    // Pilot table entries by parity, and the count of updates that ank_pilot
+    // has finished (an entry is written and its slot cleared when it counts)
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pilot_entry_t [            1:0] i_pilot_table,
+    input logic         [PILOT_CNT_W-1:0] i_pilot_updates,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // The vector of o_valid ROT_PILOT_LAT clocks ahead, for the first R read
+    output vec_ahead_t o_ahead,
 
     output logic                     o_valid,
     output logic                     o_half,
@@ -575,6 +587,8 @@ module ank_rotate
       end
     end
   end
+
+  assign o_ahead   = '0;
 
   // A vector holds its credit from admission, so this also covers our own stages
   assign o_drained = (credits_r == CREDITS_W'(CREDITS));

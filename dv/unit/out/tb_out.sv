@@ -129,6 +129,7 @@ module tb_out #(
     beat.tuser[25]    = sb.flags.llr_clip;
     beat.tuser[26]    = sb.flags.perr;
     beat.tuser[27]    = sb.extr;
+    beat.tuser[28]    = sb.pilot;
     beat.tlast        = sb.last;
     return beat;
   endfunction
@@ -217,6 +218,7 @@ module tb_out #(
     v.sb.llr_std = llr_std_e'($urandom_range(1));
     v.sb.flags = 5'($urandom);
     v.sb.extr = 1'($urandom);
+    v.sb.pilot = 1'($urandom);
     v.sb.last = 1'b0;
     if (pattern) begin
       v.sb.nstreams = STREAMS_W'(pattern_streams);
