@@ -119,6 +119,7 @@ module ank_ingest
       .i_tones_m1  (head.cfg.tones_m1),
       .i_symbols_m1(head.cfg.symbols_m1),
       .i_apriori   (head.cfg.apriori),
+      .i_pilot     (head.cfg.pilot),
       .o_size_room (y_size_room),
       .o_y_valid   (o_y_valid),
       .i_y_ready   (i_y_ready),

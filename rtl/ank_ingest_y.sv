@@ -5,6 +5,7 @@
 // in order. Vectors pass unscaled into one output register with their counted
 // tone and symbol, the packet's first and last marks, the error flag and the
 // packet's APRIORI bit, which makes the rotator wait for the vector's prior.
+// A beat used in a PILOT packet also passes its pilot mark and codes.
 module ank_ingest_y
   import ank_pkg::*;
 #(
@@ -16,6 +17,7 @@ module ank_ingest_y
     input  logic                        i_y_tvalid,
     output logic                        o_y_tready,
     input  logic [y_tdata_w(N_ANT)-1:0] i_y_tdata,
+    // Bits 31:23 are ignored, and so are the codes beyond the build's streams
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [y_tuser_w(N_ANT)-1:0] i_y_tuser,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,6 +27,7 @@ module ank_ingest_y
     input  logic [  TONE_W-1:0] i_tones_m1,
     input  logic [SYMBOL_W-1:0] i_symbols_m1,
     input  logic                i_apriori,
+    input  logic                i_pilot,
     output logic                o_size_room,
 
     output logic   o_y_valid,
@@ -44,6 +47,7 @@ module ank_ingest_y
     logic [TONE_W-1:0]   tones_m1;
     logic [SYMBOL_W-1:0] symbols_m1;
     logic                apriori;
+    logic                pilot;
   } size_t;
 
   // Size queue
@@ -68,7 +72,8 @@ module ank_ingest_y
         size_r[SIZE_PTR_W'(size_head_r+SIZE_PTR_W'(size_level_r))] <= '{
             tones_m1: i_tones_m1,
             symbols_m1: i_symbols_m1,
-            apriori: i_apriori
+            apriori: i_apriori,
+            pilot: i_pilot
         };
       end
       if (size_pop) begin
@@ -92,15 +97,22 @@ module ank_ingest_y
   logic                frame_busy;
   logic                apriori_r;
   logic                apriori;
+  logic                pilot_r;
+  logic                pilot;
+  logic                mark;
 
   assign advance = !out_valid_r || i_y_ready;
   assign apriori = size_pop ? head_size.apriori : apriori_r;
+  assign pilot   = size_pop ? head_size.pilot : pilot_r;
+  assign mark    = pilot && !pad && i_y_tuser[PILOT_MARK_BIT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       apriori_r <= 1'b0;
+      pilot_r   <= 1'b0;
     end else if (size_pop) begin
       apriori_r <= head_size.apriori;
+      pilot_r   <= head_size.pilot;
     end
   end
 
@@ -139,6 +151,8 @@ module ank_ingest_y
   logic                   out_last_r;
   logic                   out_perr_r;
   logic                   out_apriori_r;
+  logic                   out_pilot_r;
+  logic [   N_ANT-1:0][PILOT_CODE_W-1:0] out_codes_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -150,6 +164,8 @@ module ank_ingest_y
       out_last_r <= 1'b0;
       out_perr_r <= 1'b0;
       out_apriori_r <= 1'b0;
+      out_pilot_r <= 1'b0;
+      out_codes_r <= '0;
     end else if (advance) begin
       out_valid_r <= beat;
       if (beat) begin
@@ -162,6 +178,10 @@ module ank_ingest_y
         out_last_r <= last;
         out_perr_r <= pad || index_err;
         out_apriori_r <= apriori;
+        out_pilot_r <= mark;
+        for (int r = 0; r < N_ANT; r++) begin
+          out_codes_r[r] <= mark ? i_y_tuser[PILOT_CODE_BASE+PILOT_CODE_W*r+:PILOT_CODE_W] : '0;
+        end
       end
     end
   end
@@ -174,8 +194,10 @@ module ank_ingest_y
     o_y.last    = out_last_r;
     o_y.perr    = out_perr_r;
     o_y.apriori = out_apriori_r;
+    o_y.pilot   = out_pilot_r;
     for (int r = 0; r < N_ANT; r++) begin
-      o_y.y[r] = out_y_r[r];
+      o_y.y[r]     = out_y_r[r];
+      o_y.codes[r] = out_codes_r[r];
     end
   end
 
@@ -188,6 +210,10 @@ module ank_ingest_y
                    o_y_valid && !i_y_ready |=> o_y_valid && $stable(
       o_y
   ));
+
+  a_codes_of_pilots_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_y_valid && !o_y.pilot |-> (o_y.codes == '0));
 
   a_size_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_size_push |-> o_size_room);

@@ -50,9 +50,7 @@ module ank_regs
     output logic                  o_soft_req,
 
     // PILOT_PHASE writes from ank_pilot
-    /* verilator lint_off UNUSEDSIGNAL */
     input pilot_phase_wr_t i_phase_wr
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Register map
@@ -70,6 +68,7 @@ module ank_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BASE = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_BASE = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PHASE_BASE = 12'h0C0;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h414E_4B01;
   localparam int unsigned NUM_COUNTERS = 9;
@@ -118,6 +117,9 @@ module ank_regs
     logic [1:0]               kcode;
     logic                     llr_std;
     logic                     apriori;
+    logic                     pilot;
+    logic                     pilot_amp;
+    logic [PILOT_GAIN_W-1:0]  pilot_gain;
     logic [CLIP_W-1:0]        clip;
   } cfg_mode_t;
 
@@ -126,6 +128,9 @@ module ank_regs
       kcode: 2'd1,
       llr_std: 1'b0,
       apriori: 1'b0,
+      pilot: 1'b0,
+      pilot_amp: 1'b0,
+      pilot_gain: 2'd0,
       clip: 7'h7F
   };
   localparam logic [QAM_FIELDS-1:0][1:0] QAM_RESET = {QAM_FIELDS{2'd2}};
@@ -163,11 +168,13 @@ module ank_regs
   logic           [            15:0]            rank_thresh_r;
   logic           [NUM_COUNTERS-1:0][CNT_W-1:0] cnt_r;
   logic           [NUM_COUNTERS-1:0][CNT_W-1:0] cnt_nxt;
+  logic           [       N_ANT-1:0][ANG_W-1:0] phase_r;
 
   // Address decode
   logic                                         mapped;
   logic                                         is_counter;
   logic                                         is_ring;
+  logic                                         is_phase;
   logic           [             3:0]            counter_sel;
   logic           [  APB_DATA_W-1:0]            read_value;
 
@@ -176,6 +183,8 @@ module ank_regs
                       (i_paddr[1:0] == 2'b00) &&
                       (32'(counter_sel) < NUM_COUNTERS);
   assign is_ring = BUILD_J && (i_paddr[APB_ADDR_W-1:6] == ADDR_RING_BASE[APB_ADDR_W-1:6]);
+  assign is_phase = (i_paddr[APB_ADDR_W-1:5] == ADDR_PHASE_BASE[APB_ADDR_W-1:5]) &&
+                    (i_paddr[1:0] == 2'b00);
 
   // The settings and COMMIT exist in build S only
   always_comb begin
@@ -184,7 +193,7 @@ module ank_regs
       ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS, ADDR_INT_STATUS, ADDR_INT_ENABLE: mapped = 1'b1;
       ADDR_CFG_MODE, ADDR_CFG_QAM, ADDR_CFG_N0, ADDR_CFG_SIZE, ADDR_CFG_RANK_THRESH, ADDR_COMMIT:
       mapped = !BUILD_J;
-      default: mapped = is_counter;
+      default: mapped = is_counter || is_phase;
     endcase
   end
 
@@ -240,6 +249,9 @@ module ank_regs
         read_value[5:4] = mode_r.kcode;
         read_value[8] = mode_r.llr_std;
         read_value[9] = mode_r.apriori;
+        read_value[10] = mode_r.pilot;
+        read_value[11] = mode_r.pilot_amp;
+        read_value[13:12] = mode_r.pilot_gain;
         read_value[22:16] = mode_r.clip;
       end
       ADDR_CFG_QAM: begin
@@ -254,6 +266,11 @@ module ank_regs
         for (int i = 0; i < NUM_COUNTERS; i++) begin
           if (is_counter && (32'(counter_sel) == i)) begin
             read_value = cnt_r[i];
+          end
+        end
+        for (int k = 0; k < N_ANT; k++) begin
+          if (is_phase && (32'(i_paddr[4:2]) == k)) begin
+            read_value = 32'(phase_r[k]);
           end
         end
       end
@@ -331,6 +348,9 @@ module ank_regs
     o_ctx.apriori = mode_r.apriori;
     o_ctx.clip = mode_r.clip;
     o_ctx.rank_thresh = rank_thresh_r;
+    o_ctx.pilot = mode_r.pilot;
+    o_ctx.pilot_amp = mode_r.pilot_amp;
+    o_ctx.pilot_gain = mode_r.pilot_gain;
   end
 
   // Control writes
@@ -376,6 +396,9 @@ module ank_regs
             mode_r.kcode <= i_pwdata[5:4];
             mode_r.llr_std <= i_pwdata[8];
             mode_r.apriori <= i_pwdata[9];
+            mode_r.pilot <= i_pwdata[10];
+            mode_r.pilot_amp <= i_pwdata[11];
+            mode_r.pilot_gain <= i_pwdata[13:12];
             mode_r.clip <= i_pwdata[22:16];
           end
           ADDR_CFG_QAM: begin
@@ -391,6 +414,19 @@ module ank_regs
           ADDR_CFG_RANK_THRESH: rank_thresh_r <= i_pwdata[15:0];
           default: ;
         endcase
+      end
+    end
+  end
+
+  // Phase estimates, kept over a soft reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+    end else if (i_phase_wr.we) begin
+      for (int k = 0; k < N_ANT; k++) begin
+        if (32'(i_phase_wr.stream) == k) begin
+          phase_r[k] <= i_phase_wr.theta;
+        end
       end
     end
   end
@@ -470,6 +506,10 @@ module ank_regs
   a_push_only_when_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_ctx_push |-> (i_ctx_level < 2'(CTX_QUEUE_DEPTH)) && !soft_active);
+
+  a_phase_of_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_phase_wr.we |-> (32'(i_phase_wr.stream) < N_ANT));
 
   a_no_push_in_soft_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_soft_rst |-> !o_ctx_push);

@@ -24,6 +24,7 @@
 #define ANK_REG_CNT_PROTO_ERR    0x058u
 #define ANK_REG_CNT_REFUSED      0x05Cu
 #define ANK_REG_CNT_STALL        0x060u
+#define ANK_REG_PILOT_PHASE(k)   (0x0C0u + 4u * (k))  /* k = 0 to 7 */
 
 /* Reset values */
 #define ANK_ID_VALUE             0x414E4B01u
@@ -38,6 +39,7 @@
 #define ANK_CFG_SIZE_RESET       0x000703FFu
 #define ANK_CFG_RANK_THRESH_RESET 0x00000000u
 #define ANK_CNT_RESET            0x00000000u
+#define ANK_PILOT_PHASE_RESET    0x00000000u
 
 /* BUILD */
 #define ANK_BUILD_ANT_SHIFT      0u
@@ -99,8 +101,32 @@
 #define ANK_CFG_MODE_STD_MASK    0x00000100u
 #define ANK_CFG_MODE_APRIORI_SHIFT 9u
 #define ANK_CFG_MODE_APRIORI_MASK 0x00000200u
+#define ANK_CFG_MODE_PILOT_SHIFT 10u
+#define ANK_CFG_MODE_PILOT_MASK  0x00000400u
+#define ANK_CFG_MODE_PILOT_AMP_SHIFT 11u
+#define ANK_CFG_MODE_PILOT_AMP_MASK 0x00000800u
+#define ANK_CFG_MODE_PILOT_GAIN_SHIFT 12u
+#define ANK_CFG_MODE_PILOT_GAIN_MASK 0x00003000u
 #define ANK_CFG_MODE_CLIP_SHIFT  16u
 #define ANK_CFG_MODE_CLIP_MASK   0x007F0000u
+#define ANK_CFG_MODE_WRITABLE    0x007F3F37u
+#define ANK_CFG_MODE_WRITABLE_EIGHT 0x007F3F3Fu  /* eight-antenna build */
+
+/* PILOT_PHASE, a 16-bit binary angle, 0x4000 is +90 degrees */
+#define ANK_PILOT_PHASE_MASK     0x0000FFFFu
+#define ANK_PILOT_AMP_ONE        0u
+#define ANK_PILOT_AMP_HALF_POWER 1u  /* 1/sqrt(2) */
+
+/* y stream tuser of build S: pilot mark and stream j's 4-bit pilot code */
+#define ANK_Y_TUSER_PILOT_BIT    22u
+#define ANK_Y_TUSER_CODE_SHIFT(j) (32u + 4u * (j))
+#define ANK_PILOT_CODE_ZERO      0x0u
+#define ANK_PILOT_CODE_PLUS      0x1u
+#define ANK_PILOT_CODE_MINUS     0x3u
+#define ANK_PILOT_CODE(a, b)     ((a) | ((b) << 2))  /* a and b from the three codes above */
+
+/* LLR stream tuser */
+#define ANK_LLR_TUSER_PILOT_BIT  28u
 
 #define ANK_K4                   0u
 #define ANK_K8                   1u

@@ -14,6 +14,7 @@ module tb_ingest #(
   localparam int unsigned BPT = AW / 2;
   localparam int unsigned H_W = 64 * AW;
   localparam int unsigned Y_W = 32 * AW;
+  localparam int unsigned YU_W = y_tuser_w(DUT_ANT);
 
   // A prior beat has the LLR beat's format, eight bytes a stream, and only the
   // bytes an LLR beat of the build can fill reach the rotator
@@ -61,7 +62,7 @@ module tb_ingest #(
   logic                          y_tvalid;
   logic                          y_tready;
   logic        [        Y_W-1:0] y_tdata;
-  logic        [  Y_TUSER_W-1:0] y_tuser;
+  logic        [       YU_W-1:0] y_tuser;
   logic                          y_tlast;
   logic                          qrd_valid;
   logic                          qrd_ready;
@@ -259,6 +260,8 @@ module tb_ingest #(
     bit last;
     bit perr;
     bit apriori;
+    bit pilot;
+    logic [AW-1:0][3:0] codes;
   } exp_y_t;
 
   // Expected prior of one counted place: the kept bytes, or zero when padded
@@ -279,7 +282,7 @@ module tb_ingest #(
   // paired marks a y beat whose prior beat a one-thread source sends next
   typedef struct {
     logic [Y_W-1:0]       data;
-    logic [Y_TUSER_W-1:0] user;
+    logic [YU_W-1:0]      user;
     logic                 last;
     bit                   err;
     bit                   paired;
@@ -335,6 +338,9 @@ module tb_ingest #(
     c.apriori = 1'b0;
     c.clip = 7'($urandom_range(1, 127));
     c.rank_thresh = 16'($urandom);
+    c.pilot = 1'($urandom_range(0, 1));
+    c.pilot_amp = 1'($urandom_range(0, 1));
+    c.pilot_gain = 2'($urandom_range(0, 3));
     return c;
   endfunction
 
@@ -487,7 +493,14 @@ module tb_ingest #(
           e.im[r] = 0;
         end
       end
-      beat.user = {12'(s), 10'(t)};
+      // Pilot mark, codes and ignored bits 31:23, all random
+      beat.user = {$urandom, $urandom, $urandom};
+      beat.user[21:0] = {12'(s), 10'(t)};
+      beat.user[PILOT_MARK_BIT] = ($urandom_range(0, 2) == 0);
+      e.pilot = c.pilot && beat.user[PILOT_MARK_BIT];
+      for (int r = 0; r < AW; r++) begin
+        e.codes[r] = (e.pilot && (r < DUT_ANT)) ? beat.user[PILOT_CODE_BASE+4*r+:4] : 4'h0;
+      end
       beat.last = (b == beats - 1);
       e.tone = t;
       e.symbol = s;
@@ -499,21 +512,23 @@ module tb_ingest #(
       if ((y_fault == FR_EARLY) && (b == cut)) beat.last = 1'b1;
       if ((y_fault == FR_MISSING) || (y_fault == FR_SURPLUS)) beat.last = 1'b0;
       if (y_fault == FR_INDEX_ALL) begin
-        beat.user = beat.user ^ 22'h15A5A5;
+        beat.user[21:0] = beat.user[21:0] ^ 22'h15A5A5;
         e.perr = 1'b1;
         expected_errors++;
       end
       if ((y_fault == FR_INDEX) && (b == cut)) begin
-        beat.user = beat.user ^ 22'h15A5A5;
+        beat.user[21:0] = beat.user[21:0] ^ 22'h15A5A5;
         e.perr = 1'b1;
       end
-      beat.err = (beat.user != {12'(s), 10'(t)}) || (beat.last != (b == beats - 1));
+      beat.err = (beat.user[21:0] != {12'(s), 10'(t)}) || (beat.last != (b == beats - 1));
       if ((y_fault == FR_EARLY) && (b > cut)) begin
         for (int r = 0; r < AW; r++) begin
           e.re[r] = 0;
           e.im[r] = 0;
         end
-        e.perr = 1'b1;
+        e.perr  = 1'b1;
+        e.pilot = 1'b0;
+        e.codes = '0;
       end else begin
         y_beats.push_back(beat);
       end
@@ -806,6 +821,12 @@ module tb_ingest #(
           check(ok, $sformatf("y %0d: samples", y_seen));
           check(yv.apriori == e.apriori, $sformatf(
                 "y %0d: APRIORI %0b, expected %0b", y_seen, yv.apriori, e.apriori));
+          ok = (yv.pilot == e.pilot);
+          for (int j = 0; j < ANT_MAX; j++) begin
+            ok &= (yv.codes[j] == ((j < AW) ? e.codes[j] : 4'h0));
+          end
+          check(ok, $sformatf("y %0d: pilot %0b codes %h, expected %0b %h", y_seen, yv.pilot,
+                              yv.codes, e.pilot, e.codes));
           check(
               (int'(yv.tone) == e.tone) && (int'(yv.symbol) == e.symbol) &&
                 (yv.first == e.first) && (yv.last == e.last) && (yv.perr == e.perr),

@@ -126,6 +126,10 @@ module tb_llr #(
           ok = 1'b0;
           diffs = {diffs, " flags"};
         end
+        if (out_sb.pilot != exp.sb.pilot.mark) begin
+          ok = 1'b0;
+          diffs = {diffs, " pilot"};
+        end
         if (out_sb.tone != exp.sb.tone || out_sb.symbol != exp.sb.symbol ||
             out_sb.last != exp.sb.last || out_sb.bank != exp.sb.bank ||
             out_sb.nstreams != exp.sb.nstreams || out_sb.qam != exp.qam ||

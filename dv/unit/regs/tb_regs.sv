@@ -36,6 +36,7 @@ module `TB_REGS_NAME;
   localparam logic [11:0] A_CNT0 = 12'h040;
   localparam logic [11:0] A_RING0 = 12'h080;
   localparam logic [11:0] A_RING_END = 12'h0BC;
+  localparam logic [11:0] A_PHASE0 = 12'h0C0;
   localparam int unsigned COUNTERS = 9;
   localparam int unsigned CNT_PROTO = 6;
   localparam int unsigned INT_PROTO = 3;
@@ -45,7 +46,7 @@ module `TB_REGS_NAME;
   localparam logic [31:0] SIZE_RESET = 32'h0007_03FF;
 
   // Writable bits of each RW register, from the field tables
-  localparam logic [31:0] MODE_MASK = 32'h007F_0337;
+  localparam logic [31:0] MODE_MASK = 32'h007F_3F37;
   localparam logic [31:0] QAM_MASK = 32'h0000_3333;
   localparam logic [31:0] SIZE_MASK = 32'h0FFF_03FF;
   localparam logic [31:0] RANK_MASK = 32'h0000_FFFF;
@@ -105,6 +106,7 @@ module `TB_REGS_NAME;
   logic        [     2:0]       job_events;
   logic                         dma_drained;
   logic        [DUTS-1:0]       soft_req;
+  pilot_phase_wr_t [DUTS-1:0]   phase_wr = '0;
 
   // Random event traffic replaces the directed events while stress_on is set
   bit                           stress_on = 1'b0;
@@ -169,7 +171,8 @@ module `TB_REGS_NAME;
       .i_ext_err    (ext_err),
       .i_job_events (dut_job),
       .i_dma_drained(dma_drained),
-      .o_soft_req   (soft_req[FULL])
+      .o_soft_req   (soft_req[FULL]),
+      .i_phase_wr   (phase_wr[FULL])
   );
 
   ank_regs #(
@@ -200,7 +203,8 @@ module `TB_REGS_NAME;
       .i_ext_err    (ext_err),
       .i_job_events (dut_job),
       .i_dma_drained(dma_drained),
-      .o_soft_req   (soft_req[SMALL])
+      .o_soft_req   (soft_req[SMALL]),
+      .i_phase_wr   (phase_wr[SMALL])
   );
 
   // Context queue and data path reset, modelled as the core connects them
@@ -1076,7 +1080,7 @@ module `TB_REGS_NAME;
       end
       for (int i = 0; i < 4; i++) begin
         logic [11:0] bad;
-        bad = (i == 0) ? 12'h07C : (i == 1) ? 12'h0C0 : (i == 2) ? 12'h0C8 : 12'h100;
+        bad = (i == 0) ? 12'h07C : (i == 1) ? 12'h0E0 : (i == 2) ? 12'h0FC : 12'h100;
         apb(1'b0, bad, '0, data, err);
         check(err === 1'b1, $sformatf("PSLVERR on read of 0x%03h outside the ring", bad));
         check_eq(data, 32'h0, $sformatf("read of 0x%03h outside the ring", bad));
@@ -1147,6 +1151,97 @@ module `TB_REGS_NAME;
     wr(A_INT_ENABLE, 32'h0);
   endtask
 
+  // PILOT_PHASE: written by the tracking unit, read-only on APB, mapped in
+  // every build with the streams from the build's antenna count reading zero
+  function automatic logic [15:0] phase_value(input int d, input int k, input int round);
+    return 16'(32'h9E37 * (k + 1) + 32'h4F1B * round + 32'h0101 * d);
+  endfunction
+
+  task automatic phase_write(input int d, input int k, input logic [15:0] theta);
+    phase_wr[d] = '{we: 1'b1, stream: ANT_IDX_W'(k), theta: theta};
+    @(negedge clk);
+    phase_wr[d] = '0;
+  endtask
+
+  task automatic expect_phases(input int d, input int round, input string what);
+    int ant;
+    ant = (d == FULL) ? 4 : 2;
+    for (int k = 0; k < 8; k++) begin
+      expect_rd(A_PHASE0 + 12'(4 * k), (k < ant && round >= 0) ? 32'(phase_value(d, k, round)) :
+                32'h0, $sformatf("%s: PILOT_PHASE%0d of the %0d-antenna build", what, k, ant));
+    end
+  endtask
+
+  task automatic test_pilot_phase();
+    logic [31:0] seen;
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      expect_phases(d, -1, "reset");
+      for (int k = 0; k < ((d == FULL) ? 4 : 2); k++) phase_write(d, k, phase_value(d, k, 0));
+      expect_phases(d, 0, "written");
+
+      // Writes are ignored without an error
+      for (int k = 0; k < 8; k++) begin
+        apb(1'b1, A_PHASE0 + 12'(4 * k), 32'hFFFF_FFFF, seen, err);
+        check(err === 1'b0, $sformatf("no PSLVERR on write of PILOT_PHASE%0d", k));
+      end
+      expect_phases(d, 0, "after APB writes");
+
+      // A read returns the value held in its setup clock
+      phase_wr[d] = '{we: 1'b1, stream: ANT_IDX_W'(1), theta: phase_value(d, 1, 1)};
+      fork
+        rd(A_PHASE0 + 12'h4, seen);
+        begin
+          @(negedge clk);
+          phase_wr[d] = '0;
+        end
+      join
+      check_eq(seen, 32'(phase_value(d, 1, 0)), "PILOT_PHASE1 read in the clock of its write");
+      expect_rd(A_PHASE0 + 12'h4, 32'(phase_value(d, 1, 1)), "PILOT_PHASE1 after its write");
+      phase_write(d, 1, phase_value(d, 1, 0));
+      expect_phases(d, 0, "written back");
+    end
+
+    // Soft reset keeps the estimates and the block reset clears them
+    target = FULL;
+    wr(A_CTRL, 32'h1);
+    idle_clocks(4 * SOFT_RESET_CYCLES);
+    expect_rd(A_CTRL, 32'h0, "soft reset over");
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      expect_phases(d, 0, "after soft reset");
+    end
+    do_reset();
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      expect_phases(d, -1, "after block reset");
+    end
+    target = FULL;
+  endtask
+
+  // CFG_MODE's pilot fields reach the context
+  task automatic test_pilot_settings();
+    target = FULL;
+    do_reset();
+    wr(A_CFG_MODE, 32'h007F_2C14);
+    expect_rd(A_CFG_MODE, 32'h007F_2C14, "CFG_MODE with PILOT, PILOT_AMP and PILOT_GAIN 2");
+    commit_expect(0, "commit with PILOT");
+    check(last_ctx[FULL].pilot && last_ctx[FULL].pilot_amp && (last_ctx[FULL].pilot_gain == 2'd2),
+          "ctx pilot fields");
+    check((last_ctx[FULL].nstreams == 3'd4) && (last_ctx[FULL].kmode == KMODE_8) &&
+          (last_ctx[FULL].clip == 7'h7F) && !last_ctx[FULL].apriori,
+          "PILOT leaves the other fields");
+    wr(A_CFG_MODE, 32'h007F_1614);
+    commit_expect(0, "commit with PILOT, APRIORI and PILOT_GAIN 1");
+    check(last_ctx[FULL].pilot && !last_ctx[FULL].pilot_amp && (last_ctx[FULL].pilot_gain == 2'd1)
+          && last_ctx[FULL].apriori, "ctx pilot fields beside APRIORI");
+    target = SMALL;
+    wr(A_CFG_MODE, 32'hFFFF_FFFF);
+    expect_rd(A_CFG_MODE, MODE_MASK, "small build CFG_MODE ones");
+    target = FULL;
+    do_reset();
+  endtask
+
   initial begin
     psel = '0;
     penable = 1'b0;
@@ -1178,7 +1273,9 @@ module `TB_REGS_NAME;
     end else begin
       test_build_s();
       test_s_without_j();
+      test_pilot_settings();
     end
+    test_pilot_phase();
     test_two_errors();
     test_counter_stress();
 

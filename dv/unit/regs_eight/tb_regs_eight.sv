@@ -25,8 +25,8 @@ module tb_regs_eight;
   localparam logic [11:0] A_COMMIT = 12'h034;
   localparam logic [11:0] A_CNT_REFUSED = 12'h05C;
   localparam logic [31:0] MODE_RESET = 32'h007F_0014;
-  localparam logic [31:0] MODE_MASK_8 = 32'h007F_033F;
-  localparam logic [31:0] MODE_MASK_4 = 32'h007F_0337;
+  localparam logic [31:0] MODE_MASK_8 = 32'h007F_3F3F;
+  localparam logic [31:0] MODE_MASK_4 = 32'h007F_3F37;
   localparam logic [31:0] QAM_RESET_8 = 32'h2222_2222;
   localparam logic [31:0] QAM_RESET_4 = 32'h0000_2222;
   localparam logic [31:0] QAM_MASK_8 = 32'h3333_3333;
@@ -74,6 +74,7 @@ module tb_regs_eight;
   logic [DUTS-1:0]       irq;
   logic [DUTS-1:0]       soft_req;
   logic [DUTS-1:0]       unused_pop;
+  pilot_phase_wr_t [DUTS-1:0] phase_wr = '0;
 
   for (genvar d = 0; d < DUTS; d++) begin : g_dut
     ank_regs #(
@@ -104,7 +105,8 @@ module tb_regs_eight;
         .i_ext_err    (1'b1),
         .i_job_events ('0),
         .i_dma_drained(1'b1),
-        .o_soft_req   (soft_req[d])
+        .o_soft_req   (soft_req[d]),
+        .i_phase_wr   (phase_wr[d])
     );
   end
 
@@ -274,6 +276,20 @@ module tb_regs_eight;
     commit_expect(0, "eight streams at 16-QAM");
     wr(A_CFG_MODE, 32'h007F_0018);
     commit_expect(1, "K=8 above the build's K");
+
+    // PILOT_PHASE4 to 7 exist above four antennas only
+    for (int d = 0; d < DUTS; d++) begin
+      for (int k = 0; k < DUT_ANT[d]; k++) begin
+        phase_wr[d] = '{we: 1'b1, stream: ANT_IDX_W'(k), theta: 16'(32'hA001 + 32'h1111 * k)};
+        @(negedge clk);
+      end
+      phase_wr[d] = '0;
+      target = d;
+      for (int k = 0; k < 8; k++) begin
+        expect_rd(12'h0C0 + 12'(4 * k), (k < DUT_ANT[d]) ? 32'(16'(32'hA001 + 32'h1111 * k)) : 32'h0,
+                  $sformatf("dut %0d: PILOT_PHASE%0d", d, k));
+      end
+    end
 
     // Refusals counted
     target = EIGHT;
