@@ -144,15 +144,15 @@ module ank_ingest_y
   );
 
   // Output register, with the samples of absent antennas at zero
-  cplx16_t [   N_ANT-1:0] out_y_r;
-  logic    [  TONE_W-1:0] out_tone_r;
-  logic    [SYMBOL_W-1:0] out_symbol_r;
-  logic                   out_first_r;
-  logic                   out_last_r;
-  logic                   out_perr_r;
-  logic                   out_apriori_r;
-  logic                   out_pilot_r;
-  logic [   N_ANT-1:0][PILOT_CODE_W-1:0] out_codes_r;
+  cplx16_t [   N_ANT-1:0]                   out_y_r;
+  logic    [  TONE_W-1:0]                   out_tone_r;
+  logic    [SYMBOL_W-1:0]                   out_symbol_r;
+  logic                                     out_first_r;
+  logic                                     out_last_r;
+  logic                                     out_perr_r;
+  logic                                     out_apriori_r;
+  logic                                     out_pilot_r;
+  logic    [   N_ANT-1:0][PILOT_CODE_W-1:0] out_codes_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -141,9 +141,6 @@ module ank_job_fetch
     s1_ctx.kmode    = kmode_e'(s1_raw_r.mode[5:4]);
     s1_ctx.llr_std  = llr_std_e'(s1_raw_r.mode[8]);
     s1_ctx.apriori  = s1_raw_r.mode[9];
-    s1_ctx.pilot      = s1_raw_r.mode[10];
-    s1_ctx.pilot_amp  = s1_raw_r.mode[11];
-    s1_ctx.pilot_gain = s1_raw_r.mode[13:12];
     s1_ctx.clip     = s1_raw_r.mode[22:16];
     for (int j = 0; j < JOB_STREAMS; j++) begin
       s1_ctx.qam[j] = qam_e'(s1_raw_r.qam[4*j+:2]);
@@ -152,6 +149,10 @@ module ank_job_fetch
     s1_ctx.tones_m1    = s1_raw_r.size[TONE_W-1:0];
     s1_ctx.symbols_m1  = s1_raw_r.size[16+:SYMBOL_W];
     s1_ctx.rank_thresh = s1_raw_r.rank_thresh[15:0];
+
+    s1_ctx.pilot       = s1_raw_r.mode[10];
+    s1_ctx.pilot_amp   = s1_raw_r.mode[11];
+    s1_ctx.pilot_gain  = s1_raw_r.mode[13:12];
   end
 
   assign s1_illegal = ctx_illegal(
