@@ -1151,9 +1151,9 @@ from the output FIFO, which has 256 entries (512 at eight antennas), more than
 the vectors in flight between admission and the FIFO. The FIFO is a 1R1W RAM
 of that depth with a two-entry head register in front of the port. Its entry
 holds the bytes that the build can fill (``2 QAM_MAX + 2`` of every stream)
-with their tkeep bits, the 28 used bits of tuser (tone, symbol, flags and
-extr) and tlast: 317 bits in the full build, 101 in the small build and 605 at
-eight antennas, where the 512 entries are forty 128x64 register files. The
+with their tkeep bits, the 29 used bits of tuser (tone, symbol, flags, extr
+and pilot) and tlast: 318 bits in the full build, 102 in the small build and
+606 at eight antennas, where the 512 entries are forty 128x64 register files. The
 unused tdata, tkeep and tuser bits of the port are zero. The rotator of the
 eight-stream build adds its 64 products in one more adder level, which takes
 the extra clock of its row above. A beat written into an empty
