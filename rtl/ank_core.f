@@ -22,6 +22,7 @@ rtl/ank_qrd_stage.sv
 rtl/ank_qrd_last.sv
 rtl/ank_qrd.sv
 rtl/ank_rstore.sv
+rtl/ank_rotate_phase.sv
 rtl/ank_rotate.sv
 rtl/ank_prior_line.sv
 rtl/ank_mcu_scale.sv

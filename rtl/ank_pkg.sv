@@ -569,10 +569,10 @@ package ank_pkg;
     return MCU_LAT + SORTNET_LAT + sorter_lat(kmax) + PATHS_LAT;
   endfunction
 
-  // Rotator latency of a build. Eight antennas take one more clock in the
-  // adder tree of z.
+  // Rotator latency of a build, with the phase multiply in every build and
+  // mode. Eight antennas take one more clock in the adder tree of z.
   function automatic int unsigned rot_lat(int unsigned n_ant);
-    return (n_ant > 4) ? ROT_LAT + 1 : ROT_LAT;
+    return ((n_ant > 4) ? ROT_LAT + 1 : ROT_LAT) + ROT_PILOT_LAT;
   endfunction
 
   // Settings above the build's largest never arrive, because a commit with

@@ -8,6 +8,12 @@
 // clock after it. A vector of an APRIORI packet also waits for its prior beat,
 // which we take apart into I and Q priors by the packet's standard and permute
 // into detection order with the tone's permutation, alongside z.
+//
+// Every vector then passes the phase multiply, which turns a vector of a
+// PILOT packet by the phasor entry of its tracked symbol's parity and leaves
+// the others as they are, so every vector takes the same latency. We count
+// the tracked symbols (G) and hold the first vector of symbol G until ank_pilot
+// has finished the update of G - 2, whose entry that symbol reads.
 module ank_rotate
   import ank_pkg::*;
 #(
@@ -20,9 +26,7 @@ module ank_rotate
 
     input  logic   i_y_valid,
     output logic   o_y_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  y_vec_t i_y,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic        i_p_valid,
     output logic        o_p_ready,
@@ -41,10 +45,8 @@ module ank_rotate
 
     // Pilot table entries by parity, and the count of updates that ank_pilot
     // has finished (an entry is written and its slot cleared when it counts)
-    /* verilator lint_off UNUSEDSIGNAL */
     input pilot_entry_t [            1:0] i_pilot_table,
     input logic         [PILOT_CNT_W-1:0] i_pilot_updates,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // The vector of o_valid ROT_PILOT_LAT clocks ahead, for the first R read
     output vec_ahead_t o_ahead,
@@ -170,27 +172,51 @@ module ank_rotate
   endfunction
 
   // Admission
-  logic                     bank_r;
-  logic                     hold_r;
-  logic     [CREDITS_W-1:0] credits_r;
-  logic                     pace_r;
-  logic                     bank_ok;
-  logic                     prior_ok;
-  logic                     admit;
-  kmode_e                   kmode;
+  logic                       bank_r;
+  logic                       hold_r;
+  logic     [  CREDITS_W-1:0] credits_r;
+  logic                       pace_r;
+  logic                       bank_ok;
+  logic                       prior_ok;
+  logic                       entry_ok;
+  logic                       admit;
+  kmode_e                     kmode;
+
+  // Tracked symbols since reset, modulo 2^PILOT_CNT_W
+  logic     [PILOT_CNT_W-1:0] tracked_r;
+  logic     [PILOT_CNT_W-1:0] updates_behind;
+  logic                       tracked;
+  logic                       symbol_first;
+  logic                       symbol_last;
 
   // The rotator takes the stream settings and noise terms from the context
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_der_t                 ctx;
+  ctx_der_t                   ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ctx       = i_bank_ctx[bank_r];
-  assign kmode     = kmode_limit(ctx.cfg.kmode, KMAX);
-  assign bank_ok   = hold_r || (i_bank_state[bank_r] == BANK_READY);
-  assign prior_ok  = !i_y.apriori || i_p_valid;
-  assign o_y_ready = i_rst_n && bank_ok && prior_ok && (credits_r != '0) && !pace_r;
-  assign admit     = i_y_valid && o_y_ready;
+  assign ctx = i_bank_ctx[bank_r];
+  assign kmode = kmode_limit(ctx.cfg.kmode, KMAX);
+  assign bank_ok = hold_r || (i_bank_state[bank_r] == BANK_READY);
+  assign prior_ok = !i_y.apriori || i_p_valid;
+  assign o_y_ready = i_rst_n && bank_ok && prior_ok && entry_ok && (credits_r != '0) && !pace_r;
+  assign admit = i_y_valid && o_y_ready;
   assign o_p_ready = i_y_valid && i_y.apriori && o_y_ready;
+
+  // The update of G - 2 has finished once at most one update is still to
+  // come, because ank_pilot finishes them in order of G
+  assign tracked = ctx.cfg.pilot;
+  assign symbol_first = i_y.tone == '0;
+  assign symbol_last = i_y.tone == ctx.cfg.tones_m1;
+  assign updates_behind = tracked_r - i_pilot_updates;
+  assign entry_ok = !(tracked && symbol_first) || (updates_behind <= PILOT_CNT_W'(1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tracked_r <= '0;
+    end else if (admit && tracked && symbol_last) begin
+      tracked_r <= tracked_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -217,14 +243,23 @@ module ank_rotate
   assign o_qh_rd.tone = i_y.tone;
 
   // Stage 1: store read in flight
-  logic                       valid1_r;
-  vec_sb_t                    sb1_r;
-  qam_e         [ANT_MAX-1:0] qam1_r;
-  cplx16_t      [ANT_MAX-1:0] y1_r;
-  prior_bytes_t               prior1_r;
-  logic signed  [    EXP_W:0] base_shift;
+  logic                                         valid1_r;
+  vec_sb_t                                      sb1_r;
+  qam_e         [ANT_MAX-1:0]                   qam1_r;
+  cplx16_t      [ANT_MAX-1:0]                   y1_r;
+  prior_bytes_t                                 prior1_r;
+  logic         [ANT_MAX-1:0][PILOT_CODE_W-1:0] codes1_r;
+  logic signed  [    EXP_W:0]                   base_shift;
+  logic         [ SYMBOL_W:0]                   symbol_next2;
+  logic                                         symbol_ahead;
+  logic                                         mark;
 
-  assign base_shift = (EXP_W + 1)'(signed'(PEN_BASE)) - (EXP_W + 1)'(ctx.inv_exp);
+  assign base_shift   = (EXP_W + 1)'(signed'(PEN_BASE)) - (EXP_W + 1)'(ctx.inv_exp);
+
+  // Symbol s + 2 lies in the packet, so the update of s sets its phases
+  assign symbol_next2 = (SYMBOL_W + 1)'(i_y.symbol) + (SYMBOL_W + 1)'(2);
+  assign symbol_ahead = symbol_next2 <= (SYMBOL_W + 1)'(ctx.cfg.symbols_m1);
+  assign mark         = tracked && i_y.pilot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -249,9 +284,19 @@ module ank_rotate
       sb1_r.llr_std   <= ctx.cfg.llr_std;
       sb1_r.pen_mant  <= (i_y.apriori && !ctx.n0_zero) ? noise_mant(ctx.cfg.n0, ctx.inv_exp) : '0;
       sb1_r.pen_shift <= PEN_SHIFT_W'(base_shift);
-      qam1_r          <= ctx.cfg.qam;
-      y1_r            <= i_y.y;
-      prior1_r        <= '0;
+      if (tracked) begin
+        sb1_r.pilot.tracked      <= 1'b1;
+        sb1_r.pilot.parity       <= tracked_r[0];
+        sb1_r.pilot.amp          <= ctx.cfg.pilot_amp;
+        sb1_r.pilot.gain         <= ctx.cfg.pilot_gain;
+        sb1_r.pilot.mark         <= mark;
+        sb1_r.pilot.symbol_last  <= symbol_last;
+        sb1_r.pilot.symbol_ahead <= symbol_ahead;
+      end
+      codes1_r <= mark ? i_y.codes : '0;
+      qam1_r   <= ctx.cfg.qam;
+      y1_r     <= i_y.y;
+      prior1_r <= '0;
       if (i_y.apriori) begin
         for (int j = 0; j < N_ANT; j++) begin
           for (int n = 0; n < KEEP_BYTES; n++) begin
@@ -287,6 +332,9 @@ module ank_rotate
       sb2_r.meta <= meta1;
       for (int m = 0; m < N_ANT; m++) begin
         sb2_r.row_qam[m] <= qam_limit(qam1_r[meta1.perm[m]], QAM_MAX);
+        if (32'(m) < 32'(sb1_r.nstreams)) begin
+          sb2_r.pilot.codes[m] <= codes1_r[meta1.perm[m]];
+        end
       end
       y2_r       <= y1_r;
       qh2_r      <= i_qh_rdata;
@@ -549,6 +597,90 @@ module ank_rotate
     end
   end
 
+  // Stages 6 and 7: the phase multiply, with the sideband and priors alongside
+  logic                      valid6_r;
+  logic                      valid7_r;
+  vec_sb_t                   sb6_r;
+  vec_sb_t                   sb7_r;
+  prior_pipe_t               prior6_r;
+  prior_pipe_t               prior7_r;
+  cplx_z_t     [ANT_MAX-1:0] turned_z;
+  logic                      turned_sat;
+
+  ank_rotate_phase #(
+      .N_ANT(N_ANT)
+  ) u_phase (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (valid5_r),
+      .i_z      (z_nxt),
+      .i_zsat   (zsat_nxt),
+      .i_tracked(sb5_r.pilot.tracked),
+      .i_parity (sb5_r.pilot.parity),
+      .i_perm   (sb5_r.meta.perm),
+      .i_table  (i_pilot_table),
+      .o_z      (turned_z),
+      .o_zsat   (turned_sat)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid6_r <= 1'b0;
+      valid7_r <= 1'b0;
+    end else begin
+      valid6_r <= valid5_r;
+      valid7_r <= valid6_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid5_r) begin
+      sb6_r    <= sb5_r;
+      prior6_r <= prior5_r;
+    end
+    if (valid6_r) begin
+      sb7_r    <= sb6_r;
+      prior7_r <= prior6_r;
+    end
+  end
+
+  // Look-ahead of the output, with the second half of a K=16 vector
+  logic ahead_second_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_second_r <= 1'b0;
+    end else begin
+      ahead_second_r <= valid6_r && (sb6_r.kmode == KMODE_16);
+    end
+  end
+
+  // The look-ahead takes the tags and the permutation from the sideband
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic vec_ahead_t ahead_of(vec_sb_t sb);
+    /* verilator lint_on UNUSEDSIGNAL */
+    vec_ahead_t ahead;
+    ahead          = '0;
+    ahead.valid    = 1'b1;
+    ahead.bank     = sb.bank;
+    ahead.tone     = sb.tone;
+    ahead.nstreams = sb.nstreams;
+    ahead.perm     = sb.meta.perm;
+    ahead.tracked  = sb.pilot.tracked;
+    ahead.parity   = sb.pilot.parity;
+    return ahead;
+  endfunction
+
+  always_comb begin
+    o_ahead = '0;
+    if (ahead_second_r) begin
+      o_ahead      = ahead_of(sb7_r);
+      o_ahead.half = 1'b1;
+    end else if (valid6_r) begin
+      o_ahead = ahead_of(sb6_r);
+    end
+  end
+
   // Output, with the second clock of a K=16 vector
   logic second_r;
 
@@ -559,36 +691,34 @@ module ank_rotate
       second_r  <= 1'b0;
       o_ev_zsat <= 1'b0;
     end else begin
-      o_valid   <= valid5_r || second_r;
+      o_valid   <= valid7_r || second_r;
       o_half    <= second_r;
-      second_r  <= valid5_r && (sb5_r.kmode == KMODE_16);
-      o_ev_zsat <= valid5_r && zsat_nxt;
+      second_r  <= valid7_r && (sb7_r.kmode == KMODE_16);
+      o_ev_zsat <= valid7_r && turned_sat;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (valid5_r) begin
-      o_sb      <= sb5_r;
-      o_sb.z    <= z_nxt;
-      o_sb.zsat <= zsat_nxt;
+    if (valid7_r) begin
+      o_sb      <= sb7_r;
+      o_sb.z    <= turned_z;
+      o_sb.zsat <= turned_sat;
     end
   end
 
   // Priors of each pair's row and in stream order, held over both halves
   always_ff @(posedge i_clk) begin
-    if (valid5_r) begin
-      o_prior_streams <= prior5_r.streams;
+    if (valid7_r) begin
+      o_prior_streams <= prior7_r.streams;
       o_prior_rows    <= '0;
       for (int p = 0; p < N_ANT; p++) begin
-        if (prior5_r.rows.on[p]) begin
-          o_prior_rows[p].i <= prior5_r.streams.llr_i[prior5_r.rows.stream[p]];
-          o_prior_rows[p].q <= prior5_r.streams.llr_q[prior5_r.rows.stream[p]];
+        if (prior7_r.rows.on[p]) begin
+          o_prior_rows[p].i <= prior7_r.streams.llr_i[prior7_r.rows.stream[p]];
+          o_prior_rows[p].q <= prior7_r.streams.llr_q[prior7_r.rows.stream[p]];
         end
       end
     end
   end
-
-  assign o_ahead   = '0;
 
   // A vector holds its credit from admission, so this also covers our own stages
   assign o_drained = (credits_r == CREDITS_W'(CREDITS));
@@ -622,7 +752,7 @@ module ank_rotate
   else $error("ank_rotate: admission without a credit");
 
   a_k16_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) second_r |-> !valid5_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) second_r |-> !valid7_r)
   else $error("ank_rotate: vector behind a K=16 vector in the next clock");
 
   a_prior_present :
@@ -642,6 +772,52 @@ module ank_rotate
         i_y.apriori,
         ctx.cfg.apriori
     );
+
+  a_entry_in_force :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (admit && tracked) |-> (updates_behind <= PILOT_CNT_W'(1)))
+  else
+    $error(
+        "ank_rotate: tracked vector admitted with %0d updates to come, its entry is not in force",
+        updates_behind
+    );
+
+  a_updates_not_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) updates_behind <= PILOT_CNT_W'(2))
+  else
+    $error("ank_rotate: %0d updates finished for %0d tracked symbols", i_pilot_updates, tracked_r);
+
+  a_untracked_plain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_valid && !o_sb.pilot.tracked) |-> (o_sb.pilot == '0))
+  else $error("ank_rotate: pilot fields set on a vector that is not tracked");
+
+  // Look-ahead as seen ROT_PILOT_LAT clocks ago, and as the output shows it
+  vec_ahead_t [ROT_PILOT_LAT-1:0] ahead_seen_r;
+  vec_ahead_t                     ahead_out;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_seen_r <= '0;
+    end else begin
+      ahead_seen_r <= {ahead_seen_r[ROT_PILOT_LAT-2:0], o_ahead};
+    end
+  end
+
+  always_comb begin
+    ahead_out      = ahead_of(o_sb);
+    ahead_out.half = o_half;
+  end
+
+  a_ahead_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ahead_seen_r[ROT_PILOT_LAT-1].valid == o_valid)
+  else $error("ank_rotate: output valid %0b against its look-ahead", o_valid);
+
+  a_ahead_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> (ahead_seen_r[ROT_PILOT_LAT-1] == ahead_out))
+  else $error("ank_rotate: look-ahead of tone %0d does not match its vector", o_sb.tone);
 
   a_k16_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

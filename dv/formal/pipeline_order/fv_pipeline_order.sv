@@ -35,13 +35,15 @@ module fv_pipeline_order
     input logic [SYMBOL_W-1:0] i_symbols_m1,
     input logic                i_apriori,
 
-    input bank_state_e [        1:0]              i_bank_state,
-    input ctx_der_t    [        1:0]              i_bank_ctx,
-    input cplx16_t     [ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
-    input meta_t                                  i_meta_rdata,
-    input logic                                   i_credit_return,
-    input r_slice_t    [ANT_MAX-1:0]              i_r_rdata,
-    input list_t       [  2*N_ANT:0]              i_list
+    input bank_state_e  [            1:0]              i_bank_state,
+    input ctx_der_t     [            1:0]              i_bank_ctx,
+    input cplx16_t      [    ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
+    input meta_t                                       i_meta_rdata,
+    input logic                                        i_credit_return,
+    input r_slice_t     [    ANT_MAX-1:0]              i_r_rdata,
+    input list_t        [      2*N_ANT:0]              i_list,
+    input pilot_entry_t [            1:0]              i_pilot_table,
+    input logic         [PILOT_CNT_W-1:0]              i_pilot_updates
 );
 
   localparam int unsigned LAYERS = 2 * N_ANT;
@@ -158,6 +160,8 @@ module fv_pipeline_order
   prior_row_t [ANT_MAX-1:0] prior_rows;
   llr_vec_t                 prior_streams;
 
+  vec_ahead_t               rotate_ahead;
+
   ank_rotate #(
       .N_ANT  (N_ANT),
       .QAM_MAX(QAM_MAX),
@@ -179,6 +183,9 @@ module fv_pipeline_order
       .i_qh_rdata     (i_qh_rdata),
       .i_meta_rdata   (i_meta_rdata),
       .i_credit_return(i_credit_return),
+      .i_pilot_table  (i_pilot_table),
+      .i_pilot_updates(i_pilot_updates),
+      .o_ahead        (rotate_ahead),
       .o_valid        (chain_valid[0]),
       .o_half         (chain_half[0]),
       .o_sb           (chain_sb[0]),

@@ -8,17 +8,19 @@ module fv_rotate_credit
 #(
     parameter int unsigned N_ANT = 4
 ) (
-    input logic                                   i_clk,
-    input logic                                   i_rst_n,
-    input logic                                   i_y_valid,
-    input y_vec_t                                 i_y,
-    input logic                                   i_p_valid,
-    input prior_beat_t                            i_p,
-    input bank_state_e [        1:0]              i_bank_state,
-    input ctx_der_t    [        1:0]              i_bank_ctx,
-    input cplx16_t     [ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
-    input meta_t                                  i_meta_rdata,
-    input logic                                   i_credit_return
+    input logic                                        i_clk,
+    input logic                                        i_rst_n,
+    input logic                                        i_y_valid,
+    input y_vec_t                                      i_y,
+    input logic                                        i_p_valid,
+    input prior_beat_t                                 i_p,
+    input bank_state_e  [            1:0]              i_bank_state,
+    input ctx_der_t     [            1:0]              i_bank_ctx,
+    input cplx16_t      [    ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
+    input meta_t                                       i_meta_rdata,
+    input logic                                        i_credit_return,
+    input pilot_entry_t [            1:0]              i_pilot_table,
+    input logic         [PILOT_CNT_W-1:0]              i_pilot_updates
 );
 
   logic                     y_ready;
@@ -36,6 +38,8 @@ module fv_rotate_credit
 
   localparam int unsigned CREDITS = out_fifo_depth(N_ANT);
   localparam int unsigned CREDITS_W = credit_w(N_ANT);
+
+  vec_ahead_t rotate_ahead;
 
   ank_rotate #(
       .N_ANT(N_ANT)
@@ -56,6 +60,9 @@ module fv_rotate_credit
       .i_qh_rdata     (i_qh_rdata),
       .i_meta_rdata   (i_meta_rdata),
       .i_credit_return(i_credit_return),
+      .i_pilot_table  (i_pilot_table),
+      .i_pilot_updates(i_pilot_updates),
+      .o_ahead        (rotate_ahead),
       .o_valid        (out_valid),
       .o_half         (out_half),
       .o_sb           (out_sb),

@@ -6,10 +6,11 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -G N_ANT=8 --top fv_rotate_credit ank_pkg.sv ank_rotate.sv fv_rotate_credit.sv
+read_slang -D SYNTHESIS -G N_ANT=8 --top fv_rotate_credit ank_pkg.sv ank_rotate_phase.sv ank_rotate.sv fv_rotate_credit.sv
 prep -top fv_rotate_credit
 
 [files]
 rtl/ank_pkg.sv
+rtl/ank_rotate_phase.sv
 rtl/ank_rotate.sv
 dv/formal/rotate_credit/fv_rotate_credit.sv

@@ -62,6 +62,12 @@ module tb_rotate #(
   logic ev_zsat;
   logic drained;
 
+  // Pilot tracking stays off here, with the table at angle 0
+  pilot_entry_t [1:0] pilot_table;
+  vec_ahead_t ahead;
+
+  assign pilot_table = {2{pilot_entry_zero(N_ANT)}};
+
   assign r_wr    = '0;
   assign r_wdata = '0;
   assign r_rd    = '0;
@@ -114,6 +120,9 @@ module tb_rotate #(
       .i_qh_rdata     (qh_rdata),
       .i_meta_rdata   (meta_rdata),
       .i_credit_return(credit_return),
+      .i_pilot_table  (pilot_table),
+      .i_pilot_updates('0),
+      .o_ahead        (ahead),
       .o_valid        (rot_valid),
       .o_half         (rot_half),
       .o_sb           (rot_sb),
@@ -306,6 +315,7 @@ module tb_rotate #(
     packets[n].ctx.cfg.nstreams = STREAMS_W'($urandom_range(N_ANT, 1));
     packets[n].ctx.cfg.kmode    = kmode_e'(kcode);
     packets[n].ctx.cfg.apriori  = (apriori_pick < 0) ? ($urandom_range(3) != 0) : 1'(apriori_pick);
+    packets[n].ctx.cfg.pilot    = 1'b0;
     set_noise(packets[n].ctx, random_n0());
 
     // The four words above leave the constellations of streams 5 to 7 at zero
@@ -807,10 +817,7 @@ module tb_rotate #(
                 (rot_sb.z == model_z[int'(e.sb.tone)]) &&
                       (rot_sb.zsat == model_zsat[int'(e.sb.tone)]),
                 $sformatf(
-                "z of model vector %0d: %p, model %p",
-                e.sb.tone,
-                rot_sb.z,
-                model_z[int'(e.sb.tone)]
+                "z of model vector %0d: %p, model %p", e.sb.tone, rot_sb.z, model_z[int'(e.sb.tone)]
                 ));
             model_checked++;
           end

@@ -3,6 +3,7 @@ rtl/ank_pkg.sv
 rtl/ank_ram_sp_macro.sv
 rtl/ank_ram_sp.sv
 rtl/ank_rstore.sv
+rtl/ank_rotate_phase.sv
 rtl/ank_rotate.sv
 dv/formal/rotate_credit/rotate_credit_sva.sv
 dv/formal/rotate_credit/rotate_credit_bind.sv
