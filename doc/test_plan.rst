@@ -260,7 +260,15 @@ rstore     bank state sequences, every tone of both banks, read timing
 rotate     admission, credits, K=16 pacing, z saturation, every e_t, the join
            of y and prior, priors taken apart by standard and permuted by
            pair, the penalty sideband, ordinary vectors passing a waiting
-           prior
+           prior. ``rotate_phase`` checks the phase multiply at two, four
+           and eight antennas against ``ankmodel.pilot`` (table phasors,
+           angle 0, half-way sums, the widest products, saturation and
+           untracked vectors). ``rotate_pilot``, also at eight antennas,
+           checks the pilot sideband with the codes in detection order, the
+           phasor of each row's stream and parity, the tracked-symbol count
+           across packets and after a reset, and that the first vector of a
+           symbol waits for its entry and is admitted in the clock the entry
+           comes into force
 mcu        every constellation, ``|u| = k|R|`` on both signs, negative R, u = 0,
            PED saturation, root and pass-through stages, penalties of each
            label bit of each constellation and standard, pen() at every
