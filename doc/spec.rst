@@ -1130,21 +1130,22 @@ Pipeline and flow control
 ============================== ========== ========== ==========
 section                        full       small      eight
 ============================== ========== ========== ==========
-rotator, admission to layer 1  6          6          7
+rotator, admission to layer 1  8          8          9
 each layer stage               23         15         23
 layer stages                   8          4          16
 LLR unit                       8          8          8
 output FIFO write              1          1          1
-admission to FIFO              199        75         384
+admission to FIFO              201        77         386
 ============================== ========== ========== ==========
 
 A K=16 vector reaches the FIFO one clock later than the table says. Counted at
 the port, with ready high and the FIFO empty, the first LLR beat of a packet
-leaves 201 clocks after its first admission in the full build, 77 in the small
-build and 386 in the eight-stream build, one more at K=16. Each layer stage
+leaves 203 clocks after its first admission in the full build, 79 in the small
+build and 388 in the eight-stream build, one more at K=16. Each layer stage
 includes the 3 clocks of the per-path sorting network (A priori input), which
 lengthened every stage of every build by the same amount with or without
-priors.
+priors, and the rotator includes the ``ROT_PILOT_LAT`` clocks of the phase
+multiply (Pilot phase tracking).
 
 The pipeline never stalls. The rotator admits a vector only against a credit
 from the output FIFO, which has 256 entries (512 at eight antennas), more than
@@ -1172,12 +1173,12 @@ port. Framing places each counted vector (a y beat or a padded place) in
 ingest's output register, which offers it to the rotator until it is admitted.
 From admission to the output FIFO nothing stalls, so a vector reaches every
 point of the chain at a fixed latency. The rotator output follows admission by
-``ROT_LAT`` clocks, each layer stage output follows its input by
+``rot_lat(N_ANT)`` clocks, each layer stage output follows its input by
 ``layer_lat(KMAX)`` clocks, and the LLR unit emits the vector ``LLR_LAT``
 clocks after its last half. A K=16 vector travels as half 0 and half 1 on
 consecutive clocks, because the rotator admits nothing in the clock after it,
 and the LLR unit emits it once, with the second half. It is therefore written
-into the FIFO one clock later than a K=4 or K=8 vector, 200 clocks after
+into the FIFO one clock later than a K=4 or K=8 vector, 202 clocks after
 admission in the full build.
 
 Three proofs cover the path, and each property also runs as a concurrent

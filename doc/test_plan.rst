@@ -39,9 +39,10 @@ top_accuracy     error-rate and LLR agreement targets on the LLRs seen at the
                  output port, one packet of 1,024 tones by 8 symbols
 top_rate_full    throughput target load, outside CI (make long)
 top_latency      each packet alone with ready high at K=4, 8 and 16: the first
-                 LLR beat leaves 201 clocks after the first admission, 202 at
-                 K=16 (top_small_latency: 77 in the small build), the figures
-                 that the sorting network of DR23 moved from 177 and 65
+                 LLR beat leaves 203 clocks after the first admission, 204 at
+                 K=16 (top_small_latency: 79 in the small build), the figures
+                 that the sorting network of DR23 moved from 177 and 65 and
+                 the phase multiply of pilot tracking from 201 and 77
 top_dr16         the DR16 channel on the full build: tone 13 flagged and
                  CNT_RANK_DEF of 1, as top_eight_dr16 gives
 ================ ===============================================================
@@ -67,7 +68,7 @@ top_eight_proto     protocol errors
 top_eight_reset     block and soft reset in mid-traffic, access right after,
                     also from a random register state
 top_eight_regs      register map, BUILD, nine streams refused
-top_eight_latency   the pipeline latency, 386 clocks, 387 at K=16
+top_eight_latency   the pipeline latency, 388 clocks, 389 at K=16
 top_eight_random_1  constrained-random run
 top_eight_rate_full DR14 load outside CI (make long): at least 96% of clocks
                     from the first input beat and 99.5% from the first LLR beat

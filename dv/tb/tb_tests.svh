@@ -782,9 +782,9 @@ function automatic longint pipeline_latency(bit k16);
   longint to_fifo;
 
   // Admission to the FIFO write, from the pipeline table of the specification
-  if (N_ANT == 4 && KMAX == 16) to_fifo = 199;
-  else if (N_ANT == 2 && KMAX == 4) to_fifo = 75;
-  else if (N_ANT == 8 && KMAX == 16) to_fifo = 384;
+  if (N_ANT == 4 && KMAX == 16) to_fifo = 201;
+  else if (N_ANT == 2 && KMAX == 4) to_fifo = 77;
+  else if (N_ANT == 8 && KMAX == 16) to_fifo = 386;
   else $fatal(1, "no pipeline latency given for %0d antennas and KMAX %0d", N_ANT, KMAX);
 
   // The write is the last of those clocks, and a beat written into an empty
