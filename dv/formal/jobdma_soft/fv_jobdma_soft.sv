@@ -53,7 +53,8 @@ module fv_jobdma_soft
       .i_ext_err    (1'b0),
       .i_job_events (3'd0),
       .i_dma_drained(i_dma_drained),
-      .o_soft_req   (soft_req)
+      .o_soft_req   (soft_req),
+      .i_phase_wr   ('0)
   );
 
   // Reset in the first clock
