@@ -43,6 +43,17 @@ module tb_layer #(
   logic       out_half           [DUT_COUNT];
   vec_sb_t    out_sb             [DUT_COUNT];
   list_t      out_list           [DUT_COUNT];
+  vec_ahead_t out_ahead          [DUT_COUNT];
+  pilot_tap_t out_tap            [DUT_COUNT];
+
+  // The stage reads its R slice ROT_PILOT_LAT clocks ahead of the vector, so
+  // the bench drives the look-ahead and the vector follows that much later
+  vec_ahead_t ahead;
+  logic       dut_valid          [ROT_PILOT_LAT];
+  logic       dut_half           [ROT_PILOT_LAT];
+  vec_sb_t    dut_sb             [ROT_PILOT_LAT];
+  list_t      dut_list           [ROT_PILOT_LAT];
+  prior_dim_t dut_prior          [ROT_PILOT_LAT];
 
   r_slice_t   pending_slice = '0;
   bit         slice_due = 1'b0;
@@ -74,6 +85,33 @@ module tb_layer #(
     return (slots < LEVELS_MAX) ? slots : LEVELS_MAX;
   endfunction
 
+  always_comb begin
+    ahead          = '0;
+    ahead.valid    = in_valid;
+    ahead.half     = in_half;
+    ahead.bank     = in_sb.bank;
+    ahead.tone     = in_sb.tone;
+    ahead.nstreams = in_sb.nstreams;
+    ahead.perm     = in_sb.meta.perm;
+    ahead.tracked  = in_sb.pilot.tracked;
+    ahead.parity   = in_sb.pilot.parity;
+  end
+
+  always @(posedge clk) begin
+    dut_valid[0] <= rst_n && in_valid;
+    dut_half[0]  <= in_half;
+    dut_sb[0]    <= in_sb;
+    dut_list[0]  <= in_list;
+    dut_prior[0] <= in_prior;
+    for (int n = 1; n < ROT_PILOT_LAT; n++) begin
+      dut_valid[n] <= rst_n && dut_valid[n-1];
+      dut_half[n]  <= dut_half[n-1];
+      dut_sb[n]    <= dut_sb[n-1];
+      dut_list[n]  <= dut_list[n-1];
+      dut_prior[n] <= dut_prior[n-1];
+    end
+  end
+
   for (genvar d = 0; d < DUT_COUNT; d++) begin : g_dut
     ank_layer #(
         .STAGE  (d + 1),
@@ -83,17 +121,21 @@ module tb_layer #(
     ) u_dut (
         .i_clk    (clk),
         .i_rst_n  (rst_n),
-        .i_valid  (in_valid),
-        .i_half   (in_half),
-        .i_sb     (in_sb),
-        .i_list   (in_list),
-        .i_prior  (in_prior),
-        .o_r_rd   (r_rd[d]),
-        .i_r_rdata(r_rdata),
-        .o_valid  (out_valid[d]),
-        .o_half   (out_half[d]),
-        .o_sb     (out_sb[d]),
-        .o_list   (out_list[d])
+        .i_valid      (dut_valid[ROT_PILOT_LAT-1]),
+        .i_half       (dut_half[ROT_PILOT_LAT-1]),
+        .i_sb         (dut_sb[ROT_PILOT_LAT-1]),
+        .i_list       (dut_list[ROT_PILOT_LAT-1]),
+        .i_prior      (dut_prior[ROT_PILOT_LAT-1]),
+        .o_r_rd       (r_rd[d]),
+        .i_r_rdata    (r_rdata),
+        .o_valid      (out_valid[d]),
+        .o_half       (out_half[d]),
+        .o_sb         (out_sb[d]),
+        .o_list       (out_list[d]),
+        .i_ahead      (ahead),
+        .i_pilot_table({2{pilot_entry_zero(N_ANT)}}),
+        .o_ahead      (out_ahead[d]),
+        .o_tap        (out_tap[d])
     );
 
     for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -169,7 +211,7 @@ module tb_layer #(
       if (reorders) reordered++;
       for (int h = 0; h < ((sb.kmode == KMODE_16) ? 2 : 1); h++) begin
         expect_t want;
-        want.due  = first_cycle + h + LATENCY;
+        want.due  = first_cycle + h + ROT_PILOT_LAT + LATENCY;
         want.half = 1'(h);
         want.sb   = sb_out;
         want.list = out[h];
@@ -252,7 +294,8 @@ module tb_layer #(
   // A vector is one clock, or two at K=16 with the same priors, and its list
   // holds at most K paths
   task automatic send(vec_sb_t sb, list_t list0, list_t list1, r_slice_t slice, prior_dim_t prior);
-    sb    = build_sb(sb);
+    sb       = build_sb(sb);
+    sb.pilot = '0;
     list0 = build_list(list0);
     list1 = build_list(list1);
     for (int l = 0; l < LANES; l++) begin
@@ -322,7 +365,7 @@ module tb_layer #(
     random_tests(1500);
     reset_test();
     random_tests(300);
-    idle(LATENCY + 2);
+    idle(ROT_PILOT_LAT + LATENCY + 2);
     @(negedge clk);
 
     for (int d = 0; d < DUT_COUNT; d++) begin
