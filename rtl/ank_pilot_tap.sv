@@ -193,8 +193,22 @@ module ank_pilot_tap
     neg_u_im_r <= X_W'(total_im >>> PQ_FRAC);
   end
 
-  // t = u (a_m - j b_m), with u = -(the sum shifted)
+  // t = u (a_m - j b_m), with u = -(the sum shifted). Each part is one
+  // four-input add of the inverted or plain parts and their carries, so the
+  // negations do not chain in front of the sum.
+  function automatic logic signed [T_W-1:0] invert_of(logic signed [T_W-1:0] value, unit_t unit);
+    if (!unit.one) begin
+      return '0;
+    end
+    return unit.neg ? ~value : value;
+  endfunction
+
+  function automatic logic signed [T_W-1:0] carry_of(unit_t unit);
+    return T_W'(unit.one && unit.neg);
+  endfunction
+
   unit_t neg_a;
+  unit_t neg_b;
   unit_t b_row;
   logic signed [T_W-1:0] t_re;
   logic signed [T_W-1:0] t_im;
@@ -202,9 +216,13 @@ module ank_pilot_tap
   always_comb begin
     neg_a     = a_row_r[5];
     neg_a.neg = !a_row_r[5].neg;
+    neg_b     = b_row_r[5];
+    neg_b.neg = !b_row_r[5].neg;
     b_row     = b_row_r[5];
-    t_re = times_unit(T_W'(neg_u_re_r), neg_a) - times_unit(T_W'(neg_u_im_r), b_row);
-    t_im = times_unit(T_W'(neg_u_im_r), neg_a) + times_unit(T_W'(neg_u_re_r), b_row);
+    t_re = invert_of(T_W'(neg_u_re_r), neg_a) + invert_of(T_W'(neg_u_im_r), neg_b) +
+           carry_of(neg_a) + carry_of(neg_b);
+    t_im = invert_of(T_W'(neg_u_im_r), neg_a) + invert_of(T_W'(neg_u_re_r), b_row) +
+           carry_of(neg_a) + carry_of(b_row);
   end
 
   always_ff @(posedge i_clk) begin
