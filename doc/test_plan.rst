@@ -269,7 +269,13 @@ sortnet    networks of 1, 2, 3, 4 and 6 branches against a reference sort,
            ties, saturated and invalid branches, ordered lists unchanged
 layer      every stage of the full and small build against the
            specification's expansion, K-best and path update, with priors
-           that reorder branches, a reset in mid-traffic
+           that reorder branches, a reset in mid-traffic, each vector
+           ROT_PILOT_LAT clocks after its look-ahead and PILOT clear
+layer_tap  the R rotation and the pilot tap of every pair at four antennas
+           against ``ankmodel.pilot``: pair phasors of both entries and their
+           conjugates, untracked vectors unturned, full-scale entries that
+           saturate, zero and absent pilot values, every constellation and
+           amplitude, the last-vector flag and the tap latency
 prior_line every output against the rotator's priors its offset before, at
            the full, small and eight-antenna sizes, resets of 1 to 4 clocks
 sorter     every K mode, PED ties, invalid candidates, the DR3 case, K changes
@@ -294,7 +300,8 @@ the 4,500-clock figure), ``ingest_eight`` (four H beats a tone, the lower octave
 ``regs_eight`` (the fields of streams 4 to 7 and the commit checks at eight
 and below), ``rotate_eight`` (64 products, the 36-bit accumulator, the
 rounding points of the largest shift at ``e_t = -3``), ``rstore_eight``,
-``mcu_eight`` (u over seven decided symbols), ``llr_eight`` (64 LLRs, the
+``mcu_eight`` (u over seven decided symbols), ``layer_tap_eight`` (the tap's
+sum over seven rows), ``llr_eight`` (64 LLRs, the
 permutation of eight and the shift ranges at ``e_t = -3``) and ``out_eight``
 (512-bit beats and the tkeep of every stream count and constellation).
 
