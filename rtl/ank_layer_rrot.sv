@@ -1,13 +1,13 @@
 // Rotation of a pair's R slice by the pilot pair phasors
 //
-// The slice is read ROT_PILOT_LAT clocks ahead of its vector. In the read
-// clock we pick each off-diagonal entry's phasor from the table entry of the
-// vector's parity, Q_ab for a < b and conj(Q_ba) for a > b with a = perm[m] and
-// b = perm[m+k], and register it. The store data is multiplied in the next
-// clock, and the clock after rounds and saturates the sums, so the turned slice
-// leaves in the same clock the store data used to arrive. R_mm is not turned,
-// and an untracked vector takes the phasor (1, 0), which returns every entry
-// exactly.
+// The slice is read ROT_PILOT_LAT clocks ahead of its vector. We register the
+// vector's look-ahead, pick each off-diagonal entry's phasor from the table
+// entry of its parity in the next clock, Q_ab for a < b and conj(Q_ba) for
+// a > b with a = perm[m] and b = perm[m+k], and register its Booth digits
+// beside the store data. The clock after turns, rounds and saturates every
+// entry, so the slice leaves in the clock the store data used to arrive. R_mm
+// is not turned, and an untracked vector takes the phasor (1, 0), which returns
+// every entry exactly.
 module ank_layer_rrot
   import ank_pkg::*;
 #(
@@ -38,9 +38,10 @@ module ank_layer_rrot
     $error("ank_layer_rrot: unsupported PAIR or rotation latency");
   end
 
-  function automatic logic signed [IQ_W-1:0] round_sat(logic signed [SUM_W-1:0] sum);
+  // Rounded sum to 16 bits
+  function automatic logic signed [IQ_W-1:0] shift_sat(logic signed [SUM_W-1:0] sum);
     logic signed [SUM_W-PH_FRAC-1:0] rounded;
-    rounded = (SUM_W - PH_FRAC)'((sum + (SUM_W'(1) <<< (PH_FRAC - 1))) >>> PH_FRAC);
+    rounded = (SUM_W - PH_FRAC)'(sum >>> PH_FRAC);
     if (rounded > (SUM_W - PH_FRAC)'(2 ** (IQ_W - 1) - 1)) begin
       return {1'b0, {(IQ_W - 1) {1'b1}}};
     end else if (rounded < -(SUM_W - PH_FRAC)'(2 ** (IQ_W - 1))) begin
@@ -49,22 +50,91 @@ module ank_layer_rrot
     return IQ_W'(rounded);
   endfunction
 
-  // Pair phasor of every entry, in the read clock
-  phasor_t [PILOT_PAIRS_MAX-1:0] pairs;
-  logic                    turn;
-  logic        [ROW_W-1:0] row;
-  logic        [ROW_W-1:0] stream_a;
-  phasor_t     [TERMS-1:0] phasor;
-  phasor_t     [TERMS-1:0] phasor_r;
+  // Radix-4 Booth digits of a phasor part, so that the store data only feeds
+  // the digit selects and the sum tree. A digit is 0, 1 or 2 times the entry,
+  // inverted when neg is set. The inversions' carries are added as one more
+  // term, with the rounding constant in its odd bits.
+  localparam int unsigned DIGITS = PH_W / 2;
+
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } digit_t;
+
+  typedef digit_t [DIGITS-1:0] digits_t;
+
+  function automatic digits_t booth_of(logic signed [PH_W-1:0] value, logic negate);
+    digits_t digits;
+    logic [PH_W:0] bits;
+    bits = {value, 1'b0};
+    for (int i = 0; i < DIGITS; i++) begin
+      digits[i].one = bits[2*i+1] ^ bits[2*i];
+      digits[i].two = (bits[2*i+2] && !bits[2*i+1] && !bits[2*i]) ||
+                      (!bits[2*i+2] && bits[2*i+1] && bits[2*i]);
+      digits[i].neg = bits[2*i+2] ^ negate;
+    end
+    return digits;
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] partial(logic signed [IQ_W-1:0] entry, digit_t digit,
+                                                      int unsigned at);
+    logic signed [SUM_W-1:0] chosen;
+    chosen = digit.one ? SUM_W'(entry) : (digit.two ? SUM_W'(entry) <<< 1 : '0);
+    return (digit.neg ? ~chosen : chosen) <<< (2 * at);
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] carries(digits_t digits);
+    logic signed [SUM_W-1:0] bits;
+    bits = '0;
+    for (int i = 0; i < DIGITS; i++) begin
+      bits[2*i] = digits[i].neg;
+    end
+    return bits;
+  endfunction
+
+  // Sum of entry_a times digits_a and entry_b times digits_b, rounded
+  function automatic logic signed [SUM_W-1:0] turn_sum(logic signed [IQ_W-1:0] entry_a,
+                                                       digits_t digits_a,
+                                                       logic signed [IQ_W-1:0] entry_b,
+                                                       digits_t digits_b);
+    logic signed [SUM_W-1:0] sum;
+    sum = carries(digits_a) + (carries(digits_b) | (SUM_W'(1) <<< (PH_FRAC - 1)));
+    for (int i = 0; i < DIGITS; i++) begin
+      sum = sum + partial(entry_a, digits_a[i], i) + partial(entry_b, digits_b[i], i);
+    end
+    return sum;
+  endfunction
+
+  // Look-ahead of the read, then the pair phasor of every entry. The store
+  // data goes straight into a register, because it arrives late in its clock.
+  logic                                tracked_r;
+  logic                                parity_r;
+  logic       [      STREAMS_W-1:0]    nstreams_r;
+  logic       [ANT_MAX-1:0][ANT_IDX_W-1:0] perm_r;
+  phasor_t    [PILOT_PAIRS_MAX-1:0]    pairs;
+  logic                                turn;
+  logic       [          ROW_W-1:0]    row;
+  logic       [          ROW_W-1:0]    stream_a;
+  phasor_t    [          TERMS-1:0]    phasor;
+  phasor_t    [          TERMS-1:0]    phasor_r;
+  r_slice_t                            slice_r;
+
+  always_ff @(posedge i_clk) begin
+    tracked_r  <= i_ahead.tracked;
+    parity_r   <= i_ahead.parity;
+    nstreams_r <= i_ahead.nstreams;
+    perm_r     <= i_ahead.perm;
+  end
 
   always_comb begin
-    pairs    = i_table[i_ahead.parity].pair;
-    turn     = i_ahead.tracked && (i_ahead.nstreams >= STREAMS_W'(PAIR));
-    row      = ROW_W'(i_ahead.nstreams - STREAMS_W'(PAIR));
-    stream_a = ROW_W'(i_ahead.perm[row] & ANT_IDX_W'(PERM_MASK));
+    pairs    = i_table[parity_r].pair;
+    turn     = tracked_r && (nstreams_r >= STREAMS_W'(PAIR));
+    row      = ROW_W'(nstreams_r - STREAMS_W'(PAIR));
+    stream_a = ROW_W'(perm_r[row] & ANT_IDX_W'(PERM_MASK));
     for (int k = 1; k <= TERMS; k++) begin
       logic [ROW_W-1:0] stream_b;
-      stream_b = ROW_W'(i_ahead.perm[ROW_W'(row+ROW_W'(k))] & ANT_IDX_W'(PERM_MASK));
+      stream_b = ROW_W'(perm_r[ROW_W'(row+ROW_W'(k))] & ANT_IDX_W'(PERM_MASK));
       phasor[k-1] = PHASOR_ONE;
       if (turn && (PAIR > 1)) begin
         for (int a = 0; a < N_ANT; a++) begin
@@ -82,35 +152,31 @@ module ank_layer_rrot
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    phasor_r <= phasor;
-  end
-
-  // Products with the store data
-  logic signed [PROD_W-1:0] re_re_r[TERMS];
-  logic signed [PROD_W-1:0] im_im_r[TERMS];
-  logic signed [PROD_W-1:0] re_im_r[TERMS];
-  logic signed [PROD_W-1:0] im_re_r[TERMS];
-  logic signed [  IQ_W-1:0] rmm_r;
+  // Digits of Re Q, Im Q and -Im Q
+  digits_t re_digits_r    [TERMS];
+  digits_t im_digits_r    [TERMS];
+  digits_t im_neg_digits_r[TERMS];
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < TERMS; k++) begin
-      re_re_r[k] <= i_slice.off[k].re * phasor_r[k].re;
-      im_im_r[k] <= i_slice.off[k].im * phasor_r[k].im;
-      re_im_r[k] <= i_slice.off[k].re * phasor_r[k].im;
-      im_re_r[k] <= i_slice.off[k].im * phasor_r[k].re;
+      re_digits_r[k]     <= booth_of(phasor[k].re, 1'b0);
+      im_digits_r[k]     <= booth_of(phasor[k].im, 1'b0);
+      im_neg_digits_r[k] <= booth_of(phasor[k].im, 1'b1);
     end
-    rmm_r <= i_slice.rmm;
+    phasor_r <= phasor;
+    slice_r  <= i_slice;
   end
 
-  // Sums, rounding and saturation
+  // Turn, round and saturate, each part as one sum of two products
   always_ff @(posedge i_clk) begin
     o_slice     <= '0;
-    o_slice.rmm <= rmm_r;
+    o_slice.rmm <= slice_r.rmm;
     if (PAIR > 1) begin
       for (int k = 0; k < TERMS; k++) begin
-        o_slice.off[k].re <= round_sat(SUM_W'(re_re_r[k]) - SUM_W'(im_im_r[k]));
-        o_slice.off[k].im <= round_sat(SUM_W'(re_im_r[k]) + SUM_W'(im_re_r[k]));
+        o_slice.off[k].re <= shift_sat(turn_sum(slice_r.off[k].re, re_digits_r[k],
+                                                slice_r.off[k].im, im_neg_digits_r[k]));
+        o_slice.off[k].im <= shift_sat(turn_sum(slice_r.off[k].re, im_digits_r[k],
+                                                slice_r.off[k].im, re_digits_r[k]));
       end
     end
   end
@@ -118,19 +184,19 @@ module ank_layer_rrot
 `ifndef SYNTHESIS
   // A table phasor has parts of at most 1 in magnitude, so the products fit
   // and only an entry of -2^15 turned by a multiple of 90 degrees saturates
-  logic read_r;
+  logic [2:1] read_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_r <= 1'b0;
+      read_r <= '0;
     end else begin
-      read_r <= i_ahead.valid && !i_ahead.half;
+      read_r <= {read_r[1], i_ahead.valid && !i_ahead.half};
     end
   end
 
   for (genvar k = 0; k < TERMS; k++) begin : g_check
     a_phasor_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |->
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r[2] |->
       ($signed(phasor_r[k].re) inside {[-16384 : 16384]}) &&
       ($signed(phasor_r[k].im) inside {[-16384 : 16384]}))
     else $error("ank_layer_rrot: pair %0d entry %0d phasor beyond 1", PAIR, k + 1);
@@ -138,7 +204,7 @@ module ank_layer_rrot
 
   // An untracked vector keeps its slice exactly
   logic [3:1] untracked_r;
-  r_slice_t slice_r[2];
+  r_slice_t slice_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -146,14 +212,13 @@ module ank_layer_rrot
     end else begin
       untracked_r <= {untracked_r[2:1], !i_ahead.tracked && i_ahead.valid && !i_ahead.half};
     end
-    slice_r[0]  <= i_slice;
-    slice_r[1]  <= slice_r[0];
+    slice_seen_r <= slice_r;
   end
 
   a_untracked_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) untracked_r[3] |->
-    (o_slice.rmm == slice_r[1].rmm) &&
-    ((PAIR == 1) || (o_slice.off[TERMS-1:0] == slice_r[1].off[TERMS-1:0])))
+    (o_slice.rmm == slice_seen_r.rmm) &&
+    ((PAIR == 1) || (o_slice.off[TERMS-1:0] == slice_seen_r.off[TERMS-1:0])))
   else $error("ank_layer_rrot: pair %0d turned the slice of an untracked vector", PAIR);
 `endif
 

@@ -28,6 +28,8 @@ module ank_pilot_tap
   localparam int unsigned PRODUCTS = PAIR - 1;
   localparam int unsigned TERMS = PRODUCTS + 1;
   localparam int unsigned GROUPS = (TERMS + 3) / 4;
+  // Radix-4 Booth digits of the unsigned PQ
+  localparam int unsigned DIGITS = PQ_W / 2 + 1;
   localparam int unsigned ROW_W = $clog2(ANT_MAX);
   localparam int unsigned PERM_MASK = (1 << perm_bits(N_ANT)) - 1;
   localparam int unsigned V_W = IQ_W + 1;
@@ -62,6 +64,47 @@ module ank_pilot_tap
     return unit.neg ? -value : value;
   endfunction
 
+  // A digit is 0, 1 or 2 times v, inverted when neg is set, and the
+  // inversions' carries are added as one more operand. We take the digits of
+  // PQ from the vector's fields so that the multiply is only selects and a sum.
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } digit_t;
+
+  typedef digit_t [DIGITS-1:0] digits_t;
+
+  function automatic digits_t booth_of(logic [PQ_W-1:0] value);
+    digits_t digits;
+    logic [2*DIGITS:0] bits;
+    bits = (2 * DIGITS + 1)'({value, 1'b0});
+    for (int i = 0; i < DIGITS; i++) begin
+      digits[i].one = bits[2*i+1] ^ bits[2*i];
+      digits[i].two = (bits[2*i+2] && !bits[2*i+1] && !bits[2*i]) ||
+                      (!bits[2*i+2] && bits[2*i+1] && bits[2*i]);
+      digits[i].neg = bits[2*i+2];
+    end
+    return digits;
+  endfunction
+
+  function automatic logic signed [TERM_W-1:0] times_pq(logic signed [V_W-1:0] value,
+                                                       digits_t digits);
+    logic signed [TERM_W-1:0] sum;
+    logic signed [TERM_W-1:0] carries;
+    carries = '0;
+    for (int i = 0; i < DIGITS; i++) begin
+      carries[2*i] = digits[i].neg;
+    end
+    sum = carries;
+    for (int i = 0; i < DIGITS; i++) begin
+      logic signed [TERM_W-1:0] chosen;
+      chosen = digits[i].one ? TERM_W'(value) : (digits[i].two ? TERM_W'(value) <<< 1 : '0);
+      sum = sum + ((digits[i].neg ? ~chosen : chosen) <<< (2 * i));
+    end
+    return sum;
+  endfunction
+
   // Row fields, registered with the vector
   logic                      pass;
   logic        [ROW_W-1:0]   row;
@@ -71,12 +114,12 @@ module ank_pilot_tap
   logic        [  5:0]       last_r;
   unit_t                     a_r      [TERMS];
   unit_t                     b_r      [TERMS];
-  logic        [ PQ_W-1:0]   pq_r     [TERMS];
+  digits_t                   pq_r     [TERMS];
   cplx_z_t                   z_r;
-  logic        [ROW_W-1:0]   stream_r [   6];
-  logic                      slot_r   [   6];
-  logic [PILOT_GAIN_W-1:0]   gain_r   [   6];
-  logic                      ahead_r  [   6];
+  logic        [ROW_W-1:0]   stream_r [   5];
+  logic                      slot_r   [   5];
+  logic [PILOT_GAIN_W-1:0]   gain_r   [   5];
+  logic                      ahead_r  [   5];
   unit_t                     a_row_r  [ 2:5];
   unit_t                     b_row_r  [ 2:5];
 
@@ -104,14 +147,14 @@ module ank_pilot_tap
       at = ROW_W'(row + ROW_W'(k));
       a_r[k]  <= unit_of(i_sb.pilot.codes[at][1:0]);
       b_r[k]  <= unit_of(i_sb.pilot.codes[at][3:2]);
-      pq_r[k] <= PQ[i_sb.pilot.amp][i_sb.row_qam[at]];
+      pq_r[k] <= booth_of(PQ[i_sb.pilot.amp][i_sb.row_qam[at]]);
     end
     z_r         <= i_sb.z[row];
     stream_r[0] <= pass ? '0 : ROW_W'(i_sb.meta.perm[row] & ANT_IDX_W'(PERM_MASK));
     slot_r[0]   <= i_sb.pilot.parity;
     gain_r[0]   <= i_sb.pilot.gain;
     ahead_r[0]  <= i_sb.pilot.symbol_ahead;
-    for (int s = 1; s < 6; s++) begin
+    for (int s = 1; s < 5; s++) begin
       stream_r[s] <= stream_r[s-1];
       slot_r[s]   <= slot_r[s-1];
       gain_r[s]   <= gain_r[s-1];
@@ -122,7 +165,7 @@ module ank_pilot_tap
   // v_k = off'[k-1] (a + j b) of the rows below
   logic signed [V_W-1:0] v_re_r[TERMS];
   logic signed [V_W-1:0] v_im_r[TERMS];
-  logic        [PQ_W-1:0] pq_r2[TERMS];
+  digits_t               pq_r2[TERMS];
   cplx_z_t               z_r2;
 
   always_ff @(posedge i_clk) begin
@@ -152,8 +195,8 @@ module ank_pilot_tap
     term_re_r[0] <= {-(Z_W + 1)'(z_r2.re), PQ_FRAC'(1 << (PQ_FRAC - 1))};
     term_im_r[0] <= {-(Z_W + 1)'(z_r2.im), PQ_FRAC'(1 << (PQ_FRAC - 1))};
     for (int k = 1; k < TERMS; k++) begin
-      term_re_r[k] <= TERM_W'(v_re_r[k] * $signed({1'b0, pq_r2[k]}));
-      term_im_r[k] <= TERM_W'(v_im_r[k] * $signed({1'b0, pq_r2[k]}));
+      term_re_r[k] <= times_pq(v_re_r[k], pq_r2[k]);
+      term_im_r[k] <= times_pq(v_im_r[k], pq_r2[k]);
     end
   end
 
