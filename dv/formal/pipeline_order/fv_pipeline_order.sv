@@ -160,7 +160,8 @@ module fv_pipeline_order
   prior_row_t [ANT_MAX-1:0] prior_rows;
   llr_vec_t                 prior_streams;
 
-  vec_ahead_t               rotate_ahead;
+  vec_ahead_t [LAYERS:0]    chain_ahead;
+  pilot_tap_t [LAYERS-1:0]  layer_tap;
 
   ank_rotate #(
       .N_ANT  (N_ANT),
@@ -185,7 +186,7 @@ module fv_pipeline_order
       .i_credit_return(i_credit_return),
       .i_pilot_table  (i_pilot_table),
       .i_pilot_updates(i_pilot_updates),
-      .o_ahead        (rotate_ahead),
+      .o_ahead        (chain_ahead[0]),
       .o_valid        (chain_valid[0]),
       .o_half         (chain_half[0]),
       .o_sb           (chain_sb[0]),
@@ -222,7 +223,11 @@ module fv_pipeline_order
         .o_valid  (chain_valid[s+1]),
         .o_half   (chain_half[s+1]),
         .o_sb     (chain_sb[s+1]),
-        .o_list   (chain_list[s+1])
+        .o_list   (chain_list[s+1]),
+        .i_ahead  (chain_ahead[s]),
+        .i_pilot_table(i_pilot_table),
+        .o_ahead  (chain_ahead[s+1]),
+        .o_tap    (layer_tap[s])
     );
   end
 
