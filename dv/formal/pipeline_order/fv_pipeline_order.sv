@@ -106,6 +106,7 @@ module fv_pipeline_order
       .i_tones_m1  (i_tones_m1),
       .i_symbols_m1(i_symbols_m1),
       .i_apriori   (i_apriori),
+      .i_pilot     (1'b0),
       .o_size_room (y_size_room),
       .o_y_valid   (yv_valid),
       .i_y_ready   (yv_ready),
@@ -785,7 +786,7 @@ module fv_pipeline_order
       assert (u_ingest_p.size_head_r == 2'(p_pop_packet_r));
       for (int n = 0; n < PACKETS; n++) begin
         if (PACKET_W'(n) - y_pop_packet_r < y_level) begin
-          assert (u_ingest_y.size_r[n%SIZE_DEPTH] == packets_r[n]);
+          assert (u_ingest_y.size_r[n%SIZE_DEPTH] == {packets_r[n], 1'b0});
         end
         if (PACKET_W'(n) - p_pop_packet_r < p_level) begin
           assert (u_ingest_p.size_r[n%SIZE_DEPTH] == packets_r[n]);
