@@ -1,5 +1,6 @@
 rtl/ank_pkg.sv
 rtl/ank_order_table.sv
+rtl/ank_pilot_cos.sv
 -f rtl/macros.f
 rtl/ank_ram_sp_macro.sv
 rtl/ank_ram_sp.sv
@@ -37,6 +38,9 @@ rtl/ank_sort_halves.sv
 rtl/ank_sorter.sv
 rtl/ank_paths.sv
 rtl/ank_layer.sv
+rtl/ank_pilot_acc.sv
+rtl/ank_pilot_cordic.sv
+rtl/ank_pilot_table.sv
 rtl/ank_pilot.sv
 rtl/ank_llr_min.sv
 rtl/ank_llr_scale.sv
