@@ -272,6 +272,12 @@ layer      every stage of the full and small build against the
            that reorder branches, a reset in mid-traffic
 prior_line every output against the rotator's priors its offset before, at
            the full, small and eight-antenna sizes, resets of 1 to 4 clocks
+pilot      tap records of random tracked symbols at the full, small and
+           eight-antenna sizes against the model: every table entry,
+           PILOT_PHASE write, update count, busy flag and update time, lone
+           and queued updates, sums near ``2^33`` and of a few LSB, streams
+           without pilots, the angle-0 entries of symbols 0 and 1 of the next
+           packet, and resets of 1 to 4 clocks at any point of an update
 sorter     every K mode, PED ties, invalid candidates, the DR3 case, K changes
 llr        labels of both standards, missing counter-hypotheses, MMSE term,
            extrinsic LLRs: zero priors equal to no priors, random and -128

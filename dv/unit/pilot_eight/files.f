@@ -1,0 +1,2 @@
+-f dv/unit/pilot/files.f
+dv/unit/pilot_eight/tb_pilot_eight.sv
