@@ -45,21 +45,23 @@ module ank_pilot_acc
   logic signed [PILOT_TAP_W-1:0]              t_re_r[N_ANT];
   logic signed [PILOT_TAP_W-1:0]              t_im_r[N_ANT];
 
-  for (genvar p = 0; p < N_ANT; p++) begin : g_input
-    for (genvar k = 0; k < N_ANT; k++) begin : g_stream
-      for (genvar s = 0; s < 2; s++) begin : g_slot
-        always_ff @(posedge i_clk) begin
-          if (!i_rst_n) begin
-            hit_r[p][2*k+s] <= 1'b0;
-          end else begin
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_r <= '0;
+    end else begin
+      for (int unsigned p = 0; p < N_ANT; p++) begin
+        for (int unsigned k = 0; k < N_ANT; k++) begin
+          for (int unsigned s = 0; s < 2; s++) begin
             hit_r[p][2*k+s] <= i_tap[p].valid && (32'(i_tap[p].stream) == k)
                 && (i_tap[p].slot == 1'(s));
           end
         end
       end
     end
+  end
 
-    always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_clk) begin
+    for (int unsigned p = 0; p < N_ANT; p++) begin
       t_re_r[p] <= i_tap[p].t_re;
       t_im_r[p] <= i_tap[p].t_im;
     end
@@ -69,11 +71,10 @@ module ank_pilot_acc
   logic signed [PILOT_ACC_W:0] next_re[N_ANT];
   logic signed [PILOT_ACC_W:0] next_im[N_ANT];
 
-  for (genvar p = 0; p < N_ANT; p++) begin : g_pair
-    acc_t hit_re;
-    acc_t hit_im;
-
-    always_comb begin
+  always_comb begin
+    for (int unsigned p = 0; p < N_ANT; p++) begin
+      acc_t hit_re;
+      acc_t hit_im;
       hit_re = '0;
       hit_im = '0;
       for (int unsigned k = 0; k < N_ANT; k++) begin
@@ -85,10 +86,12 @@ module ank_pilot_acc
       next_re[p] = (PILOT_ACC_W + 1)'(hit_re) + (PILOT_ACC_W + 1)'(t_re_r[p]);
       next_im[p] = (PILOT_ACC_W + 1)'(hit_im) + (PILOT_ACC_W + 1)'(t_im_r[p]);
     end
+  end
 
-    for (genvar k = 0; k < N_ANT; k++) begin : g_stream
-      for (genvar s = 0; s < 2; s++) begin : g_slot
-        always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_clk) begin
+    for (int unsigned p = 0; p < N_ANT; p++) begin
+      for (int unsigned k = 0; k < N_ANT; k++) begin
+        for (int unsigned s = 0; s < 2; s++) begin
           if (!i_rst_n || (i_clear && (i_clear_slot == 1'(s)))) begin
             acc_re[p][k][s] <= '0;
             acc_im[p][k][s] <= '0;

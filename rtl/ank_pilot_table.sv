@@ -138,28 +138,28 @@ module ank_pilot_table
   // Entries, angle 0 after reset
   pilot_entry_t entry_table_r[2];
 
-  for (genvar e = 0; e < 2; e++) begin : g_entry
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        entry_table_r[e] <= pilot_entry_zero(N_ANT);
-      end else if (valid_r && (entry_r == 1'(e))) begin
-        for (int unsigned k = 0; k < N_ANT; k++) begin
-          if (!write_pair_r && (32'(write_index_r) == k)) begin
-            entry_table_r[e].stream[k] <= phasor;
-          end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_table_r[0] <= pilot_entry_zero(N_ANT);
+      entry_table_r[1] <= pilot_entry_zero(N_ANT);
+    end else if (valid_r) begin
+      for (int unsigned k = 0; k < N_ANT; k++) begin
+        if (!write_pair_r && (32'(write_index_r) == k)) begin
+          entry_table_r[entry_r].stream[k] <= phasor;
         end
-        for (int unsigned a = 0; a < N_ANT; a++) begin
-          for (int unsigned b = a + 1; b < N_ANT; b++) begin
-            if (write_pair_r && (32'(write_index_r) == pilot_pair(a, b))) begin
-              entry_table_r[e].pair[pilot_pair(a, b)] <= phasor;
-            end
+      end
+      for (int unsigned a = 0; a < N_ANT; a++) begin
+        for (int unsigned b = a + 1; b < N_ANT; b++) begin
+          if (write_pair_r && (32'(write_index_r) == pilot_pair(a, b))) begin
+            entry_table_r[entry_r].pair[pilot_pair(a, b)] <= phasor;
           end
         end
       end
     end
-
-    assign o_table[e] = entry_table_r[e];
   end
+
+  assign o_table[0] = entry_table_r[0];
+  assign o_table[1] = entry_table_r[1];
 
   assign o_last = last_r;
 
