@@ -43,13 +43,17 @@ def symbol_records(rng, n_ant, nstreams, residuals, large):
         count = rng.choice((1, 2, 3, 5, 8, 16, 24, 40))
         pilot_share = rng.choice((0.0, 0.25, 0.5, 1.0))
         mode = rng.choice(("turned", "turned", "random", "small"))
+    # One detection order on every tone fills each accumulator of the large symbol to 2^33
+    fixed = list(range(nstreams))
+    rng.shuffle(fixed)
     vectors = []
     for _ in range(count):
         spacing = 1 if rng.random() < 0.7 else rng.randint(2, 6)
         records = [(0, 0, 0, 0)] * n_ant
         if rng.random() < pilot_share:
-            perm = list(range(nstreams))
-            rng.shuffle(perm)
+            perm = list(fixed)
+            if not large:
+                rng.shuffle(perm)
             for m, k in enumerate(perm):
                 p = nstreams - m
                 if large:
