@@ -10,7 +10,7 @@ SMALL_SYNTH  = @N_ANT=2@QAM_MAX=1@KMAX=4
 SYNTH_UNITS ?= ank_regs ank_ingest ank_qrd ank_qrd@N_ANT=2 ank_rstore ank_rotate ank_prior_line \
                ank_mcu@STAGE=1 ank_mcu@STAGE=2 ank_mcu@STAGE=7 \
                ank_sorter ank_paths@STAGE=7 ank_layer@STAGE=7 \
-               ank_llr ank_out ank_jobdma ank_mimo_s$(SMALL_SYNTH) ank_mimo_s ank_mimo_j
+               ank_llr ank_pilot ank_out ank_jobdma ank_mimo_s$(SMALL_SYNTH) ank_mimo_s ank_mimo_j
 
 # The eight-stream build unit by unit, under make synth-eight. The whole
 # eight-antenna top and ank_qrd@N_ANT=8 need far more memory than the rest
@@ -20,7 +20,7 @@ SYNTH_EIGHT ?= ank_regs$(EIGHT_SYNTH) ank_ingest$(EIGHT_SYNTH) ank_qrd$(EIGHT_SY
                ank_rstore$(EIGHT_SYNTH) ank_rotate$(EIGHT_SYNTH) ank_prior_line$(EIGHT_SYNTH) \
                ank_layer@STAGE=1$(EIGHT_SYNTH) ank_layer@STAGE=2$(EIGHT_SYNTH) \
                ank_layer@STAGE=15$(EIGHT_SYNTH) ank_layer@STAGE=16$(EIGHT_SYNTH) \
-               ank_llr$(EIGHT_SYNTH) ank_out$(EIGHT_SYNTH)
+               ank_llr$(EIGHT_SYNTH) ank_pilot$(EIGHT_SYNTH) ank_out$(EIGHT_SYNTH)
 SYNTH_SUMMARY ?= $(SYNTH_DIR)/summary.txt
 
 synth_name    = $(subst =,,$(subst @,_,$(1)))
