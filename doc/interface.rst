@@ -721,16 +721,14 @@ The memory's interconnect is expected to be reset with the block, so no
 transaction of the block survives a block reset. The first APB access after
 reset is served normally.
 
-Pilot phase tracking (specified, not yet built)
-===============================================
+Pilot phase tracking
+====================
 
 This section gives the ports, registers and memory formats of pilot phase
-tracking, which the detector specification describes. The RTL does not
-implement it yet. The current RTL ignores every bit below: CFG_MODE bits 10
-to 13 are not writable and read as zero, the same bits of a descriptor's
-MODE and descriptor offset 44 are ignored, ``i_y_tuser`` has 22 bits, LLR
-tuser bit 28 and status bits 7, 14 and 15 are zero, and the PILOT_PHASE
-addresses complete with ``o_pslverr``.
+tracking, which the detector specification describes. Build J does not read
+the pilot list yet. It takes MODE bits 10 to 13 of a descriptor but ignores
+descriptor offset 44, marks no vector as a pilot, and keeps status bits 7, 14
+and 15 at zero.
 
 Settings
 --------

@@ -700,8 +700,9 @@ priors of a later packet are already in the FIFO.
 Pilot phase tracking
 --------------------
 
-The RTL does not implement pilot phase tracking yet, and the bit-true model
-(``ankmodel.pilot``) does.
+The RTL implements pilot phase tracking as the bit-true model
+(``ankmodel.pilot``) does, except for the pilot list of build J, so a build J
+job marks no vector as a pilot yet.
 
 Between the channel estimate and the last data symbol of a packet each
 stream's phase drifts. In the uplink every stream comes from its own
