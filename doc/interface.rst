@@ -45,7 +45,8 @@ port               dir   width  function
 ``i_y_tvalid``     in    1      y stream valid
 ``o_y_tready``     out   1      y stream ready
 ``i_y_tdata``      in    32 W   y beat
-``i_y_tuser``      in    22     symbol index [21:10], tone index [9:0]
+``i_y_tuser``      in    32+4 W pilot codes [32+4W-1:32], pilot mark [22],
+                                 symbol index [21:10], tone index [9:0]
 ``i_y_tlast``      in    1      last beat of the packet
 ``i_prior_tvalid`` in    1      prior stream valid
 ``o_prior_tready`` out   1      prior stream ready
@@ -56,7 +57,8 @@ port               dir   width  function
 ``i_llr_tready``   in    1      LLR stream ready
 ``o_llr_tdata``    out   64 W   LLR beat, one vector
 ``o_llr_tkeep``    out   8 W    bytes that hold LLRs
-``o_llr_tuser``    out   32     flags [27:22], symbol [21:10], tone [9:0]
+``o_llr_tuser``    out   32     pilot [28], flags [27:22], symbol [21:10],
+                                 tone [9:0]
 ``o_llr_tlast``    out   1      last vector of the packet
 ``o_irq``          out   1      interrupt, level, active high
 ================== ===== ====== ===================================================
@@ -76,7 +78,7 @@ columns 4 and 5, and entry (6, 5) is at bits 448 to 479 of that beat.
 
 A y packet has one beat per tone and symbol, all tones of symbol 0 first.
 Antenna ``r`` is at bits ``32 r`` upwards. ``i_y_tuser`` carries the tone and
-symbol index.
+symbol index, and the pilot mark and codes of Pilot phase tracking.
 
 A build reads the H rows and y antennas below its antenna count (the BUILD
 register gives it) and the H columns of its active streams, and ignores the
