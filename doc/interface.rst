@@ -45,7 +45,8 @@ port               dir   width  function
 ``i_y_tvalid``     in    1      y stream valid
 ``o_y_tready``     out   1      y stream ready
 ``i_y_tdata``      in    32 W   y beat
-``i_y_tuser``      in    22     symbol index [21:10], tone index [9:0]
+``i_y_tuser``      in    32+4 W pilot codes [32+4W-1:32], pilot mark [22],
+                                 symbol index [21:10], tone index [9:0]
 ``i_y_tlast``      in    1      last beat of the packet
 ``i_prior_tvalid`` in    1      prior stream valid
 ``o_prior_tready`` out   1      prior stream ready
@@ -56,7 +57,8 @@ port               dir   width  function
 ``i_llr_tready``   in    1      LLR stream ready
 ``o_llr_tdata``    out   64 W   LLR beat, one vector
 ``o_llr_tkeep``    out   8 W    bytes that hold LLRs
-``o_llr_tuser``    out   32     flags [27:22], symbol [21:10], tone [9:0]
+``o_llr_tuser``    out   32     pilot [28], flags [27:22], symbol [21:10],
+                                 tone [9:0]
 ``o_llr_tlast``    out   1      last vector of the packet
 ``o_irq``          out   1      interrupt, level, active high
 ================== ===== ====== ===================================================
@@ -76,7 +78,7 @@ columns 4 and 5, and entry (6, 5) is at bits 448 to 479 of that beat.
 
 A y packet has one beat per tone and symbol, all tones of symbol 0 first.
 Antenna ``r`` is at bits ``32 r`` upwards. ``i_y_tuser`` carries the tone and
-symbol index.
+symbol index, and the pilot mark and codes of Pilot phase tracking.
 
 A build reads the H rows and y antennas below its antenna count (the BUILD
 register gives it) and the H columns of its active streams, and ignores the
@@ -721,16 +723,14 @@ The memory's interconnect is expected to be reset with the block, so no
 transaction of the block survives a block reset. The first APB access after
 reset is served normally.
 
-Pilot phase tracking (specified, not yet built)
-===============================================
+Pilot phase tracking
+====================
 
 This section gives the ports, registers and memory formats of pilot phase
-tracking, which the detector specification describes. The RTL does not
-implement it yet. The current RTL ignores every bit below: CFG_MODE bits 10
-to 13 are not writable and read as zero, the same bits of a descriptor's
-MODE and descriptor offset 44 are ignored, ``i_y_tuser`` has 22 bits, LLR
-tuser bit 28 and status bits 7, 14 and 15 are zero, and the PILOT_PHASE
-addresses complete with ``o_pslverr``.
+tracking, which the detector specification describes. Build J does not read
+the pilot list yet. It takes MODE bits 10 to 13 of a descriptor but ignores
+descriptor offset 44, marks no vector as a pilot, and keeps status bits 7, 14
+and 15 at zero.
 
 Settings
 --------
@@ -803,6 +803,8 @@ energy, and keeps its value otherwise. A read returns the value held in its
 setup clock. Soft reset keeps the registers and ``i_rst_n`` clears them. The
 eight registers are mapped in every build, in build J as well, and streams
 from the build's antenna count up read zero.
+STATUS.IDLE stays low while an update runs, so once IDLE is set the
+registers hold the estimates of every tracked symbol detected.
 
 Build J
 -------

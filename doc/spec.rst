@@ -700,8 +700,9 @@ priors of a later packet are already in the FIFO.
 Pilot phase tracking
 --------------------
 
-The RTL does not implement pilot phase tracking yet, and the bit-true model
-(``ankmodel.pilot``) does.
+The RTL implements pilot phase tracking as the bit-true model
+(``ankmodel.pilot``) does, except for the pilot list of build J, so a build J
+job marks no vector as a pilot yet.
 
 Between the channel estimate and the last data symbol of a packet each
 stream's phase drifts. In the uplink every stream comes from its own
@@ -1087,36 +1088,74 @@ symbols carry no pilot mark keeps every phase at 0, and because the phasor of
 angle 0 multiplies exactly, its outputs are bit-exact with the same packet
 with ``PILOT`` clear. Only the admission of its symbols can wait on updates.
 
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+The rotator, the first stage of every pair and ``ank_pilot`` exchange the
+following. Every signal is in the one clock of the block.
+
+======================= ======================= ==========================================
+signal                  from, to                content
+======================= ======================= ==========================================
+look-ahead              rotator, each stage     bank, tone, perm, stream count, tracked
+                        to the next             flag and parity of the vector that enters
+                                                the stage ``ROT_PILOT_LAT`` clocks later,
+                                                so a pair's first stage can read and turn
+                                                its R slice before the vector arrives
+table entries           ``ank_pilot``, rotator  both phasor table entries, held in
+                        and pair stages         registers; a vector reads the entry of
+                                                its parity, and an untracked vector is
+                                                not turned
+tap record              first stage of each     ``t`` of one row with its stream and slot,
+                        pair, ``ank_pilot``     ``PILOT_TAP_LAT`` (6) clocks after the
+                                                vector entered the stage; the record of
+                                                the build's last pair also marks the last
+                                                vector of a tracked symbol, with ``g`` and
+                                                whether symbol ``s + 2`` is in the packet
+update count            ``ank_pilot``, rotator  updates finished since reset, modulo 8; it
+                                                counts in the clock after the entry is
+                                                written and the slot cleared
+phase write             ``ank_pilot``, register ``theta_k`` of one stream a clock, as the
+                        file                    update finds it
+======================= ======================= ==========================================
+
+The rotator admits the first vector of tracked symbol ``G`` only while
+``G`` minus the update count, modulo 8, is at most 1, which is the admission
+rule of Table entries and ownership. STATUS.IDLE also waits for a running
+update, so PILOT_PHASE read once IDLE is set holds the estimates of every
+tracked symbol detected so far.
+
 Pipeline and flow control
 -------------------------
 
 ============================== ========== ========== ==========
 section                        full       small      eight
 ============================== ========== ========== ==========
-rotator, admission to layer 1  6          6          7
+rotator, admission to layer 1  8          8          9
 each layer stage               23         15         23
 layer stages                   8          4          16
 LLR unit                       8          8          8
 output FIFO write              1          1          1
-admission to FIFO              199        75         384
+admission to FIFO              201        77         386
 ============================== ========== ========== ==========
 
 A K=16 vector reaches the FIFO one clock later than the table says. Counted at
 the port, with ready high and the FIFO empty, the first LLR beat of a packet
-leaves 201 clocks after its first admission in the full build, 77 in the small
-build and 386 in the eight-stream build, one more at K=16. Each layer stage
+leaves 203 clocks after its first admission in the full build, 79 in the small
+build and 388 in the eight-stream build, one more at K=16. Each layer stage
 includes the 3 clocks of the per-path sorting network (A priori input), which
 lengthened every stage of every build by the same amount with or without
-priors.
+priors, and the rotator includes the ``ROT_PILOT_LAT`` clocks of the phase
+multiply (Pilot phase tracking).
 
 The pipeline never stalls. The rotator admits a vector only against a credit
 from the output FIFO, which has 256 entries (512 at eight antennas), more than
 the vectors in flight between admission and the FIFO. The FIFO is a 1R1W RAM
 of that depth with a two-entry head register in front of the port. Its entry
 holds the bytes that the build can fill (``2 QAM_MAX + 2`` of every stream)
-with their tkeep bits, the 28 used bits of tuser (tone, symbol, flags and
-extr) and tlast: 317 bits in the full build, 101 in the small build and 605 at
-eight antennas, where the 512 entries are forty 128x64 register files. The
+with their tkeep bits, the 29 used bits of tuser (tone, symbol, flags, extr
+and pilot) and tlast: 318 bits in the full build, 102 in the small build and
+606 at eight antennas, where the 512 entries are forty 128x64 register files. The
 unused tdata, tkeep and tuser bits of the port are zero. The rotator of the
 eight-stream build adds its 64 products in one more adder level, which takes
 the extra clock of its row above. A beat written into an empty
@@ -1135,12 +1174,12 @@ port. Framing places each counted vector (a y beat or a padded place) in
 ingest's output register, which offers it to the rotator until it is admitted.
 From admission to the output FIFO nothing stalls, so a vector reaches every
 point of the chain at a fixed latency. The rotator output follows admission by
-``ROT_LAT`` clocks, each layer stage output follows its input by
+``rot_lat(N_ANT)`` clocks, each layer stage output follows its input by
 ``layer_lat(KMAX)`` clocks, and the LLR unit emits the vector ``LLR_LAT``
 clocks after its last half. A K=16 vector travels as half 0 and half 1 on
 consecutive clocks, because the rotator admits nothing in the clock after it,
 and the LLR unit emits it once, with the second half. It is therefore written
-into the FIFO one clock later than a K=4 or K=8 vector, 200 clocks after
+into the FIFO one clock later than a K=4 or K=8 vector, 202 clocks after
 admission in the full build.
 
 Three proofs cover the path, and each property also runs as a concurrent

@@ -28,7 +28,7 @@ module ank_ingest
     input  logic                        i_y_tvalid,
     output logic                        o_y_tready,
     input  logic [y_tdata_w(N_ANT)-1:0] i_y_tdata,
-    input  logic [       Y_TUSER_W-1:0] i_y_tuser,
+    input  logic [y_tuser_w(N_ANT)-1:0] i_y_tuser,
     input  logic                        i_y_tlast,
 
     input  logic                        i_prior_tvalid,
@@ -119,6 +119,7 @@ module ank_ingest
       .i_tones_m1  (head.cfg.tones_m1),
       .i_symbols_m1(head.cfg.symbols_m1),
       .i_apriori   (head.cfg.apriori),
+      .i_pilot     (head.cfg.pilot),
       .o_size_room (y_size_room),
       .o_y_valid   (o_y_valid),
       .i_y_ready   (i_y_ready),
