@@ -13,8 +13,8 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import random_case  # noqa: E402
-from ankmodel import framing, ingest, kbest, llr, prior, qrd, top  # noqa: E402
-from ankmodel.consts import COL_SCALE, pam_levels  # noqa: E402
+from ankmodel import framing, ingest, kbest, llr, out, pilot, prior, qrd, top  # noqa: E402
+from ankmodel.consts import COL_SCALE, bits_per_dim, pam_levels  # noqa: E402
 
 QAM_CODES = {"qpsk": 0, "16qam": 1, "64qam": 2, "256qam": 3}
 STANDARDS = {"802.11": 0, "38.211": 1}
@@ -26,21 +26,29 @@ Y_TUSER_MASK = (1 << 22) - 1
 
 CASE_KEYS = {
     "name", "seed", "build", "comment", "packets", "schedule", "random", "budget", "accuracy", "notes",
-    "apriori_pct",
+    "apriori_pct", "pilot_pct",
 }
+PILOT_PACKET_KEYS = {"pilot", "pilot_amp", "pilot_gain", "pilots", "drift", "decide_from"}
 PACKET_KEYS = {
     "streams", "qam", "k", "std", "clip", "rank_thresh", "tones", "symbols", "snr_db", "n0reg",
     "noise", "h_scale", "y_gain", "channel", "zero_tone", "singular_cols", "singular_eps", "perm",
     "faults", "comment", "spare_rows", "rows", "rank_tones", "apriori", "prior", "repeat_of",
-}
+} | PILOT_PACKET_KEYS
 CASE_NOTES = {"u_boundary"}
 FAULT_KEYS = {"stream", "kind", "beat", "count", "tuser", "tdata"}
 FAULT_STREAMS = ("h", "y", "prior")
 PRIOR_KEYS = {"kind", "sigma", "magnitude", "fill_unused"}
 PRIOR_KINDS = random_case.PRIOR_KINDS
+PILOTS_KEYS = {"tones", "every", "first", "symbols", "full_symbols", "values", "silent", "absent_codes"}
+PILOT_VALUES = ("qpsk", "bpsk", "ternary", "codes")
+DRIFT_KEYS = {"offset", "ramp", "step", "step_symbol"}
 
 # Keys a repeated packet does not take from the packet it repeats
-NOT_REPEATED = {"faults", "apriori", "prior", "comment", "repeat_of"}
+NOT_REPEATED = {"faults", "apriori", "prior", "comment", "repeat_of", "pilot", "pilot_amp", "pilot_gain",
+                "decide_from"}
+
+# A repeat sends the y beats of its original, pilot marks and drift included
+REPEAT_FIXED = ("pilots", "drift")
 
 # Shape of a packet, which a repeat must keep
 SHAPE_KEYS = ("streams", "qam", "tones", "symbols")
@@ -48,6 +56,9 @@ SHAPE_KEYS = ("streams", "qam", "tones", "symbols")
 # The priors of packet n are drawn from a generator of their own, seeded with the case's
 # seed, this tag and n, so that they never move the channels and symbols of the case
 PRIOR_SEED_TAG = 0x9A
+
+# The pilot codes of packet n come from a generator of their own in the same way
+PILOT_SEED_TAG = 0x9B
 SEGMENT_KEYS = {
     "packets", "end", "at", "packet", "beat", "h_gap", "y_gap", "ready", "poll", "stall_at",
     "stall_len", "stall_every", "release", "commits",
@@ -108,6 +119,10 @@ def check_keys(case):
                 raise ValueError(f"unknown fault stream {fault.get('stream')}")
         if spec.get("prior", {}).get("kind", "zero") not in PRIOR_KINDS:
             raise ValueError(f"unknown prior kind {spec['prior']['kind']}")
+        unknown |= set(spec.get("pilots", {})) - PILOTS_KEYS
+        unknown |= set(spec.get("drift", {})) - DRIFT_KEYS
+        if spec.get("pilots", {}).get("values", "qpsk") not in PILOT_VALUES:
+            raise ValueError(f"unknown pilot values {spec['pilots']['values']}")
     for segment in case.get("schedule", []):
         unknown |= set(segment) - SEGMENT_KEYS
     if unknown:
@@ -153,6 +168,9 @@ def settings_of(spec, width=4):
         symbols=spec.get("symbols", 1),
         rank_thresh=spec.get("rank_thresh", 0),
         apriori=bool(spec.get("apriori", False)),
+        pilot=bool(spec.get("pilot", False)),
+        pilot_amp=int(spec.get("pilot_amp", 0)),
+        pilot_gain=int(spec.get("pilot_gain", 0)),
     )
 
 
@@ -167,8 +185,9 @@ def repeated(specs):
                 raise ValueError(f"packet {n} repeats packet {first}, which is not an earlier original")
             merged = {key: value for key, value in specs[first].items() if key not in NOT_REPEATED}
             merged.update(spec)
-            if any(merged.get(key) != specs[first].get(key) for key in SHAPE_KEYS):
-                raise ValueError(f"packet {n} changes the shape of packet {first}, which it repeats")
+            if any(merged.get(key) != specs[first].get(key) for key in SHAPE_KEYS + REPEAT_FIXED):
+                raise ValueError(f"packet {n} changes the shape, pilots or drift of packet {first}, which it "
+                                 f"repeats")
             spec = merged
         if spec.get("prior") and not spec.get("apriori"):
             raise ValueError(f"packet {n} has priors but no APRIORI")
@@ -259,11 +278,17 @@ def channels(spec, rng, settings, n_ant=4):
     if "rows" in spec and not 1 <= rows <= n_ant:
         raise ValueError(f"{rows} rows on {n_ant} antennas")
     hs = []
+    fixed = None
     for t in range(settings.tones):
         if kind == "orthogonal_fullscale":
             h = hadamard_fullscale(width)
         elif kind == "directed_perm":
             h = directed(rng, scale * 2, spec["perm"], n_ant, width)
+        elif kind == "fixed":
+            # One channel for every tone, so every tone detects its streams in one order
+            if fixed is None:
+                fixed = drawn_channel(spec, rng, scale, settings, width)
+            h = fixed.copy()
         else:
             h = drawn_channel(spec, rng, scale, settings, width)
             if kind == "singular":
@@ -305,7 +330,10 @@ def apply_faults(beats, faults, count, index, tones, mask):
             if run < 1 or fault["beat"] + run > len(beats):
                 raise ValueError(f"fault count {run} runs past the packet's {len(beats)} beats")
             for beat in beats[fault["beat"]:fault["beat"] + run]:
-                beat.tuser = fault.get("tuser", beat.tuser ^ 1)
+                if "tuser" in fault:
+                    beat.tuser = (beat.tuser & ~mask) | (fault["tuser"] & mask)
+                else:
+                    beat.tuser ^= 1
         elif kind == "early_tlast":
             del beats[fault["beat"] + 1:]
             beats[-1].tlast = 1
@@ -327,13 +355,14 @@ def build_packet(spec, rng, antennas_qam_k):
     return draw_packet(spec, rng, antennas_qam_k)[:5]
 
 
-def draw_packet(spec, rng, antennas_qam_k, prior_rngs=None, original=None):
+def draw_packet(spec, rng, antennas_qam_k, prior_rngs=None, original=None, pilot_rng=None):
     """Settings, H and y beats of one packet, its tone marks, the level indices sent, its prior
     beats and what a packet that repeats it takes.
 
-    The last value holds the packet's H matrices, clean y beats and indices. A repeat
-    (original set) takes them from there and draws nothing from rng. prior_rngs are the
-    generators of the packet's prior values and of its unused bytes.
+    The last value holds the packet's H matrices, clean y beats, indices and pilot flags. A
+    repeat (original set) takes them from there and draws nothing from rng. prior_rngs are the
+    generators of the packet's prior values and of its unused bytes, and pilot_rng that of its
+    pilot codes.
     """
     n_ant = antennas_qam_k[0]
     width = ant_w(n_ant)
@@ -341,6 +370,8 @@ def draw_packet(spec, rng, antennas_qam_k, prior_rngs=None, original=None):
     settings = settings_of(spec, width)
     n0, settings.n0reg = noise_power(spec, settings)
     settings.check(*antennas_qam_k)
+    if settings.pilot_amp not in (0, 1) or not 0 <= settings.pilot_gain <= pilot.GAIN_MAX:
+        raise ValueError(f"PILOT_AMP {settings.pilot_amp} or PILOT_GAIN {settings.pilot_gain} is illegal")
     hs = original["hs"] if original else channels(spec, rng, settings, n_ant)
     faults = spec.get("faults", [])
 
@@ -368,9 +399,11 @@ def draw_packet(spec, rng, antennas_qam_k, prior_rngs=None, original=None):
     if original:
         y_beats = [framing.Beat(b.tdata, b.tuser, b.tlast) for b in original["y"]]
         sent = original["sent"]
+        pilots = original["pilots"]
     else:
-        y_beats, sent = draw_y(spec, rng, settings, hs, n0, n_ant)
-    drawn = {"hs": hs, "y": [framing.Beat(b.tdata, b.tuser, b.tlast) for b in y_beats], "sent": sent}
+        y_beats, sent, pilots = draw_y(spec, rng, settings, hs, n0, n_ant, pilot_rng)
+    drawn = {"hs": hs, "y": [framing.Beat(b.tdata, b.tuser, b.tlast) for b in y_beats], "sent": sent,
+             "pilots": pilots}
     y_faults = [f for f in faults if f["stream"] == "y"]
     y_beats = apply_faults(y_beats, y_faults, settings.tones * settings.symbols, framing.y_index,
                            settings.tones, Y_TUSER_MASK)
@@ -400,14 +433,82 @@ def draw_packet(spec, rng, antennas_qam_k, prior_rngs=None, original=None):
     return settings, h_beats, y_beats, marks, sent, prior_beats, drawn
 
 
-def draw_y(spec, rng, settings, hs, n0, n_ant):
-    """Clean y beats of a packet and the level indices sent, I then Q of every stream."""
+def pilot_places(spec, settings):
+    """(symbol, tone) of every vector that the packet marks as a pilot."""
+    marks = spec.get("pilots")
+    if not marks:
+        return set()
+    if "tones" in marks:
+        tones = [t for t in marks["tones"] if 0 <= t < settings.tones]
+    else:
+        tones = range(marks.get("first", 0), settings.tones, marks.get("every", 1))
+    symbols = marks.get("symbols", range(settings.symbols))
+    places = {(s, t) for s in symbols for t in tones if s < settings.symbols}
+    for s in marks.get("full_symbols", []):
+        places |= {(s, t) for t in range(settings.tones)}
+    return places
+
+
+def pilot_codes(rng, marks, nstreams, width):
+    """4-bit codes of one pilot vector. Absent streams get random codes with absent_codes,
+    which the detector must ignore, and silent streams send nothing (code 0)."""
+    kind = marks.get("values", "qpsk")
+    codes = []
+    for j in range(width):
+        if kind == "codes":
+            code = int(rng.integers(0, 16))
+        elif kind == "ternary":
+            code = pilot.encode_code(*(int(v) for v in rng.integers(-1, 2, 2)))
+        elif kind == "bpsk":
+            code = pilot.encode_code(int(rng.choice((-1, 1))), 0)
+        else:
+            code = pilot.encode_code(*(int(v) for v in rng.choice((-1, 1), 2)))
+        if j >= nstreams:
+            code = int(rng.integers(0, 16)) if marks.get("absent_codes") else 0
+        elif j in marks.get("silent", []):
+            code = 0
+        codes.append(code)
+    return codes
+
+
+def drift_of(spec, settings, symbol):
+    """Phase of every active stream in a symbol in radians: offset, ramp per symbol and a step."""
+    drift = spec.get("drift")
+    if not drift:
+        return None
+
+    def per_stream(key):
+        value = drift.get(key, 0.0)
+        values = value if isinstance(value, list) else [value] * settings.nstreams
+        if len(values) != settings.nstreams:
+            raise ValueError(f"drift {key} needs one value per stream")
+        return values
+
+    offset, ramp, step = per_stream("offset"), per_stream("ramp"), per_stream("step")
+    stepped = symbol >= drift.get("step_symbol", settings.symbols)
+    return [np.radians(offset[k] + ramp[k] * symbol + (step[k] if stepped else 0.0))
+            for k in range(settings.nstreams)]
+
+
+def draw_y(spec, rng, settings, hs, n0, n_ant, pilot_rng=None):
+    """Clean y beats of a packet, the level indices sent, I then Q of every stream, and which
+    vectors are pilots.
+
+    Data levels are drawn for a pilot vector too, so that marking pilots leaves the rest of the
+    packet as it was. The channel seen by y turns stream k by its drift, and the H beats do not.
+    """
     width = ant_w(n_ant)
     y_beats = []
     sent = []
+    pilots = []
     gain = spec.get("y_gain", 1.0)
     noisy = spec.get("noise", True)
+    places = pilot_places(spec, settings)
+    if places and pilot_rng is None:
+        raise ValueError("a packet with pilots needs the generator of its codes")
+    amp = np.sqrt(0.5) if settings.pilot_amp else 1.0
     for symbol in range(settings.symbols):
+        turn = drift_of(spec, settings, symbol)
         for t, h in enumerate(hs):
             x = np.zeros(width, dtype=complex)
             indices = [0] * (2 * width)
@@ -416,6 +517,14 @@ def draw_y(spec, rng, settings, hs, n0, n_ant):
                 s = 2 * rng.integers(0, levels, 2) - (levels - 1)
                 indices[2 * j:2 * j + 2] = [int(v + levels - 1) // 2 for v in s]
                 x[j] = (s[0] + 1j * s[1]) * COL_SCALE[settings.qam[j]] / 65536.0
+            codes = None
+            if (symbol, t) in places:
+                codes = pilot_codes(pilot_rng, spec["pilots"], settings.nstreams, width)
+                for j in range(settings.nstreams):
+                    a, b = pilot.decode_code(codes[j])
+                    x[j] = amp * (a + 1j * b)
+            if turn is not None:
+                x[:settings.nstreams] *= np.exp(1j * np.array(turn))
             y = h @ x * gain
             if noisy and "rows" in spec:
                 y[:spec["rows"]] += rayleigh(rng, np.sqrt(n0), spec["rows"])
@@ -425,17 +534,23 @@ def draw_y(spec, rng, settings, hs, n0, n_ant):
                 y[n_ant:] = 0
             y_re = np.clip(np.round(y.real), -32768, 32767).astype(np.int64)
             y_im = np.clip(np.round(y.imag), -32768, 32767).astype(np.int64)
-            tuser = (symbol << 10) | t
+            tuser = pilot.tuser_of(t, symbol, codes)
             y_beats.append(framing.Beat(y_word(y_re, y_im), tuser, 0))
             sent.append(indices)
+            pilots.append(codes is not None)
     y_beats[-1].tlast = 1
-    return y_beats, sent
+    return y_beats, sent, pilots
 
 
 def prior_rngs(seed, number):
     """Generators of packet number's prior values and of its unused bytes."""
     base = [int(seed) % (1 << 64), PRIOR_SEED_TAG, number]
     return np.random.default_rng(base + [0]), np.random.default_rng(base + [1])
+
+
+def pilot_rng_of(seed, number):
+    """Generator of packet number's pilot codes."""
+    return np.random.default_rng([int(seed) % (1 << 64), PILOT_SEED_TAG, number])
 
 
 def u_boundary(vector, result, n_ant):
@@ -463,15 +578,19 @@ def u_boundary(vector, result, n_ant):
     return False
 
 
-def error_beats(beats, counts, tones, index):
-    """Places in the stream of the beats that raise a protocol error, by the framing rules."""
+def error_beats(beats, counts, tones, index, mask=None):
+    """Places in the stream of the beats that raise a protocol error, by the framing rules.
+    mask selects the tuser bits that hold the indices, all of them when None."""
+    def indices(beat):
+        return beat.tuser if mask is None else beat.tuser & mask
+
     places = []
     pos = 0
     for count, tone_count in zip(counts, tones):
         n = 0
         while n < count and pos < len(beats):
             beat = beats[pos]
-            wrong = beat.tuser != index(tone_count, n)
+            wrong = indices(beat) != index(tone_count, n)
             n += 1
             pos += 1
             if beat.tlast:
@@ -480,7 +599,7 @@ def error_beats(beats, counts, tones, index):
                 break
             if n == count:
                 places.append(pos - 1)
-                while pos < len(beats) and beats[pos].tuser != 0:
+                while pos < len(beats) and indices(beats[pos]) != 0:
                     pos += 1
                     if beats[pos - 1].tlast:
                         break
@@ -549,6 +668,76 @@ def run_packets(part, h_part, y_part, prior_part, sent, keep_debug, n_ant, jobs)
         return [future.result()[0] for future in futures]
 
 
+def run_tracked(part, h_part, y_part, prior_part, keep_debug, n_ant, state):
+    """The model's results of a run of packets with PILOT packets among them, as top.run gives
+    them, with the tracked-symbol count and PILOT_PHASE carried in state from the run before."""
+    h = framing.frame(h_part, [h_beats_per_tone(n_ant) * p.tones for p in part], [p.tones for p in part],
+                      h_index_of(n_ant))
+    y = framing.frame(y_part, [p.tones * p.symbols for p in part], [p.tones for p in part], framing.y_index,
+                      pilot.INDEX_MASK)
+    priors = framing.frame_prior(prior_part, part)
+    return [top.run_packet(s, hf, yf, keep_debug, n_ant, pf, state) for s, hf, yf, pf in zip(part, h, y, priors)]
+
+
+def decisions(result, indices, pilots, first_symbol, width):
+    """Bytes of each beat whose hard decision the bench checks, those whose bit was sent as 1,
+    and the model's own wrong decisions among them. Data vectors from first_symbol on are
+    checked, and a pilot vector never is."""
+    settings = result.settings
+    masks = []
+    wrong = 0
+    for v, sent_levels, is_pilot in zip(result.vectors, indices, pilots):
+        checked = 0
+        ones = 0
+        if first_symbol is not None and v.symbol >= first_symbol and not is_pilot:
+            for j in range(settings.nstreams):
+                q = bits_per_dim(settings.qam[j])
+                for dim in (0, 1):
+                    bits = llr.label_bits(sent_levels[2 * j + dim], settings.qam[j], settings.std)
+                    for n, bit in enumerate(bits):
+                        byte = out.byte_of(j, dim, n, q, settings.std)
+                        checked |= 1 << byte
+                        ones |= bit << byte
+                        value = (v.tdata >> (8 * byte)) & 0xFF
+                        value = value - 256 if value > 127 else value
+                        wrong += int(value <= 0 if bit == 0 else value >= 0)
+        masks.append((checked, ones))
+    return masks, wrong
+
+
+def write_pilot_files(out_dir, specs, results, drawn, indices, width):
+    """PILOT_PHASE after every packet, every estimate, and the hard decisions that the bench checks."""
+    with open(os.path.join(out_dir, "phases.txt"), "w") as f:
+        for n, res in enumerate(results):
+            touched = 0
+            for update in res.pilot or []:
+                for k, theta in enumerate(update["estimate"]):
+                    if theta is not None:
+                        touched |= 1 << k
+            regs = res.phase_regs or [0] * 8
+            f.write(f"{n} {touched:02x} " + " ".join(f"{v:04x}" for v in regs) + "\n")
+    with open(os.path.join(out_dir, "estimates.txt"), "w") as f:
+        for n, res in enumerate(results):
+            for update in res.pilot or []:
+                for k, theta in enumerate(update["estimate"]):
+                    if theta is not None:
+                        f.write(f"{n} {update['symbol']} {k} {theta & 0xFFFF:04x}\n")
+
+    # Decision masks in the format of tkeep, one line per expected beat
+    first = 0
+    with open(os.path.join(out_dir, "decide.txt"), "w") as f:
+        for n, (spec, res) in enumerate(zip(specs, results)):
+            count = len(res.vectors)
+            masks, wrong = decisions(res, indices[first:first + count], drawn[n]["pilots"],
+                                     spec.get("decide_from"), width)
+            first += count
+            if "decide_from" in spec:
+                print(f"packet {n}: {sum(bin(c).count('1') for c, _ in masks)} decisions checked from symbol "
+                      f"{spec['decide_from']}, {wrong} wrong in the model")
+            for checked, ones in masks:
+                f.write(f"{checked:0{2 * width}x} {ones:0{2 * width}x}\n")
+
+
 def generate(case, out_dir, jobs=1):
     check_keys(case)
     limits = build_of(case)
@@ -558,7 +747,7 @@ def generate(case, out_dir, jobs=1):
     # cut down and replayed as a case file of its own
     if "random" in case:
         case = random_case.draw(case["random"], case.get("budget", random_case.BUDGET), case.get("build", "full"),
-                                limits, case.get("apriori_pct"))
+                                limits, case.get("apriori_pct"), case.get("pilot_pct"))
         check_keys(case)
         with open(os.path.join(out_dir, "case.json"), "w") as f:
             json.dump(case, f, indent=1)
@@ -577,7 +766,8 @@ def generate(case, out_dir, jobs=1):
     drawn = []
     for n, spec in enumerate(specs):
         original = drawn[case["packets"][n]["repeat_of"]] if "repeat_of" in case["packets"][n] else None
-        settings, h, y, marks, indices, p, data = draw_packet(spec, rng, limits, prior_rngs(seed, n), original)
+        settings, h, y, marks, indices, p, data = draw_packet(spec, rng, limits, prior_rngs(seed, n), original,
+                                                              pilot_rng_of(seed, n))
         packets.append(settings)
         sent.append((len(h), len(y), len(p)))
         h_beats += h
@@ -604,7 +794,13 @@ def generate(case, out_dir, jobs=1):
     prior_pos = 0
     n_ant = limits[0]
     boundary = "u_boundary" in case.get("notes", [])
-    for count in segments:
+
+    # PILOT packets run in one process per segment, because the tracked-symbol count and the
+    # phase registers pass from packet to packet. A soft reset keeps the registers.
+    tracked = any(p.pilot for p in packets)
+    state = pilot.State(n_ant)
+    ends = [s["end"] for s in case["schedule"]] if "schedule" in case else ["drain"]
+    for count, end in zip(segments, ends):
         part = packets[first:first + count]
         taking = [p for p in part if p.apriori]
         h_count, y_count, prior_count = (sum(sent[n][s] for n in range(first, first + count)) for s in range(3))
@@ -612,14 +808,21 @@ def generate(case, out_dir, jobs=1):
         y_part = y_beats[y_pos:y_pos + y_count]
         prior_part = prior_beats[prior_pos:prior_pos + prior_count]
         clean = not any(spec.get("faults") for spec in specs[first:first + count])
-        part_results = run_packets(part, h_part, y_part, prior_part, sent[first:first + count], boundary, n_ant,
-                                   jobs if clean else 1)
+        if tracked:
+            part_results = run_tracked(part, h_part, y_part, prior_part, boundary, n_ant, state)
+            if end == "hard":
+                state = pilot.State(n_ant)
+            elif end == "soft":
+                state.reset()
+        else:
+            part_results = run_packets(part, h_part, y_part, prior_part, sent[first:first + count], boundary,
+                                       n_ant, jobs if clean else 1)
         h_places = error_beats(h_part, [h_beats_per_tone(n_ant) * p.tones for p in part],
                                [p.tones for p in part], h_index_of(n_ant))
         y_places = error_beats(y_part, [p.tones * p.symbols for p in part], [p.tones for p in part],
-                               framing.y_index)
+                               framing.y_index, Y_TUSER_MASK)
         prior_places = error_beats(prior_part, [p.tones * p.symbols for p in taking], [p.tones for p in taking],
-                                   framing.y_index)
+                                   framing.y_index, Y_TUSER_MASK)
         if len(h_places) != sum(r.h_errors for r in part_results) or \
                 len(y_places) != sum(r.y_errors for r in part_results) or \
                 len(prior_places) != sum(r.prior_errors for r in part_results):
@@ -651,9 +854,11 @@ def generate(case, out_dir, jobs=1):
     with open(os.path.join(out_dir, "h.hex"), "w") as f:
         for b in h_beats:
             f.write(f"{b.tdata:0{16 * width}x} {b.tuser:03x} {b.tlast:x}\n")
+    # y tuser grows to 32 + 4 ANT_W bits in a case with pilot marks, and keeps 6 digits otherwise
+    y_digits = (32 + 4 * width) // 4 if any(b.tuser >> 22 for b in y_beats) else 6
     with open(os.path.join(out_dir, "y.hex"), "w") as f:
         for b in y_beats:
-            f.write(f"{b.tdata:0{8 * width}x} {b.tuser:06x} {b.tlast:x}\n")
+            f.write(f"{b.tdata:0{8 * width}x} {b.tuser:0{y_digits}x} {b.tlast:x}\n")
     with open(os.path.join(out_dir, "prior.hex"), "w") as f:
         for b in prior_beats:
             f.write(f"{b.tdata:0{16 * width}x} {b.tuser:06x} {b.tlast:x}\n")
@@ -694,6 +899,8 @@ def generate(case, out_dir, jobs=1):
             f.write(f"y {place}\n")
         for place in prior_errors:
             f.write(f"prior {place}\n")
+    if tracked:
+        write_pilot_files(out_dir, specs, results, drawn, symbols, width)
     if "schedule" in case:
         write_schedule(os.path.join(out_dir, "schedule.txt"), case)
     if case.get("accuracy"):

@@ -51,7 +51,9 @@ KIND_STATUS_ERR = 1 << 2
 CASE_KEYS = {"name", "seed", "build", "comment", "ring", "layout", "jobs", "random"}
 RING_KEYS = {"base", "slots", "start"}
 LAYOUT_KEYS = {"data", "llr", "idle", "spread"}
-JOB_KEYS = (gen_top.PACKET_KEYS - {"faults"}) | {"descriptor", "errors", "place", "repeat"}
+# Build J takes its pilot marks from a list in memory, which no job case draws yet
+JOB_KEYS = gen_top.PACKET_KEYS - {"faults"} - gen_top.PILOT_PACKET_KEYS
+JOB_KEYS |= {"descriptor", "errors", "place", "repeat"}
 DESCRIPTOR_KEYS = {"h_addr", "y_addr", "llr_addr", "prior_addr", "mode", "qam", "n0", "size", "rank_thresh"}
 ERROR_KEYS = {"on", "beat", "count"}
 ERROR_PLACES = {"desc", "h", "y", "llr", "status", "prior"}

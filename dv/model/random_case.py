@@ -24,6 +24,10 @@ BUDGET = 4000
 PRIOR_KINDS = ("zero", "gauss", "strong_correct", "strong_wrong", "random")
 PRIOR_SEED_TAG = 0xA9
 
+# Pilot tracking is drawn last as well, from a generator of its own
+PILOT_VALUE_KINDS = ("qpsk", "qpsk", "bpsk", "ternary", "codes")
+PILOT_SEED_TAG = 0xAA
+
 
 def _pick(rng, values):
     return values[int(rng.integers(0, len(values)))]
@@ -190,6 +194,41 @@ def _priors(seed, packets, schedule, apriori_pct):
         first = last + 1
 
 
+def _pilots(seed, packets, pilot_pct):
+    """Makes about pilot_pct percent of the packets PILOT packets, with pilot marks, random
+    amplitude and gain, and drift on the channel seen by y. Other packets may carry marks that
+    they must ignore."""
+    rng = np.random.default_rng([int(seed), PILOT_SEED_TAG])
+    for spec in packets:
+        tracked = rng.random() * 100 < pilot_pct
+        if not tracked and rng.random() >= 0.2:
+            continue
+        if tracked:
+            spec["pilot"] = True
+            spec["pilot_amp"] = int(rng.integers(0, 2))
+            spec["pilot_gain"] = int(rng.integers(0, 4))
+        if rng.random() < 0.9:
+            marks = {"values": _pick(rng, PILOT_VALUE_KINDS), "absent_codes": bool(rng.random() < 0.5)}
+            if rng.random() < 0.7:
+                marks["every"] = int(rng.integers(1, 6))
+                marks["first"] = int(rng.integers(0, marks["every"]))
+            else:
+                marks["tones"] = sorted({int(t) for t in rng.integers(0, spec["tones"], int(rng.integers(1, 4)))})
+            if spec["symbols"] > 1 and rng.random() < 0.2:
+                marks["full_symbols"] = [int(rng.integers(0, spec["symbols"]))]
+            if spec["streams"] > 1 and rng.random() < 0.2:
+                marks["silent"] = [int(rng.integers(0, spec["streams"]))]
+            spec["pilots"] = marks
+        if rng.random() < 0.7:
+            drift = {"offset": [float(np.round(v, 1)) for v in rng.uniform(-180.0, 180.0, spec["streams"])]}
+            if rng.random() < 0.5:
+                drift["ramp"] = [float(np.round(v, 2)) for v in rng.uniform(-4.0, 4.0, spec["streams"])]
+            if spec["symbols"] > 2 and rng.random() < 0.3:
+                drift["step_symbol"] = int(rng.integers(1, spec["symbols"]))
+                drift["step"] = [float(np.round(v, 1)) for v in rng.uniform(-60.0, 60.0, spec["streams"])]
+            spec["drift"] = drift
+
+
 def _illegal_mode(rng, spec, limits):
     antennas, _, k_max = limits
 
@@ -227,10 +266,11 @@ def _segment_knobs(rng, vectors):
     return knobs
 
 
-def draw(seed, budget=BUDGET, build="full", limits=(4, 3, 16), apriori_pct=None):
+def draw(seed, budget=BUDGET, build="full", limits=(4, 3, 16), apriori_pct=None, pilot_pct=None):
     """A case for gen_top from one seed: packets within a budget of vectors, and the schedule.
 
-    With apriori_pct, about that percentage of the packets take priors.
+    With apriori_pct, about that percentage of the packets take priors, and with pilot_pct
+    about that percentage track pilots.
     """
     rng = np.random.default_rng(seed)
     kinds = list(SPECIALS)
@@ -306,5 +346,7 @@ def draw(seed, budget=BUDGET, build="full", limits=(4, 3, 16), apriori_pct=None)
 
     if apriori_pct:
         _priors(seed, packets, schedule, apriori_pct)
+    if pilot_pct:
+        _pilots(seed, packets, pilot_pct)
     return {"name": f"top_random_{seed}", "seed": int(seed), "build": build, "packets": packets,
             "schedule": schedule}
