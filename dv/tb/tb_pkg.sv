@@ -68,6 +68,7 @@ package tb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_PROTO_ERR = 12'h058;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_REFUSED = 12'h05C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_STALL = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_PILOT_PHASE0 = 12'h0C0;
 
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h414E_4B01;
@@ -100,9 +101,17 @@ package tb_pkg;
   localparam int TUSER_CLIP = 25;
   localparam int TUSER_PERR = 26;
   localparam int TUSER_EXTR = 27;
+  localparam int TUSER_PILOT = 28;
 
-  // CFG_MODE bit of a packet with a priori input
+  // y tuser fields of pilot tracking
+  localparam int Y_INDEX_W = 22;
+  localparam int Y_PILOT_BIT = 22;
+  localparam int Y_CODE_LSB = 32;
+
+  // CFG_MODE bit of a packet with a priori input, and the pilot tracking fields
   localparam int MODE_APRIORI_BIT = 9;
+  localparam int MODE_PILOT_BIT = 10;
+  localparam logic [31:0] MODE_PILOT_FIELDS = 32'h0000_3C00;
 
   // Xorshift source, so that every stream draws from its own seeded state
   class tb_random;

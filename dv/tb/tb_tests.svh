@@ -91,6 +91,7 @@ task automatic hard_reset_into(int packet, int last = -1, int clocks = 4);
   sink_low = 1'b1;
   out_rules_off = 1'b1;
   rst_n = 1'b0;
+  phase_hard_reset();
   repeat (clocks) @(negedge clk);
 
   // Sources present the new packet in the first clock out of reset
@@ -132,6 +133,7 @@ task automatic soft_reset_into(int packet, int last = -1, bit keep_sink = 1'b0, 
   out_rules_off = 1'b1;
   @(posedge clk);
   apb_write(REG_CTRL, 32'h1);
+  phase_soft_reset(u_apb.access_cycle);
 
   // The write lands at clock t, and the soft reset shows in STATUS at t+1 to
   // t+4. A second write at t+2 makes it last to t+6.
@@ -837,5 +839,96 @@ task automatic test_latency();
           "packet %0d: a beat left %0d clocks after its admission, the pipeline takes %0d", n, least,
           expected));
   end
+  finish_checks();
+endtask
+
+// Pilot tracking
+
+// Short tracked packets at full rate: every boundary where the update holds
+// the next but one symbol is measured (check_update_stall)
+task automatic test_pilot_short();
+  if (ready_pct != 100 || y_gap != 0) $fatal(1, "top_pilot_short needs +ready_pct=100 and +y_gap=0");
+  run_packets(0, packets.size() - 1);
+  if (upd_check) check_update_stall();
+  finish_checks();
+endtask
+
+// Each packet alone, with PILOT_PHASE read at the clock the specification has
+// its last update written, PILOT_UPD_LAT after the admission of its last vector
+task automatic test_pilot_each();
+  for (int n = 0; n < packets.size(); n++) begin
+    aim_sources(n, n);
+    commit(n);
+    wait_outputs(expect_end);
+    phase_check_at_update(n);
+  end
+  finish_checks();
+endtask
+
+// CFG_MODE's pilot fields and PILOT_PHASE0 to 7: reset, read-only, kept by a
+// soft reset and cleared by i_rst_n, each read in the first clock after it
+task automatic test_pilot_regs();
+  logic [31:0] writable;
+  logic [31:0] value;
+  logic [31:0] held[8];
+  logic err;
+  logic [APB_ADDR_W-1:0] neighbours[2] = '{12'h0BC, 12'h0E0};
+  int last;
+  bit nonzero;
+
+  writable = (N_ANT > 4) ? 32'h007F_3F3F : 32'h007F_3F37;
+  for (int k = 0; k < 8; k++)
+    read_check(REG_PILOT_PHASE0 + APB_ADDR_W'(4 * k), 32'h0, $sformatf("PILOT_PHASE%0d reset", k));
+  for (int k = 0; k < 8; k++) begin
+    apb_write(REG_PILOT_PHASE0 + APB_ADDR_W'(4 * k), 32'hFFFF_FFFF);
+    read_check(REG_PILOT_PHASE0 + APB_ADDR_W'(4 * k), 32'h0, $sformatf("PILOT_PHASE%0d after a write", k));
+  end
+  check_pslverr = 1'b0;
+  foreach (neighbours[i]) begin
+    apb_access(1'b0, neighbours[i], 32'h0, value, err);
+    check(err === 1'b1 && value === 32'h0, $sformatf(
+          "read of unmapped 0x%03h: PSLVERR %b, data 0x%08h", neighbours[i], err, value));
+  end
+  check_pslverr = 1'b1;
+  apb_write(REG_CFG_MODE, 32'hFFFF_FFFF);
+  read_check(REG_CFG_MODE, writable, "CFG_MODE writable bits with the pilot fields");
+  apb_write(REG_CFG_MODE, CFG_MODE_RESET | MODE_PILOT_FIELDS);
+  read_check(REG_CFG_MODE, CFG_MODE_RESET | MODE_PILOT_FIELDS, "CFG_MODE with every pilot field set");
+  apb_write(REG_CFG_MODE, CFG_MODE_RESET);
+  cfg_shadow[0] = CFG_MODE_RESET;
+
+  // Every packet alone, PILOT_PHASE read once its last update is written
+  for (int n = 0; n < packets.size(); n++) begin
+    aim_sources(n, n);
+    commit(n);
+    wait_outputs(expect_end);
+    phase_check_at_update(n);
+  end
+
+  // Soft reset, then the last packet again
+  last = packets.size() - 1;
+  nonzero = 1'b0;
+  for (int k = 0; k < 8; k++) begin
+    apb_read(REG_PILOT_PHASE0 + APB_ADDR_W'(4 * k), held[k]);
+    nonzero |= held[k] != 0;
+  end
+  check(nonzero, "the case leaves a PILOT_PHASE register other than zero");
+  soft_reset_into(last);
+  for (int k = 0; k < 8; k++) begin
+    apb_read(REG_PILOT_PHASE0 + APB_ADDR_W'(4 * k), value);
+    check_value(value, held[k], $sformatf("PILOT_PHASE%0d kept by the soft reset", k));
+  end
+  commit(last);
+  wait_outputs(expect_end);
+  phase_check_at_update(last);
+
+  // i_rst_n, then the last packet again
+  hard_reset_into(last);
+  read_check(REG_PILOT_PHASE0, 32'h0, "PILOT_PHASE0 in the first clock after i_rst_n");
+  check_first_clock("PILOT_PHASE0 read after i_rst_n");
+  for (int k = 1; k < 8; k++)
+    read_check(REG_PILOT_PHASE0 + APB_ADDR_W'(4 * k), 32'h0, $sformatf("PILOT_PHASE%0d cleared by i_rst_n", k));
+  commit(last);
+  wait_outputs(expect_end);
   finish_checks();
 endtask

@@ -23,6 +23,14 @@ module tb_top #(
   localparam int unsigned MODE_STREAMS_W = (N_ANT > 4) ? 4 : 3;
   localparam logic [31:0] QAM_RESET = (N_ANT > 4) ? 32'h2222_2222 : CFG_QAM_RESET;
 
+  // y tuser as the vector files hold it, with the pilot mark and a code for each
+  // antenna of the port, and as wide as the port takes it
+  localparam int unsigned Y_USER_W = 32 + 4 * (Y_W / 32);
+  localparam int unsigned Y_PORT_USER_W = Y_TUSER_W;
+
+  // Update latency of pilot tracking, from the specification's table
+  localparam int PILOT_UPD_LAT = (N_ANT == 2) ? 93 : (N_ANT == 8) ? 539 : 248;
+
   typedef struct {
     logic [H_W-1:0]       data;
     logic [H_TUSER_W-1:0] user;
@@ -30,9 +38,9 @@ module tb_top #(
   } h_beat_t;
 
   typedef struct {
-    logic [Y_W-1:0]       data;
-    logic [Y_TUSER_W-1:0] user;
-    logic                 last;
+    logic [Y_W-1:0]      data;
+    logic [Y_USER_W-1:0] user;
+    logic                last;
   } y_beat_t;
 
   // A prior beat has the LLR beat's tdata and y's tuser
@@ -55,6 +63,10 @@ module tb_top #(
 
   function automatic bit mode_apriori(logic [31:0] mode);
     return mode[MODE_APRIORI_BIT];
+  endfunction
+
+  function automatic bit mode_pilot(logic [31:0] mode);
+    return mode[MODE_PILOT_BIT];
   endfunction
 
   // Knobs
@@ -85,6 +97,8 @@ module tb_top #(
   string           same_llr = "";
   bit              agree_check = 1'b0;
   string           reset_cut = "out";
+  bit              decide_check = 1'b0;
+  bit              upd_check = 1'b0;
 
   // Clock and reset
   logic            clk = 1'b0;
@@ -116,7 +130,7 @@ module tb_top #(
   logic                  y_valid = 1'b0;
   logic                  y_ready;
   logic [       Y_W-1:0] y_data = '0;
-  logic [ Y_TUSER_W-1:0] y_user = '0;
+  logic [  Y_USER_W-1:0] y_user = '0;
   logic                  y_last = 1'b0;
 
   logic                  prior_valid = 1'b0;
@@ -162,7 +176,7 @@ module tb_top #(
       .i_y_tvalid    (y_valid),
       .o_y_tready    (y_ready),
       .i_y_tdata     (y_data),
-      .i_y_tuser     (y_user),
+      .i_y_tuser     (y_user[Y_PORT_USER_W-1:0]),
       .i_y_tlast     (y_last),
       .i_prior_tvalid(prior_valid),
       .o_prior_tready(prior_ready),
@@ -196,7 +210,7 @@ module tb_top #(
   );
 
   tb_axis_rules #(
-      .WIDTH(Y_W + Y_TUSER_W + 1),
+      .WIDTH(Y_W + Y_USER_W + 1),
       .NAME ("y")
   ) u_y_rules (
       .i_clk    (clk),
@@ -397,6 +411,7 @@ module tb_top #(
     load_notes();
     load_summary();
     split_packets();
+    load_pilot_files();
     $display("vectors: %0d packets, %0d H beats, %0d y beats, %0d prior beats, %0d LLR beats from %s",
              packets.size(), h_beats.size(), y_beats.size(), prior_beats.size(), llr_expected.size(),
              vecdir);
@@ -538,7 +553,7 @@ module tb_top #(
         count++;
         if (y_beats[y_next-1].last) break;
         if (count == packets[n].tones * packets[n].symbols) begin
-          while (y_next < y_beats.size() && y_beats[y_next].user != 0) begin
+          while (y_next < y_beats.size() && y_beats[y_next].user[Y_INDEX_W-1:0] != 0) begin
             y_next++;
             if (y_beats[y_next-1].last) break;
           end
@@ -629,6 +644,7 @@ module tb_top #(
   int y_taken[int];
   int prior_taken[int];
   longint y_first_take_cycle[int];
+  longint y_take_at[int];
   int qrd_packet = -1;
   bit qrd_active = 1'b0;
   longint qrd_done = -1;
@@ -735,6 +751,7 @@ module tb_top #(
       y_packet_accepted <= packet;
       if (!y_first_take_cycle.exists(packet)) y_first_take_cycle[packet] = cycle;
       y_taken[packet] = count_of(y_taken, packet) + 1;
+      y_take_at[y_index] = cycle;
       y_index++;
       y_accepted++;
     end
@@ -869,7 +886,13 @@ module tb_top #(
       "prior_late",
       "proto_prior",
       "proto_y_prior",
-      "agree_clip"
+      "agree_clip",
+      "pilot",
+      "pilot_packet",
+      "pilot_apriori",
+      "pilot_proto",
+      "pilot_reset",
+      "pilot_stall"
   };
   int unsigned cover_count[string];
 
@@ -930,6 +953,31 @@ module tb_top #(
   llr_beat_t seen_llr[int][$];
   int unsigned extr_mismatches = 0;
 
+  // From the model: PILOT_PHASE0 to 7 after each packet and the streams the packet
+  // updated, every estimate of every packet, and the bytes whose hard decision
+  // is checked with the bit that was sent
+  logic [127:0]      phase_after   [$];
+  logic [7:0]        phase_touched [$];
+  logic [15:0]       phase_estimates[int][$];
+  logic [KEEP_W-1:0] decide_mask   [$];
+  logic [KEEP_W-1:0] decide_ones   [$];
+  bit                pilot_case = 1'b0;
+  bit                pilot_files = 1'b0;
+
+  int unsigned       pilot_mismatches = 0;
+  int unsigned       decide_checked = 0;
+  int unsigned       decide_wrong = 0;
+  int unsigned       phase_reads = 0;
+  int unsigned       phase_failures = 0;
+
+  // Values each PILOT_PHASE register may hold. After a reset cuts a tracked packet
+  // the register holds whichever of the packet's estimates came last, so every
+  // estimate of a cut packet is allowed until a later packet settles the stream.
+  logic [15:0]       phase_allowed [8][$];
+  int                phase_pending [$];
+  longint            phase_pending_cycle[$];
+  bit                phase_cut_seen[int];
+
   // Bits without a counter-hypothesis in the model's search: agree.txt gives
   // per expected beat the bytes whose bit no path has at 1 and those whose bit
   // no path has at 0. They must carry +CLIP and -CLIP.
@@ -981,7 +1029,8 @@ module tb_top #(
 
   // Packets that must give the same LLR bytes, such as a packet with zero
   // priors and the same packet without APRIORI: tdata, tkeep, tlast and tuser
-  // but for bit 27
+  // but for bit 27. A pair may differ in the pilot fields instead, and then
+  // every tuser bit must match.
   task automatic check_same_llr();
     string items[$];
     string item;
@@ -989,6 +1038,8 @@ module tb_top #(
     int a;
     int b;
     int differ;
+    logic [31:0] mode_diff;
+    logic [O_TUSER_W-1:0] user_diff;
     item = "";
     for (int i = 0; i <= same_llr.len(); i++) begin
       if (i == same_llr.len() || same_llr[i] == ",") begin
@@ -1005,10 +1056,13 @@ module tb_top #(
       a = items[i].substr(0, colon - 1).atoi();
       b = items[i].substr(colon + 1, items[i].len() - 1).atoi();
       if (a >= packets.size() || b >= packets.size()) $fatal(1, "+same_llr names packet %s", items[i]);
-      check((packets[a].mode ^ packets[b].mode) == (32'h1 << MODE_APRIORI_BIT) &&
+      mode_diff = packets[a].mode ^ packets[b].mode;
+      user_diff = mode_diff[MODE_APRIORI_BIT] ? O_TUSER_W'(1) << TUSER_EXTR : '0;
+      check((mode_diff == (32'h1 << MODE_APRIORI_BIT) ||
+             (mode_diff != 0 && (mode_diff & ~MODE_PILOT_FIELDS) == 0)) &&
             packets[a].qam == packets[b].qam && packets[a].n0 == packets[b].n0 &&
             packets[a].size == packets[b].size && packets[a].rank_thresh == packets[b].rank_thresh,
-            $sformatf("packets %0d and %0d differ in APRIORI alone", a, b));
+            $sformatf("packets %0d and %0d differ in APRIORI alone or in the pilot fields alone", a, b));
       differ = 0;
       if (seen_llr[a].size() != packets[a].out_count || seen_llr[b].size() != packets[b].out_count) begin
         check(1'b0, $sformatf("packets %0d and %0d: %0d and %0d of %0d beats seen", a, b,
@@ -1019,7 +1073,7 @@ module tb_top #(
         if (seen_llr[a][v].data !== seen_llr[b][v].data ||
             seen_llr[a][v].keep !== seen_llr[b][v].keep ||
             seen_llr[a][v].last !== seen_llr[b][v].last ||
-            (seen_llr[a][v].user ^ seen_llr[b][v].user) !== (32'h1 << TUSER_EXTR)) begin
+            (seen_llr[a][v].user ^ seen_llr[b][v].user) !== user_diff) begin
           differ++;
           if (differ <= 4)
             $error("packets %0d and %0d, beat %0d:\n  %s\n  %s", a, b, v,
@@ -1027,7 +1081,7 @@ module tb_top #(
         end
       end
       check(differ == 0, $sformatf(
-            "packets %0d and %0d give the same LLR beats but for tuser bit 27 (%0d of %0d differ)",
+            "packets %0d and %0d give the same LLR beats but for tuser bit 27 of APRIORI (%0d of %0d differ)",
             a, b, differ, seen_llr[a].size()));
     end
   endtask
@@ -1061,6 +1115,13 @@ module tb_top #(
                seen.user[TUSER_EXTR], packet, mode_apriori(packets[packet].mode));
     end
     if (agree_check) check_agreed_bits(seen, expect_index, packet);
+    if (seen.user[TUSER_PILOT] !== expected.user[TUSER_PILOT]) begin
+      pilot_mismatches++;
+      if (pilot_mismatches <= 10)
+        $error("beat %0d: tuser bit 28 is %b, the model gives %b", expect_index,
+               seen.user[TUSER_PILOT], expected.user[TUSER_PILOT]);
+    end
+    if (expect_index < decide_mask.size()) check_decisions(seen, expect_index);
     if (seen.data === expected.data && seen.keep === expected.keep &&
         seen.user === expected.user && seen.last === expected.last) begin
       passed++;
@@ -1095,9 +1156,14 @@ module tb_top #(
     if (packets[packet].n0 == 0) cover_hit("zero_forcing");
     if (packets[packet].mode[5:4] == 2'd2) cover_hit("k16");
     if (mode_apriori(packets[packet].mode)) cover_hit("apriori");
+    if (expected.user[TUSER_PILOT]) cover_hit("pilot");
+    if (mode_pilot(packets[packet].mode)) cover_hit("pilot_packet");
+    if (mode_pilot(packets[packet].mode) && mode_apriori(packets[packet].mode)) cover_hit("pilot_apriori");
 
-    if (expect_index == packets[packet].out_first + packets[packet].out_count - 1)
+    if (expect_index == packets[packet].out_first + packets[packet].out_count - 1) begin
       packet_complete(packet);
+      phase_done(packet);
+    end
     expect_index++;
   endtask
 
@@ -1480,6 +1546,7 @@ module tb_top #(
       if (prior_error) cover_hit("proto_prior");
       if (h_error && y_error) cover_hit("proto_both");
       if (y_error && prior_error) cover_hit("proto_y_prior");
+      if (y_error && mode_pilot(packets[y_beat_packet[y_presented]].mode)) cover_hit("pilot_proto");
 
       if (irq_exact && enable_model == (4'h1 << INT_PROTO_ERR) && irq !== proto_bit) begin
         irq_mismatches++;
@@ -1674,6 +1741,7 @@ module tb_top #(
           "the vector order checker in the core saw %0d admissions", admit_cycle.size()));
 `endif
     prior_checks();
+    pilot_checks();
   endtask
 
   // Every prior beat taken, tuser bit 27 as the packets' APRIORI, and the
@@ -1751,6 +1819,7 @@ module tb_top #(
     end
   endtask
 
+  `include "tb_pilot.svh"
   `include "tb_tests.svh"
 
   // Main
@@ -1782,6 +1851,8 @@ module tb_top #(
     void'($value$plusargs("same_llr=%s", same_llr));
     void'($value$plusargs("agree_check=%d", agree_check));
     void'($value$plusargs("reset_cut=%s", reset_cut));
+    void'($value$plusargs("decide_check=%d", decide_check));
+    void'($value$plusargs("upd_check=%d", upd_check));
     if (reset_cut != "out" && reset_cut != "prior")
       $fatal(1, "+reset_cut is out or prior, not %s", reset_cut);
     if (prior_source != "apart" && prior_source != "thread")
@@ -1836,8 +1907,15 @@ module tb_top #(
       "top_rate_full", "top_spare", "top_accuracy", "top_streams", "top_mixed", "top_dr16",
       "top_boundary", "top_prior_zero", "top_prior_zero_zf", "top_prior_strong", "top_prior_ignored",
       "top_prior_mixed", "top_prior_alternate", "top_prior_late", "top_prior_thread", "top_prior_stall",
-      "top_prior_rate_full":
+      "top_prior_rate_full", "top_pilot_zero", "top_pilot_offsets", "top_pilot_ramp", "top_pilot_step",
+      "top_pilot_mixed", "top_pilot_alternate", "top_pilot_b2b", "top_pilot_stall", "top_pilot_prior":
       test_stream();
+      "top_pilot_short": test_pilot_short();
+      "top_pilot_proto": test_proto();
+      "top_pilot_reset": test_reset();
+      "top_pilot_each": test_pilot_each();
+      "top_pilot_regs": test_pilot_regs();
+      "top_pilot_sched": test_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

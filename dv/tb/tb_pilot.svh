@@ -1,0 +1,311 @@
+// Pilot tracking checks of tb_top: PILOT_PHASE, hard decisions and the admission stall
+
+task automatic load_pilot_files();
+  int fd;
+  int items;
+  int packet;
+  int symbol;
+  int stream;
+  logic [7:0] touched;
+  logic [15:0] regs[8];
+  logic [15:0] value;
+  logic [KEEP_W-1:0] mask;
+  logic [KEEP_W-1:0] ones;
+  bit marks;
+
+  marks = 1'b0;
+  foreach (packets[n]) pilot_case |= mode_pilot(packets[n].mode);
+  foreach (y_beats[i]) marks |= y_beats[i].user[Y_USER_W-1:Y_INDEX_W] != 0;
+  if ((pilot_case || marks) && Y_PORT_USER_W < Y_USER_W)
+    $fatal(1, "the y port takes %0d bits of tuser, and the case's pilot marks need %0d",
+           Y_PORT_USER_W, Y_USER_W);
+
+  fd = $fopen({vecdir, "/phases.txt"}, "r");
+  if (fd == 0) begin
+    if (pilot_case) $fatal(1, "cannot open %s/phases.txt, which a case with PILOT packets needs", vecdir);
+    return;
+  end
+  forever begin
+    items = $fscanf(fd, "%d %h %h %h %h %h %h %h %h %h\n", packet, touched, regs[0], regs[1], regs[2],
+                    regs[3], regs[4], regs[5], regs[6], regs[7]);
+    if (items != 10) break;
+    if (packet != phase_after.size()) $fatal(1, "phases.txt: packet %0d out of order", packet);
+    phase_touched.push_back(touched);
+    phase_after.push_back({regs[7], regs[6], regs[5], regs[4], regs[3], regs[2], regs[1], regs[0]});
+  end
+  $fclose(fd);
+  if (phase_after.size() != packets.size())
+    $fatal(1, "phases.txt holds %0d packets, packets.txt %0d", phase_after.size(), packets.size());
+
+  fd = open_vector_file("estimates.txt");
+  forever begin
+    items = $fscanf(fd, "%d %d %d %h\n", packet, symbol, stream, value);
+    if (items != 4) break;
+    phase_estimates[8*packet+stream].push_back(value);
+  end
+  $fclose(fd);
+
+  fd = open_vector_file("decide.txt");
+  forever begin
+    items = $fscanf(fd, "%h %h\n", mask, ones);
+    if (items != 2) break;
+    decide_mask.push_back(mask);
+    decide_ones.push_back(ones);
+  end
+  $fclose(fd);
+  if (decide_mask.size() != llr_expected.size())
+    $fatal(1, "decide.txt holds %0d lines for %0d LLR beats", decide_mask.size(), llr_expected.size());
+  pilot_files = 1'b1;
+  phase_reset_all();
+endtask
+
+// Hard decisions of the checked bytes: positive for a bit sent as 0, negative
+// for a bit sent as 1
+function automatic void check_decisions(llr_beat_t seen, int index);
+  logic signed [7:0] value;
+  bit right;
+  for (int i = 0; i < int'(KEEP_W); i++) begin
+    if (!decide_mask[index][i]) continue;
+    value = seen.data[8*i+:8];
+    right = decide_ones[index][i] ? value < 0 : value > 0;
+    decide_checked++;
+    if (!right) begin
+      decide_wrong++;
+      if (decide_wrong <= 10)
+        $error("beat %0d byte %0d: LLR %0d, the bit sent was %0d", index, i, value,
+               decide_ones[index][i]);
+    end
+  end
+endfunction
+
+// Candidate values of the phase registers
+function automatic void phase_allow(int stream, logic [15:0] value);
+  for (int i = 0; i < phase_allowed[stream].size(); i++) if (phase_allowed[stream][i] === value) return;
+  phase_allowed[stream].push_back(value);
+endfunction
+
+function automatic void phase_reset_all();
+  for (int k = 0; k < 8; k++) begin
+    phase_allowed[k].delete();
+    phase_allowed[k].push_back(16'h0);
+  end
+  phase_pending.delete();
+  phase_pending_cycle.delete();
+endfunction
+
+function automatic void phase_settle(int packet);
+  if (!pilot_files) return;
+  for (int k = 0; k < 8; k++) begin
+    if (!phase_touched[packet][k]) continue;
+    phase_allowed[k].delete();
+    phase_allowed[k].push_back(phase_after[packet][16*k+:16]);
+  end
+endfunction
+
+function automatic void phase_partial(int packet);
+  if (!pilot_files || phase_cut_seen.exists(packet)) return;
+  phase_cut_seen[packet] = 1'b1;
+  for (int k = 0; k < 8; k++)
+    if (phase_estimates.exists(8 * packet + k))
+      for (int i = 0; i < phase_estimates[8*packet+k].size(); i++)
+        phase_allow(k, phase_estimates[8*packet+k][i]);
+endfunction
+
+function automatic void phase_done(int packet);
+  phase_pending.push_back(packet);
+  phase_pending_cycle.push_back(cycle);
+endfunction
+
+function automatic void phase_settle_pending();
+  while (phase_pending.size() > 0) begin
+    phase_settle(phase_pending.pop_front());
+    void'(phase_pending_cycle.pop_front());
+  end
+endfunction
+
+function automatic bit pilot_in_flight();
+  foreach (packets[p])
+    if (mode_pilot(packets[p].mode) && (y_taken.exists(p) || h_taken.exists(p)) &&
+        expect_index < packets[p].out_first + packets[p].out_count)
+      return 1'b1;
+  return 1'b0;
+endfunction
+
+// i_rst_n clears the registers
+function automatic void phase_hard_reset();
+  if (pilot_in_flight()) cover_hit("pilot_reset");
+  phase_reset_all();
+endfunction
+
+// A soft reset keeps the registers. A packet done within PILOT_UPD_LAT clocks
+// of the reset may have lost its last updates, and a packet cut by it may have
+// made any of its own.
+function automatic void phase_soft_reset(longint at);
+  int packet;
+  if (pilot_in_flight()) cover_hit("pilot_reset");
+  while (phase_pending.size() > 0) begin
+    packet = phase_pending.pop_front();
+    if (phase_pending_cycle.pop_front() + PILOT_UPD_LAT < at) phase_settle(packet);
+    else phase_partial(packet);
+  end
+  foreach (packets[p])
+    if ((y_taken.exists(p) || h_taken.exists(p)) && expect_index < packets[p].out_first + packets[p].out_count)
+      phase_partial(p);
+endfunction
+
+function automatic string phase_text(int stream);
+  string text = "";
+  for (int i = 0; i < phase_allowed[stream].size(); i++)
+    text = {text, $sformatf("%s0x%04h", i ? " or " : "", phase_allowed[stream][i])};
+  return text;
+endfunction
+
+// Reads PILOT_PHASE0 to 7, the first read set up no earlier than clock from
+task automatic phase_check(string when, longint from = -1);
+  logic [31:0] value;
+  bit ok;
+  for (int k = 0; k < 8; k++) begin
+    apb_read(REG_PILOT_PHASE0 + APB_ADDR_W'(4 * k), value);
+    if (k == 0 && from >= 0) begin
+      if (u_apb.setup_cycle < from)
+        $fatal(1, "PILOT_PHASE0 read set up at clock %0d, before clock %0d", u_apb.setup_cycle, from);
+      $display("PILOT_PHASE read %s set up at clock %0d, %0d after the settling clock %0d", when,
+               u_apb.setup_cycle, u_apb.setup_cycle - from, from);
+    end
+    ok = 1'b0;
+    if (value[31:16] == 0)
+      for (int i = 0; i < phase_allowed[k].size(); i++) ok |= value[15:0] === phase_allowed[k][i];
+    phase_reads++;
+    if (!ok) phase_failures++;
+    check(ok, $sformatf("PILOT_PHASE%0d %s: expected %s, seen 0x%08h", k, when, phase_text(k), value));
+  end
+endtask
+
+// The last update of a packet ends PILOT_UPD_LAT clocks after the admission of
+// its last vector. The bench waits as long from the packet's last LLR beat,
+// which leaves later than that admission.
+task automatic phase_check_settled(string when);
+  longint last;
+  last = 0;
+  foreach (phase_pending_cycle[i]) if (phase_pending_cycle[i] > last) last = phase_pending_cycle[i];
+  while (cycle <= last + PILOT_UPD_LAT) @(posedge clk);
+  phase_settle_pending();
+  phase_check(when);
+endtask
+
+// After one packet alone: PILOT_PHASE read in the first clock at which the
+// specification has the packet's last update written
+task automatic phase_check_at_update(int packet);
+  longint from;
+  if (admit_cycle.size() == 0) $fatal(1, "the PILOT_PHASE check needs the admissions of the core");
+  from = admit_cycle[$] + PILOT_UPD_LAT;
+  while (cycle + 1 < from) @(posedge clk);
+  phase_settle_pending();
+  phase_check($sformatf("after packet %0d", packet), from);
+endtask
+
+// Tracked symbols in order: their first and last vectors, tones and clocks per vector
+int tracked_first[$];
+int tracked_last[$];
+int tracked_packet[$];
+
+function automatic void list_tracked_symbols();
+  tracked_first.delete();
+  tracked_last.delete();
+  tracked_packet.delete();
+  foreach (packets[p]) begin
+    if (!mode_pilot(packets[p].mode)) continue;
+    for (int s = 0; s < packets[p].symbols; s++) begin
+      tracked_first.push_back(packets[p].out_first + s * packets[p].tones);
+      tracked_last.push_back(packets[p].out_first + (s + 1) * packets[p].tones - 1);
+      tracked_packet.push_back(p);
+    end
+  end
+endfunction
+
+// Admission of the first vector of tracked symbol G + 2 against the last of G.
+// With y always valid and every credit free, symbol G + 1 of T vectors at c
+// clocks each lets G + 2 start c (T + 1) clocks after G's last, and the update
+// of G holds it to PILOT_UPD_LAT. Across a packet change we check only where the
+// next packet's QRD had ended before G's last vector, so that it cannot be the
+// cause of a wait. At the port, y's output register takes the next beat in the
+// clock its vector is admitted, so the same gap shows between the transfers of
+// the beats after the two vectors.
+int unsigned upd_checked = 0;
+int unsigned upd_bound = 0;
+int unsigned upd_skipped = 0;
+
+task automatic check_update_stall();
+  int a;
+  int b;
+  int c;
+  int tones;
+  longint natural;
+  longint limit;
+  longint gap;
+  longint port_gap;
+  bit same_packet;
+  bit port;
+
+  list_tracked_symbols();
+  port = y_error_beat.num() == 0;
+  for (int g = 0; g + 2 < tracked_first.size(); g++) begin
+    a = tracked_last[g];
+    b = tracked_first[g+2];
+    c = packets[tracked_packet[g+1]].mode[5:4] == 2'd2 ? 2 : 1;
+    tones = packets[tracked_packet[g+1]].tones;
+    natural = c * (tones + 1);
+    same_packet = tracked_packet[g] == tracked_packet[g+2];
+    if (b >= admit_cycle.size()) begin
+      check(1'b0, $sformatf("%0d admissions seen, tracked symbol %0d needs vector %0d", admit_cycle.size(),
+                            g + 2, b));
+      break;
+    end
+    if (!same_packet && !(h_done_cycle.exists(tracked_packet[g+2]) &&
+                          h_done_cycle[tracked_packet[g+2]] + QRD_TAIL + 16 <= admit_cycle[a])) begin
+      upd_skipped++;
+      continue;
+    end
+    if (!same_packet && natural >= PILOT_UPD_LAT) begin
+      upd_skipped++;
+      continue;
+    end
+    limit = natural > PILOT_UPD_LAT ? natural : PILOT_UPD_LAT;
+    gap = admit_cycle[b] - admit_cycle[a];
+    upd_checked++;
+    if (natural < PILOT_UPD_LAT) begin
+      upd_bound++;
+      cover_hit("pilot_stall");
+    end
+    check(gap <= limit, $sformatf(
+          "tracked symbol %0d: first vector admitted %0d clocks after the last of symbol %0d, at most %0d",
+          g + 2, gap, g, limit));
+    if (port && y_take_at.exists(a + 1) && y_take_at.exists(b + 1)) begin
+      port_gap = y_take_at[b+1] - y_take_at[a+1];
+      check(port_gap <= limit, $sformatf(
+            "tracked symbol %0d: y beat %0d taken %0d clocks after beat %0d, at most %0d", g + 2,
+            b + 1, port_gap, a + 1, limit));
+    end else begin
+      port_gap = -1;
+    end
+    $display("STAT %s: tracked symbol %0d of packet %0d admitted %0d clocks after symbol %0d's last (y port %0d), limit %0d, %0d without the update",
+             test_name, g + 2, tracked_packet[g+2], gap, g, port_gap, limit, natural);
+  end
+  $display("STAT %s: %0d symbol boundaries checked, %0d held by the update, %0d across a packet change not checked",
+           test_name, upd_checked, upd_bound, upd_skipped);
+  check(upd_bound > 0, "some tracked symbol was short enough for the update to hold the next but one");
+endtask
+
+// Checks at the end of every test
+task automatic pilot_checks();
+  check(pilot_mismatches == 0, $sformatf(
+        "tuser bit 28 as the model gives it on every beat (%0d beats differ)", pilot_mismatches));
+  if (decide_check)
+    check(pilot_files && decide_checked > 0 && decide_wrong == 0, $sformatf(
+          "hard decisions from the settling symbol on: %0d checked, %0d wrong", decide_checked,
+          decide_wrong));
+  if (pilot_case) phase_check_settled("at the end");
+  if (pilot_files)
+    $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong, %0d hard decisions checked, %0d wrong",
+             test_name, phase_reads, phase_failures, decide_checked, decide_wrong);
+endtask
