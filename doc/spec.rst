@@ -1087,6 +1087,43 @@ symbols carry no pilot mark keeps every phase at 0, and because the phasor of
 angle 0 multiplies exactly, its outputs are bit-exact with the same packet
 with ``PILOT`` clear. Only the admission of its symbols can wait on updates.
 
+Unit interfaces
+~~~~~~~~~~~~~~~
+
+The rotator, the first stage of every pair and ``ank_pilot`` exchange the
+following. Every signal is in the one clock of the block.
+
+======================= ======================= ==========================================
+signal                  from, to                content
+======================= ======================= ==========================================
+look-ahead              rotator, each stage     bank, tone, perm, stream count, tracked
+                        to the next             flag and parity of the vector that enters
+                                                the stage ``ROT_PILOT_LAT`` clocks later,
+                                                so a pair's first stage can read and turn
+                                                its R slice before the vector arrives
+table entries           ``ank_pilot``, rotator  both phasor table entries, held in
+                        and pair stages         registers; a vector reads the entry of
+                                                its parity, and an untracked vector is
+                                                not turned
+tap record              first stage of each     ``t`` of one row with its stream and slot,
+                        pair, ``ank_pilot``     ``PILOT_TAP_LAT`` (6) clocks after the
+                                                vector entered the stage; the record of
+                                                the build's last pair also marks the last
+                                                vector of a tracked symbol, with ``g`` and
+                                                whether symbol ``s + 2`` is in the packet
+update count            ``ank_pilot``, rotator  updates finished since reset, modulo 8; it
+                                                counts in the clock after the entry is
+                                                written and the slot cleared
+phase write             ``ank_pilot``, register ``theta_k`` of one stream a clock, as the
+                        file                    update finds it
+======================= ======================= ==========================================
+
+The rotator admits the first vector of tracked symbol ``G`` only while
+``G`` minus the update count, modulo 8, is at most 1, which is the admission
+rule of Table entries and ownership. STATUS.IDLE also waits for a running
+update, so PILOT_PHASE read once IDLE is set holds the estimates of every
+tracked symbol detected so far.
+
 Pipeline and flow control
 -------------------------
 
@@ -1114,9 +1151,9 @@ from the output FIFO, which has 256 entries (512 at eight antennas), more than
 the vectors in flight between admission and the FIFO. The FIFO is a 1R1W RAM
 of that depth with a two-entry head register in front of the port. Its entry
 holds the bytes that the build can fill (``2 QAM_MAX + 2`` of every stream)
-with their tkeep bits, the 28 used bits of tuser (tone, symbol, flags and
-extr) and tlast: 317 bits in the full build, 101 in the small build and 605 at
-eight antennas, where the 512 entries are forty 128x64 register files. The
+with their tkeep bits, the 29 used bits of tuser (tone, symbol, flags, extr
+and pilot) and tlast: 318 bits in the full build, 102 in the small build and
+606 at eight antennas, where the 512 entries are forty 128x64 register files. The
 unused tdata, tkeep and tuser bits of the port are zero. The rotator of the
 eight-stream build adds its 64 products in one more adder level, which takes
 the extra clock of its row above. A beat written into an empty
