@@ -181,14 +181,21 @@ task automatic phase_check(string when, longint from = -1);
   end
 endtask
 
-// The last update of a packet ends PILOT_UPD_LAT clocks after the admission of
-// its last vector. The bench waits as long from the packet's last LLR beat,
-// which leaves later than that admission.
-task automatic phase_check_settled(string when);
-  longint last;
-  last = 0;
-  foreach (phase_pending_cycle[i]) if (phase_pending_cycle[i] > last) last = phase_pending_cycle[i];
-  while (cycle <= last + PILOT_UPD_LAT) @(posedge clk);
+// STATUS.IDLE stays low while an update runs, so PILOT_PHASE read after a
+// STATUS read with IDLE set holds every estimate of the packets done
+task automatic phase_check_idle(string when);
+  logic [31:0] status;
+  int polls;
+  polls = 0;
+  forever begin
+    apb_read(REG_STATUS, status);
+    if (status[STATUS_IDLE_BIT]) break;
+    polls++;
+    if (polls > 4 * PILOT_UPD_LAT) begin
+      check(1'b0, $sformatf("STATUS.IDLE set %s (STATUS 0x%08h)", when, status));
+      break;
+    end
+  end
   phase_settle_pending();
   phase_check(when);
 endtask
@@ -304,7 +311,7 @@ task automatic pilot_checks();
     check(pilot_files && decide_checked > 0 && decide_wrong == 0, $sformatf(
           "hard decisions from the settling symbol on: %0d checked, %0d wrong", decide_checked,
           decide_wrong));
-  if (pilot_case) phase_check_settled("at the end");
+  if (pilot_case) phase_check_idle("at the end");
   if (pilot_files)
     $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong, %0d hard decisions checked, %0d wrong",
              test_name, phase_reads, phase_failures, decide_checked, decide_wrong);

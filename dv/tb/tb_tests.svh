@@ -853,14 +853,16 @@ task automatic test_pilot_short();
   finish_checks();
 endtask
 
-// Each packet alone, with PILOT_PHASE read at the clock the specification has
-// its last update written, PILOT_UPD_LAT after the admission of its last vector
+// Each packet alone, with PILOT_PHASE read at the clock the update table has
+// its last update written, PILOT_UPD_LAT after the admission of its last vector,
+// or after STATUS.IDLE is seen, in turn
 task automatic test_pilot_each();
   for (int n = 0; n < packets.size(); n++) begin
     aim_sources(n, n);
     commit(n);
     wait_outputs(expect_end);
-    phase_check_at_update(n);
+    if (n % 2) phase_check_idle($sformatf("after packet %0d and IDLE", n));
+    else phase_check_at_update(n);
   end
   finish_checks();
 endtask

@@ -26,7 +26,7 @@ module tb_top #(
   // y tuser as the vector files hold it, with the pilot mark and a code for each
   // antenna of the port, and as wide as the port takes it
   localparam int unsigned Y_USER_W = 32 + 4 * (Y_W / 32);
-  localparam int unsigned Y_PORT_USER_W = Y_TUSER_W;
+  localparam int unsigned Y_PORT_USER_W = y_tuser_w(N_ANT);
 
   // Update latency of pilot tracking, from the specification's table
   localparam int PILOT_UPD_LAT = (N_ANT == 2) ? 93 : (N_ANT == 8) ? 539 : 248;
