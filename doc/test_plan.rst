@@ -188,6 +188,60 @@ model against the bit-true model with priors and the generators' prior files.
 The exact detector has tests of its own against a brute force written
 differently.
 
+Pilot phase tracking
+~~~~~~~~~~~~~~~~~~~~
+
+The pilot tests send pilot marks and codes on y and turn each stream's phase
+on the channel that y sees, with constant offsets, ramps and steps per symbol,
+while the H beats stay as drawn. Every LLR beat, tuser bit 28 included, is
+compared with the bit-true model, and PILOT_PHASE0 to 7 are read back against
+the model's estimates (see ``dv/tb/README.rst``). The full-build tests below
+also run at the small size where marked with an asterisk
+(``top_small_pilot_*``) and at eight antennas where marked with a plus
+(``top_eight_pilot_*``). Of the eight-antenna tests, ``top_eight_pilot_zero``
+and ``top_eight_pilot_offsets`` run in make test and the others in make long.
+
+===================== ==========================================================
+test                  corner
+===================== ==========================================================
+top_pilot_zero*+      PILOT set without marks gives exactly the beats of the
+                      same packets with PILOT clear, compared in the bench as
+                      well (DR28)
+top_pilot_offsets*+   constant per-stream offsets on noiseless channels for
+                      every constellation, every hard decision right from
+                      symbol 2N on one channel for all tones and from 2N + 4
+                      on Rayleigh channels (DR24)
+top_pilot_ramp        phase ramps with noise, loop gains 0 to 3
+top_pilot_step+       a phase step in mid-packet, decisions right again 2N
+                      symbols after it
+top_pilot_mixed*+     mixed constellations, both standards, K of 4, 8 and 16,
+                      stream counts below the antennas, zero values, silent and
+                      absent streams, reserved codes, a symbol of pilots alone
+top_pilot_short*+     tracked packets shorter than the update at full rate:
+                      tracked symbol G + 2 admitted no later than
+                      ``PILOT_UPD_LAT`` clocks after G's last vector, measured
+                      on the admissions and at the y port (DR25)
+top_pilot_alternate   tracked and untracked packets in turn, marks ignored
+                      on the untracked ones
+top_pilot_b2b         tracked packets of one to four tones back to back
+top_pilot_proto+      protocol errors on y with pilot marks
+top_pilot_stall       output stalls in mid-packet while the next tracked
+                      packet's QRD runs
+top_pilot_reset*+     block reset and soft reset in mid-tracking, each followed
+                      by an access in the first clock after it, also from a
+                      random register state
+top_pilot_prior       APRIORI and PILOT together
+top_pilot_each        PILOT_PHASE after each packet, read ``PILOT_UPD_LAT``
+                      clocks after its last admission or once STATUS.IDLE is set
+top_pilot_regs*+      CFG_MODE pilot fields, PILOT_PHASE reset, read-only, kept
+                      by soft reset, cleared by ``i_rst_n``
+top_pilot_sched       random packets with tracking, marks, drift and resets
+                      that cut tracked packets
+===================== ==========================================================
+
+Build J's pilot list is not tested yet, and no throughput or accuracy run
+with pilots exists (DR25 and DR27).
+
 Cover points
 ------------
 
