@@ -298,7 +298,7 @@ task automatic check_update_stall();
     $display("STAT %s: tracked symbol %0d of packet %0d admitted %0d clocks after symbol %0d's last (y port %0d), limit %0d, %0d without the update",
              test_name, g + 2, tracked_packet[g+2], gap, g, port_gap, limit, natural);
   end
-  $display("STAT %s: %0d symbol boundaries checked, %0d held by the update, %0d across a packet change not checked",
+  $display("STAT %s: %0d symbol boundaries checked, %0d where the update sets the limit, %0d across a packet change not checked",
            test_name, upd_checked, upd_bound, upd_skipped);
   check(upd_bound > 0, "some tracked symbol was short enough for the update to hold the next but one");
 endtask
