@@ -106,6 +106,7 @@ module fv_pipeline_order
       .i_tones_m1  (i_tones_m1),
       .i_symbols_m1(i_symbols_m1),
       .i_apriori   (i_apriori),
+      .i_pilot     (1'b0),
       .o_size_room (y_size_room),
       .o_y_valid   (yv_valid),
       .i_y_ready   (yv_ready),
@@ -160,7 +161,8 @@ module fv_pipeline_order
   prior_row_t [ANT_MAX-1:0] prior_rows;
   llr_vec_t                 prior_streams;
 
-  vec_ahead_t               rotate_ahead;
+  vec_ahead_t [LAYERS:0]    chain_ahead;
+  pilot_tap_t [LAYERS-1:0]  layer_tap;
 
   ank_rotate #(
       .N_ANT  (N_ANT),
@@ -185,7 +187,7 @@ module fv_pipeline_order
       .i_credit_return(i_credit_return),
       .i_pilot_table  (i_pilot_table),
       .i_pilot_updates(i_pilot_updates),
-      .o_ahead        (rotate_ahead),
+      .o_ahead        (chain_ahead[0]),
       .o_valid        (chain_valid[0]),
       .o_half         (chain_half[0]),
       .o_sb           (chain_sb[0]),
@@ -222,7 +224,11 @@ module fv_pipeline_order
         .o_valid  (chain_valid[s+1]),
         .o_half   (chain_half[s+1]),
         .o_sb     (chain_sb[s+1]),
-        .o_list   (chain_list[s+1])
+        .o_list   (chain_list[s+1]),
+        .i_ahead  (chain_ahead[s]),
+        .i_pilot_table(i_pilot_table),
+        .o_ahead  (chain_ahead[s+1]),
+        .o_tap    (layer_tap[s])
     );
   end
 
@@ -780,7 +786,7 @@ module fv_pipeline_order
       assert (u_ingest_p.size_head_r == 2'(p_pop_packet_r));
       for (int n = 0; n < PACKETS; n++) begin
         if (PACKET_W'(n) - y_pop_packet_r < y_level) begin
-          assert (u_ingest_y.size_r[n%SIZE_DEPTH] == packets_r[n]);
+          assert (u_ingest_y.size_r[n%SIZE_DEPTH] == {packets_r[n], 1'b0});
         end
         if (PACKET_W'(n) - p_pop_packet_r < p_level) begin
           assert (u_ingest_p.size_r[n%SIZE_DEPTH] == packets_r[n]);
