@@ -200,12 +200,29 @@ task automatic phase_check_idle(string when);
   phase_check(when);
 endtask
 
+// The update of a tracked symbol is ready PILOT_UPD_LAT - PILOT_UNIT_LAT clocks
+// after the admission of its last vector, starts once the update before it has
+// ended, and ends PILOT_UNIT_LAT clocks later, when symbol G + 2 may start. This
+// gives the end of the update of a symbol from its last admission and the end
+// of the update before it.
+function automatic longint update_end(longint last_admit, longint previous_end);
+  longint ready;
+  ready = last_admit + PILOT_UPD_LAT - PILOT_UNIT_LAT;
+  return (ready > previous_end ? ready : previous_end) + PILOT_UNIT_LAT;
+endfunction
+
 // After one packet alone: PILOT_PHASE read in the first clock at which the
-// specification has the packet's last update written
+// specification has the packet's last update ended. Its admissions are the
+// last of the core's, and earlier packets' updates ended long before.
 task automatic phase_check_at_update(int packet);
   longint from;
-  if (admit_cycle.size() == 0) $fatal(1, "the PILOT_PHASE check needs the admissions of the core");
-  from = admit_cycle[$] + PILOT_UPD_LAT;
+  int base;
+  if (admit_cycle.size() < packets[packet].out_count)
+    $fatal(1, "the PILOT_PHASE check needs the admissions of the core");
+  base = admit_cycle.size() - packets[packet].out_count;
+  from = -1;
+  for (int s = 0; s < packets[packet].symbols; s++)
+    from = update_end(admit_cycle[base+(s+1)*packets[packet].tones-1], from);
   while (cycle + 1 < from) @(posedge clk);
   phase_settle_pending();
   phase_check($sformatf("after packet %0d", packet), from);
@@ -233,13 +250,17 @@ endfunction
 // Admission of the first vector of tracked symbol G + 2 against the last of G.
 // With y always valid and every credit free, symbol G + 1 of T vectors at c
 // clocks each lets G + 2 start c (T + 1) clocks after G's last, and the update
-// of G holds it to PILOT_UPD_LAT. Across a packet change we check only where the
-// next packet's QRD had ended before G's last vector, so that it cannot be the
-// cause of a wait. At the port, y's output register takes the next beat in the
-// clock its vector is admitted, so the same gap shows between the transfers of
-// the beats after the two vectors.
+// of G holds it until that update ends: PILOT_UPD_LAT clocks after G's last
+// when updates do not queue, later when the update before still runs
+// (update_end). Across a packet change we check only where the next packet's
+// QRD had ended before G's last vector, so that it cannot be the cause of a
+// wait. At the port, y's output register takes the next beat in the clock its
+// vector is admitted, so the same gap shows between the transfers of the beats
+// after the two vectors.
 int unsigned upd_checked = 0;
 int unsigned upd_bound = 0;
+int unsigned upd_queued = 0;
+int unsigned upd_early = 0;
 int unsigned upd_skipped = 0;
 
 task automatic check_update_stall();
@@ -253,9 +274,12 @@ task automatic check_update_stall();
   longint port_gap;
   bit same_packet;
   bit port;
+  longint ended;
+  longint update;
 
   list_tracked_symbols();
   port = y_error_beat.num() == 0;
+  ended = -1;
   for (int g = 0; g + 2 < tracked_first.size(); g++) begin
     a = tracked_last[g];
     b = tracked_first[g+2];
@@ -268,22 +292,26 @@ task automatic check_update_stall();
                             g + 2, b));
       break;
     end
+    ended = update_end(admit_cycle[a], ended);
+    update = ended - admit_cycle[a];
     if (!same_packet && !(h_done_cycle.exists(tracked_packet[g+2]) &&
                           h_done_cycle[tracked_packet[g+2]] + QRD_TAIL + 16 <= admit_cycle[a])) begin
       upd_skipped++;
       continue;
     end
-    if (!same_packet && natural >= PILOT_UPD_LAT) begin
+    if (!same_packet && natural >= update) begin
       upd_skipped++;
       continue;
     end
-    limit = natural > PILOT_UPD_LAT ? natural : PILOT_UPD_LAT;
+    limit = natural > update ? natural : update;
     gap = admit_cycle[b] - admit_cycle[a];
     upd_checked++;
-    if (natural < PILOT_UPD_LAT) begin
+    if (natural < update) begin
       upd_bound++;
+      if (update > PILOT_UPD_LAT) upd_queued++;
       cover_hit("pilot_stall");
     end
+    if (gap < limit) upd_early++;
     check(gap <= limit, $sformatf(
           "tracked symbol %0d: first vector admitted %0d clocks after the last of symbol %0d, at most %0d",
           g + 2, gap, g, limit));
@@ -298,8 +326,8 @@ task automatic check_update_stall();
     $display("STAT %s: tracked symbol %0d of packet %0d admitted %0d clocks after symbol %0d's last (y port %0d), limit %0d, %0d without the update",
              test_name, g + 2, tracked_packet[g+2], gap, g, port_gap, limit, natural);
   end
-  $display("STAT %s: %0d symbol boundaries checked, %0d where the update sets the limit, %0d across a packet change not checked",
-           test_name, upd_checked, upd_bound, upd_skipped);
+  $display("STAT %s: %0d symbol boundaries checked, %0d where the update sets the limit (%0d behind a queued update), %0d below the limit, %0d across a packet change not checked",
+           test_name, upd_checked, upd_bound, upd_queued, upd_early, upd_skipped);
   check(upd_bound > 0, "some tracked symbol was short enough for the update to hold the next but one");
 endtask
 

@@ -28,8 +28,10 @@ module tb_top #(
   localparam int unsigned Y_USER_W = 32 + 4 * (Y_W / 32);
   localparam int unsigned Y_PORT_USER_W = y_tuser_w(N_ANT);
 
-  // Update latency of pilot tracking, from the specification's table
+  // Update latency of pilot tracking and its part in the pilot unit, which
+  // takes one update at a time, from the specification's table
   localparam int PILOT_UPD_LAT = (N_ANT == 2) ? 93 : (N_ANT == 8) ? 539 : 248;
+  localparam int PILOT_UNIT_LAT = (N_ANT == 2) ? 49 : (N_ANT == 8) ? 202 : 96;
 
   typedef struct {
     logic [H_W-1:0]       data;
