@@ -1723,7 +1723,10 @@ module tb_top #(
 
     proto_expected = int_proto_lo > 0;
 
-    wait_clocks(300);
+    // IDLE also waits for the updates of tracked symbols. The rotator lets at
+    // most two run or wait, which end by PILOT_UPD_LAT + PILOT_UNIT_LAT clocks
+    // after the last admission, longer than 300 clocks at eight antennas.
+    wait_clocks((pilot_case && PILOT_UPD_LAT + PILOT_UNIT_LAT > 300) ? PILOT_UPD_LAT + PILOT_UNIT_LAT : 300);
     check(unexpected == 0, $sformatf("%0d beats beyond the expected stream", unexpected));
     check(expect_index == expect_end, $sformatf(
           "%0d of %0d expected beats seen", expect_index, expect_end));
