@@ -13,7 +13,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import random_case  # noqa: E402
-from ankmodel import framing, ingest, kbest, llr, out, pilot, prior, qrd, top  # noqa: E402
+from ankmodel import drift, framing, ingest, kbest, llr, out, pilot, prior, qrd, top  # noqa: E402
 from ankmodel.consts import COL_SCALE, bits_per_dim, pam_levels  # noqa: E402
 
 QAM_CODES = {"qpsk": 0, "16qam": 1, "64qam": 2, "256qam": 3}
@@ -28,7 +28,7 @@ CASE_KEYS = {
     "name", "seed", "build", "comment", "packets", "schedule", "random", "budget", "accuracy", "notes",
     "apriori_pct", "pilot_pct",
 }
-PILOT_PACKET_KEYS = {"pilot", "pilot_amp", "pilot_gain", "pilots", "drift", "decide_from"}
+PILOT_PACKET_KEYS = {"pilot", "pilot_amp", "pilot_gain", "pilots", "drift", "decide_from", "scenario"}
 PACKET_KEYS = {
     "streams", "qam", "k", "std", "clip", "rank_thresh", "tones", "symbols", "snr_db", "n0reg",
     "noise", "h_scale", "y_gain", "channel", "zero_tone", "singular_cols", "singular_eps", "perm",
@@ -42,6 +42,13 @@ PRIOR_KINDS = random_case.PRIOR_KINDS
 PILOTS_KEYS = {"tones", "every", "first", "symbols", "full_symbols", "values", "silent", "absent_codes"}
 PILOT_VALUES = ("qpsk", "bpsk", "ternary", "codes")
 DRIFT_KEYS = {"offset", "ramp", "step", "step_symbol"}
+
+# A packet drawn whole by the drift scenario of the pilot target (ankmodel.drift), from the
+# scenario's own seed, so that the float figures can be taken on the very vectors sent
+SCENARIO_KEYS = {"seed", "pilots"}
+SCENARIO_EXCLUDES = {"snr_db", "noise", "h_scale", "y_gain", "channel", "zero_tone", "singular_cols", "singular_eps",
+                     "perm", "faults", "spare_rows", "rows", "rank_tones", "apriori", "prior", "repeat_of", "pilots",
+                     "drift"}
 
 # Keys a repeated packet does not take from the packet it repeats
 NOT_REPEATED = {"faults", "apriori", "prior", "comment", "repeat_of", "pilot", "pilot_amp", "pilot_gain",
@@ -121,6 +128,10 @@ def check_keys(case):
             raise ValueError(f"unknown prior kind {spec['prior']['kind']}")
         unknown |= set(spec.get("pilots", {})) - PILOTS_KEYS
         unknown |= set(spec.get("drift", {})) - DRIFT_KEYS
+        unknown |= set(spec.get("scenario", {})) - SCENARIO_KEYS
+        if "scenario" in spec and set(spec) & SCENARIO_EXCLUDES:
+            raise ValueError(f"a scenario packet draws its own channels, symbols and pilots, so it takes none of "
+                             f"{sorted(set(spec) & SCENARIO_EXCLUDES)}")
         if spec.get("pilots", {}).get("values", "qpsk") not in PILOT_VALUES:
             raise ValueError(f"unknown pilot values {spec['pilots']['values']}")
     for segment in case.get("schedule", []):
@@ -372,7 +383,11 @@ def draw_packet(spec, rng, antennas_qam_k, prior_rngs=None, original=None, pilot
     settings.check(*antennas_qam_k)
     if settings.pilot_amp not in (0, 1) or not 0 <= settings.pilot_gain <= pilot.GAIN_MAX:
         raise ValueError(f"PILOT_AMP {settings.pilot_amp} or PILOT_GAIN {settings.pilot_gain} is illegal")
-    hs = original["hs"] if original else channels(spec, rng, settings, n_ant)
+    scenario = scenario_packet(spec, settings, n0, n_ant) if "scenario" in spec else None
+    if scenario:
+        hs = scenario[0]
+    else:
+        hs = original["hs"] if original else channels(spec, rng, settings, n_ant)
     faults = spec.get("faults", [])
 
     # Directed pivot order must come out of the QRD as asked
@@ -396,7 +411,9 @@ def draw_packet(spec, rng, antennas_qam_k, prior_rngs=None, original=None, pilot
                            H_TUSER_MASK)
 
     # y beats, all tones of a symbol together
-    if original:
+    if scenario:
+        y_beats, sent, pilots = scenario[1:]
+    elif original:
         y_beats = [framing.Beat(b.tdata, b.tuser, b.tlast) for b in original["y"]]
         sent = original["sent"]
         pilots = original["pilots"]
@@ -542,6 +559,45 @@ def draw_y(spec, rng, settings, hs, n0, n_ant, pilot_rng=None):
     return y_beats, sent, pilots
 
 
+def scenario_packet(spec, settings, n0, n_ant):
+    """H matrices, y beats, level indices sent and pilot flags of a packet of the drift scenario."""
+    width = ant_w(n_ant)
+    nstreams = settings.nstreams
+    if len(set(settings.qam[:nstreams])) != 1:
+        raise ValueError("a scenario packet has one QAM for every stream")
+    drawn = drift.scenario(spec["scenario"]["seed"], n0, nstreams, settings.qam[0], settings.symbols, settings.tones,
+                           spec["scenario"].get("pilots", drift.PILOTS))
+    if drawn.h.shape[1] > n_ant:
+        raise ValueError(f"a scenario of {drawn.h.shape[1]} antennas does not fit a build of {n_ant}")
+    hs = []
+    for h_tone in drawn.h:
+        h = np.zeros((width, width), dtype=complex)
+        h[:h_tone.shape[0], :nstreams] = h_tone
+        hs.append(h)
+
+    received = drawn.received()
+    y_beats = []
+    sent = []
+    pilots = []
+    for symbol in range(settings.symbols):
+        for t in range(settings.tones):
+            y = np.zeros(width, dtype=complex)
+            y[:received.shape[2]] = received[symbol, t]
+            codes = None
+            if drawn.pilot[symbol, t]:
+                codes = [pilot.encode_code(int(round(drawn.values[symbol, t, j].real)),
+                                           int(round(drawn.values[symbol, t, j].imag))) for j in range(nstreams)]
+                codes += [0] * (width - nstreams)
+            indices = [0] * (2 * width)
+            indices[:2 * nstreams] = drawn.idx[symbol, t].reshape(-1).tolist()
+            y_beats.append(framing.Beat(y_word(y.real.astype(np.int64), y.imag.astype(np.int64)),
+                                        pilot.tuser_of(t, symbol, codes), 0))
+            sent.append(indices)
+            pilots.append(codes is not None)
+    y_beats[-1].tlast = 1
+    return hs, y_beats, sent, pilots
+
+
 def prior_rngs(seed, number):
     """Generators of packet number's prior values and of its unused bytes."""
     base = [int(seed) % (1 << 64), PRIOR_SEED_TAG, number]
@@ -668,7 +724,7 @@ def run_packets(part, h_part, y_part, prior_part, sent, keep_debug, n_ant, jobs)
         return [future.result()[0] for future in futures]
 
 
-def run_tracked(part, h_part, y_part, prior_part, keep_debug, n_ant, state):
+def run_tracked(part, h_part, y_part, prior_part, keep_debug, n_ant, state, jobs=1):
     """The model's results of a run of packets with PILOT packets among them, as top.run gives
     them, with the tracked-symbol count and PILOT_PHASE carried in state from the run before."""
     h = framing.frame(h_part, [h_beats_per_tone(n_ant) * p.tones for p in part], [p.tones for p in part],
@@ -676,7 +732,36 @@ def run_tracked(part, h_part, y_part, prior_part, keep_debug, n_ant, state):
     y = framing.frame(y_part, [p.tones * p.symbols for p in part], [p.tones for p in part], framing.y_index,
                       pilot.INDEX_MASK)
     priors = framing.frame_prior(prior_part, part)
-    return [top.run_packet(s, hf, yf, keep_debug, n_ant, pf, state) for s, hf, yf, pf in zip(part, h, y, priors)]
+    if jobs <= 1 or len(part) == 1:
+        return [top.run_packet(s, hf, yf, keep_debug, n_ant, pf, state)
+                for s, hf, yf, pf in zip(part, h, y, priors)]
+
+    # A packet's detection depends on the state before it only through the tracked-symbol
+    # count, one per symbol of a PILOT packet. Each packet starts from its own count, and
+    # PILOT_PHASE is replayed in packet order afterwards from the updates.
+    starts = []
+    for settings in part:
+        starts.append(state.count)
+        state.count += settings.symbols if settings.pilot else 0
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_from, s, hf, yf, keep_debug, n_ant, pf, count)
+                   for s, hf, yf, pf, count in zip(part, h, y, priors, starts)]
+        results = [future.result() for future in futures]
+    for result in results:
+        for update in result.pilot or []:
+            for k, theta in enumerate(update["estimate"]):
+                if theta is not None:
+                    state.phase_regs[k] = theta & (pilot.ANG_TURN - 1)
+        if result.pilot is not None:
+            result.phase_regs = list(state.phase_regs)
+    return results
+
+
+def run_from(settings, h_framed, y_framed, keep_debug, n_ant, prior_framed, count):
+    """One packet from a tracked-symbol count of count."""
+    state = pilot.State(n_ant)
+    state.count = count
+    return top.run_packet(settings, h_framed, y_framed, keep_debug, n_ant, prior_framed, state)
 
 
 def decisions(result, indices, pilots, first_symbol, width):
@@ -795,8 +880,8 @@ def generate(case, out_dir, jobs=1):
     n_ant = limits[0]
     boundary = "u_boundary" in case.get("notes", [])
 
-    # PILOT packets run in one process per segment, because the tracked-symbol count and the
-    # phase registers pass from packet to packet. A soft reset keeps the registers.
+    # The tracked-symbol count and the phase registers pass from packet to packet, and a soft
+    # reset keeps the registers
     tracked = any(p.pilot for p in packets)
     state = pilot.State(n_ant)
     ends = [s["end"] for s in case["schedule"]] if "schedule" in case else ["drain"]
@@ -809,7 +894,8 @@ def generate(case, out_dir, jobs=1):
         prior_part = prior_beats[prior_pos:prior_pos + prior_count]
         clean = not any(spec.get("faults") for spec in specs[first:first + count])
         if tracked:
-            part_results = run_tracked(part, h_part, y_part, prior_part, boundary, n_ant, state)
+            part_results = run_tracked(part, h_part, y_part, prior_part, boundary, n_ant, state,
+                                       jobs if clean else 1)
             if end == "hard":
                 state = pilot.State(n_ant)
             elif end == "soft":
