@@ -65,9 +65,9 @@ long:
 		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200 --jobs $(JOBS) --gen-jobs $(JOBS)
 
 # Error-rate and LLR agreement targets on the RTL, outside CI, on the full build,
-# on the eight-stream build and on the full build with priors, whose run takes the
-# full build's SNR. Then the float model with priors against the exact soft-in
-# soft-out detector, reported. SNR=dB skips the search of the full build,
+# on the eight-stream build, on the full build with priors and on drifting packets
+# with pilot tracking, the last two at the full build's SNR. Then the float model
+# with priors against the exact soft-in soft-out detector, reported. SNR=dB skips the search of the full build,
 # SNR_EIGHT=dB that of the eight-stream build.
 accuracy:
 	SIM="$(SIM)" python3 dv/model/accuracy.py --vectors 200000 --jobs $(JOBS) \
@@ -77,6 +77,9 @@ accuracy:
 		$(if $(SNR_EIGHT),--snr $(SNR_EIGHT))
 	SIM="$(SIM)" python3 dv/model/accuracy.py --apriori --vectors 200000 --jobs $(JOBS) \
 		--build $(BUILD)/accuracy_apriori \
+		$(if $(SNR),--snr $(SNR),--snr-from $(BUILD)/accuracy/summary.json)
+	SIM="$(SIM)" python3 dv/model/accuracy.py --pilot --vectors 200000 --jobs $(JOBS) \
+		--build $(BUILD)/accuracy_pilot \
 		$(if $(SNR),--snr $(SNR),--snr-from $(BUILD)/accuracy/summary.json)
 	python3 dv/model/accuracy.py --siso --vectors 20000 --jobs $(JOBS) --build $(BUILD)/accuracy_siso
 

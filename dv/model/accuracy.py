@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """BER and LLR sign agreement of the RTL, or of the bit-true model, against the floating-point model,
-without and with a priori LLRs, and the floating-point figures of pilot phase tracking."""
+without and with a priori LLRs and with pilot phase tracking."""
 
 import argparse
 import concurrent.futures
@@ -66,6 +66,10 @@ TONES = 1024
 SYMBOLS = 8
 DUMP = "llr_seen.hex"
 RESULT_RE = re.compile(r"^RESULT: (\d+) passed, (\d+) failed\s*$", re.M)
+PILOT_SIMS = ("set", "clear")
+PILOT_COUNTS = ("packets", "vectors", "data_vectors", "pilot_vectors", "bits", "rtl_errors", "model_errors",
+                "float_errors", "still_errors", "confident", "agree", "mismatches", "missing", "extra", "misplaced",
+                "keep_errors", "flag_errors", "clip", "zsat", "ped_sat")
 COUNTS = ("vectors", "bits", "float_errors", "rtl_errors", "model_errors", "confident", "agree",
           "mismatches", "missing", "misplaced", "keep_errors", "clip", "zsat", "ped_sat",
           "apriori_vectors", "float_plain_errors")
@@ -474,7 +478,6 @@ def pilot_run(args):
         room = "" if ratio <= PILOT_RATIO else ", so the float model leaves the RTL no room for it"
         print(f"float tracker g=0 over no tracking {ratio:.3f} (the RTL's target against PILOT clear is at most "
               f"{PILOT_RATIO}{room})")
-    print("the RTL figures of the pilot tracking target are not measured: the RTL has no pilot tracking")
     for failure in failures:
         print(f"FAIL: {failure}")
     return 1 if failures else 0
@@ -721,6 +724,11 @@ def run_chunk(chunk, folder, packets, n0reg, seed, sim, n_ant=4, apriori=False):
     else:
         case = {"seed": f"accuracy_{target['build']}_{seed}_{chunk}", "build": target["build"],
                 "accuracy": True, "packets": [spec] * packets}
+    return simulate_case(case, folder, seed + chunk, sim, target)
+
+
+def simulate_case(case, folder, seed, sim, target):
+    """Generates, simulates and scores one case in folder. Returns (counts, failure notes)."""
     (folder / "case.json").write_text(json.dumps(case, indent=1) + "\n")
     try:
         plusargs = [f"+test={target['test']}", f"+vecdir={folder}"] + test_plusargs(target["test"])
@@ -731,7 +739,7 @@ def run_chunk(chunk, folder, packets, n0reg, seed, sim, n_ant=4, apriori=False):
         ("generation", [sys.executable, str(ROOT / "dv" / "model" / "gen_top.py"), "--case",
                         str(folder / "case.json"), "--out", str(folder)]),
         ("simulation", shlex.split(sim) + ["-f", "dv/tb/files.f", "--top", "tb_top", "--seed",
-                                           str(seed + chunk)] + options + plusargs),
+                                           str(seed)] + options + plusargs),
         ("scoring", [sys.executable, __file__, "--score", str(folder)]),
     ]
     notes = []
@@ -821,12 +829,299 @@ def rtl_run(args, qam):
     return 1 if failures else 0
 
 
+# Pilot tracking through the RTL: packets of the drift scenario with PILOT set and clear
+
+def is_pilot_folder(folder):
+    case = Path(folder) / "case.json"
+    if not case.exists():
+        return False
+    return any("scenario" in spec for spec in json.loads(case.read_text()).get("packets", []))
+
+
+def score_pilot(folder):
+    """Counts of one simulated folder of drift scenario packets. The float model runs on the
+    scenario's packets, which must be the vectors sent, and the BERs take data vectors only.
+
+    With PILOT set the reference is the float tracker at the packet's gain, and the packet
+    without drift is detected too. With PILOT clear the reference is the float model without
+    tracking. Every beat, pilots included, is compared with the bit-true model."""
+    folder = Path(folder)
+    case = json.loads((folder / "case.json").read_text())
+    build = tuple(int(v) for v in read_lines(folder / "build.txt")[0])
+    if build != TARGETS[4]["limits"]:
+        raise ValueError(f"{folder} holds vectors of build {build}, not of the full build")
+    n_ant = build[0]
+    width = ant_w(n_ant)
+    beats = h_beats(n_ant)
+    modes = [int(words[0], 16) for words in read_lines(folder / "packets.txt")]
+    packets = [packet_settings(words, n_ant) for words in read_lines(folder / "packets.txt")]
+    h_lines = read_lines(folder / "h.hex")
+    y_lines = read_lines(folder / "y.hex")
+    sent = read_lines(folder / "sent.txt")
+    expected = read_lines(folder / "llr.hex")
+    seen = read_lines(folder / DUMP)
+    vectors_total = sum(p["tones"] * p["symbols"] for p in packets)
+    if len(packets) != len(case["packets"]):
+        raise ValueError(f"{folder}: packets.txt does not match case.json")
+    if len(y_lines) != vectors_total or len(sent) != vectors_total or len(expected) != vectors_total:
+        raise ValueError(f"{folder}: y beats, sent symbols and expected beats do not match the packets")
+
+    stats = dict.fromkeys(PILOT_COUNTS, 0)
+    stats["missing"] = max(0, vectors_total - len(seen))
+    stats["extra"] = max(0, len(seen) - vectors_total)
+    h_pos = 0
+    y_pos = 0
+    for spec, p, mode in zip(case["packets"], packets, modes):
+        qam, nstreams, k, std = p["qam"], p["nstreams"], p["k"], p["std"]
+        tracked = bool((mode >> 10) & 1)
+        gain = (mode >> 12) & 3
+        n0 = p["n0reg"] / 16
+        drawn = drift.scenario(spec["scenario"]["seed"], n0, nstreams, qam[0], p["symbols"], p["tones"],
+                               spec["scenario"].get("pilots", drift.PILOTS))
+        received = drawn.received()
+
+        # The files must hold exactly the scenario's packet
+        for t in range(p["tones"]):
+            h_re, h_im = framing.h_matrix(*(int(line[0], 16) for line in h_lines[h_pos:h_pos + beats]))
+            h_pos += beats
+            if not np.array_equal((h_re + 1j * h_im)[:n_ant, :nstreams], drawn.h[t]):
+                raise ValueError(f"{folder}: H of tone {t} is not the scenario's")
+        decompositions = [floating.sqrd(h, drawn.qam, nstreams, n0) for h in drawn.h]
+        if tracked:
+            reference, _, _ = floating.detect_packet(drawn.h, received, drawn.pilot, drawn.values, drawn.qam,
+                                                     nstreams, n0, k, std, gain, drawn.amp, decompositions)
+            still, _, _ = floating.detect_packet(drawn.h, drawn.received(np.zeros_like(drawn.phase)), drawn.pilot,
+                                                 drawn.values, drawn.qam, nstreams, n0, k, std, None, drawn.amp,
+                                                 decompositions)
+        else:
+            reference, _, _ = floating.detect_packet(drawn.h, received, drawn.pilot, drawn.values, drawn.qam,
+                                                     nstreams, n0, k, std, None, drawn.amp, decompositions)
+
+        for n in range(p["tones"] * p["symbols"]):
+            symbol, t = divmod(n, p["tones"])
+            y_re, y_im = framing.y_vector(int(y_lines[y_pos][0], 16), width)
+            tuser_in = int(y_lines[y_pos][1], 16)
+            is_pilot = bool(drawn.pilot[symbol, t])
+            if not np.array_equal((np.array(y_re) + 1j * np.array(y_im))[:n_ant], received[symbol, t]) or \
+                    bool((tuser_in >> 22) & 1) != is_pilot or \
+                    [int(v) for v in sent[y_pos][:2 * nstreams]] != drawn.idx[symbol, t].reshape(-1).tolist():
+                raise ValueError(f"{folder}: vector {n} of a packet is not the scenario's")
+            stats["vectors"] += 1
+
+            model = parse_beat(expected[y_pos])
+            beat = parse_beat(seen[y_pos]) if y_pos < len(seen) else None
+            y_pos += 1
+            if beat is not None:
+                tdata, tkeep, tuser, _ = beat
+                keep = out.keep_of(qam, nstreams)
+                stats["mismatches"] += beat != model
+                stats["misplaced"] += (tuser & 0x3FFFFF) != (tuser_in & 0x3FFFFF)
+                stats["flag_errors"] += bool((tuser >> 28) & 1) != (tracked and is_pilot)
+                stats["keep_errors"] += tkeep != keep or (tdata & ~byte_mask(keep)) != 0
+                stats["zsat"] += (tuser >> 23) & 1
+                stats["ped_sat"] += (tuser >> 24) & 1
+                stats["clip"] += (tuser >> 25) & 1
+            elif y_pos <= len(seen):
+                stats["mismatches"] += 1
+            if is_pilot:
+                stats["pilot_vectors"] += 1
+                continue
+
+            # Data vectors only from here
+            bits = tx_bits(drawn.idx[symbol, t], qam, nstreams, std)
+            count, total = errors(reference[symbol][t], bits)
+            stats["float_errors"] += count
+            stats["bits"] += total
+            stats["data_vectors"] += 1
+            if tracked:
+                stats["still_errors"] += errors(still[symbol][t], bits)[0]
+            stats["model_errors"] += errors(beat_llrs(model[0], qam, nstreams, std), bits)[0]
+
+            # A missing or unreadable beat counts every bit as an error
+            if beat is None:
+                stats["rtl_errors"] += total
+                continue
+            values = beat_llrs(beat[0], qam, nstreams, std)
+            stats["rtl_errors"] += errors(values, bits)[0]
+            confident, agree = agreement(reference[symbol][t], values, qam, nstreams)
+            stats["confident"] += confident
+            stats["agree"] += agree
+        stats["packets"] += 1
+    stats["tracked"] = int(any((mode >> 10) & 1 for mode in modes))
+    return stats
+
+
+def bit_exact_failures(name, stats):
+    return [f"PILOT {name}: {stats[key]} {label}" for key, label in (
+        ("mismatches", "beats unlike the bit-true model"), ("missing", "missing beats"), ("extra", "extra beats"),
+        ("misplaced", "beats out of place"), ("keep_errors", "beats with a wrong tkeep or filler"),
+        ("flag_errors", "beats with a wrong pilot flag")) if stats[key]]
+
+
+def run_lines(name, stats):
+    rate = quotient(stats["rtl_errors"], stats["bits"])
+    return [
+        f"PILOT {name}: {stats['packets']} packets, {stats['vectors']} vectors ({stats['data_vectors']} data, "
+        f"{stats['pilot_vectors']} pilot), {stats['bits']} data bits",
+        f"PILOT {name}: RTL BER {rate:.4g} ({stats['rtl_errors']} errors), bit-true model BER "
+        f"{quotient(stats['model_errors'], stats['bits']):.4g} ({stats['model_errors']} errors)",
+        f"PILOT {name}: beats unlike the bit-true model {stats['mismatches']}, missing {stats['missing']}, extra "
+        f"{stats['extra']}, out of place {stats['misplaced']}, wrong tkeep or filler {stats['keep_errors']}, "
+        f"wrong pilot flag {stats['flag_errors']}; flags seen: clip {stats['clip']}, zsat {stats['zsat']}, "
+        f"ped_sat {stats['ped_sat']}",
+    ]
+
+
+def pilot_verdict(runs, wanted, sim_failures=0):
+    """Printed lines and failures of the pilot target from the summed counts of both runs."""
+    tracked = runs["set"]
+    plain = runs["clear"]
+    lines = run_lines("set", tracked) + run_lines("clear", plain)
+    tracker = quotient(tracked["float_errors"], tracked["bits"])
+    still = quotient(tracked["still_errors"], tracked["bits"])
+    untracked = quotient(plain["float_errors"], plain["bits"])
+    rtl = quotient(tracked["rtl_errors"], tracked["bits"])
+    rtl_clear = quotient(plain["rtl_errors"], plain["bits"])
+    ratio = quotient(rtl, tracker)
+    against_clear = quotient(rtl, rtl_clear)
+    agree = tracked["agree"] / tracked["confident"] if tracked["confident"] else 0.0
+    lines += [
+        f"float BER without drift {still:.4g} ({tracked['still_errors']} errors), drifting without tracking "
+        f"{untracked:.4g} ({plain['float_errors']} errors), float tracker {tracker:.4g} "
+        f"({tracked['float_errors']} errors)",
+        f"float tracker over float without drift {quotient(tracker, still):.4f}, over float without tracking "
+        f"{quotient(tracker, untracked):.4f} (reported)",
+        f"RTL BER over float tracker BER {ratio:.4f} (target at most {BER_RATIO})",
+        f"RTL sign agreement with the float tracker {agree:.5f} on {tracked['confident']} data bits over "
+        f"|LLR| {CONFIDENT} (target at least {AGREEMENT})",
+        f"RTL BER with PILOT set over PILOT clear {against_clear:.4f} (target at most {PILOT_RATIO})",
+        f"RTL with PILOT clear over float without tracking {quotient(rtl_clear, untracked):.4f}, sign agreement "
+        f"{quotient(plain['agree'], plain['confident']):.5f} on {plain['confident']} bits (reported)",
+    ]
+    failures = []
+    for name, stats in runs.items():
+        if stats["data_vectors"] < wanted or stats["confident"] == 0:
+            failures.append(f"PILOT {name}: {stats['data_vectors']} data vectors scored, fewer than {wanted}")
+        failures += bit_exact_failures(name, stats)
+    if tracked["data_vectors"] != plain["data_vectors"] or tracked["bits"] != plain["bits"]:
+        failures.append("the runs with PILOT set and clear did not score the same data vectors")
+    if ratio > BER_RATIO:
+        failures.append(f"BER ratio {ratio:.4f} above {BER_RATIO}")
+    if agree < AGREEMENT:
+        failures.append(f"sign agreement {agree:.5f} below {AGREEMENT}")
+    if against_clear > PILOT_RATIO:
+        failures.append(f"BER with PILOT set over PILOT clear {against_clear:.4f} above {PILOT_RATIO}")
+    if not BER_TARGET / OPERATING_SPAN <= still <= BER_TARGET * OPERATING_SPAN:
+        failures.append(f"float BER without drift {still:.4g} is not within a factor {OPERATING_SPAN} "
+                        f"of the operating point {BER_TARGET}")
+    if sim_failures:
+        failures.append(f"{sim_failures} simulations failed")
+    return lines, failures
+
+
+def score_pilot_folder(folder):
+    """Scores one folder of scenario packets. Only bit-exactness fails here, because the
+    targets are on the sums of both runs."""
+    try:
+        stats = score_pilot(folder)
+    except (OSError, ValueError, IndexError, KeyError) as error:
+        print(f"scoring failed: {error}")
+        return 1
+    (Path(folder) / "score.json").write_text(json.dumps(stats, indent=1) + "\n")
+    name = "set" if stats["tracked"] else "clear"
+    for line in run_lines(name, stats):
+        print(line)
+    print(f"float BER {quotient(stats['float_errors'], stats['bits']):.4g}")
+    failures = bit_exact_failures(name, stats)
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    print("scoring: " + ("FAIL" if failures else "PASS"))
+    return 1 if failures else 0
+
+
+def pilot_rtl_run(args):
+    """The pilot tracking target: the scenario's packets through the RTL with PILOT set at
+    PILOT_GAIN 0, and the same vectors with PILOT clear."""
+    sim = os.environ.get("SIM")
+    if not sim:
+        print("SIM is not set; run through make accuracy")
+        return 2
+    build = (ROOT / args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    cpu_start = cpu_seconds()
+
+    snr = args.snr
+    if snr is None and args.snr_from and Path(args.snr_from).exists():
+        snr = json.loads(Path(args.snr_from).read_text())["snr_db"]
+        print(f"SNR {snr:.2f} dB from {args.snr_from}", flush=True)
+    if snr is None:
+        print(f"Searching the SNR of float BER {BER_TARGET} at 4x4 over {args.search_vectors} vectors", flush=True)
+        snr = find_snr(args.search_vectors, [2] * 4, 4, 8, args.seed, args.jobs)
+    n0reg = n0reg_of(snr, 4)
+    search_time = time.time() - start
+
+    # Whole packets, the same ones as the float figures of --float-only at this seed
+    data_per_packet = drift.TONES * drift.SYMBOLS - drift.PILOTS * drift.SYMBOLS
+    packets = -(-args.vectors // data_per_packet)
+    count = -(-packets // args.packets_per_sim)
+    pairs = max(1, args.jobs // 2)
+    count = min(packets, -(-count // pairs) * pairs)
+    indices = [list(range(packets))[c::count] for c in range(count)]
+    print(f"4x4 64-QAM K=8, SNR {snr:.2f} dB (CFG_N0 {n0reg}), {packets} packets of the drift scenario "
+          f"({drift.TONES} tones by {drift.SYMBOLS} symbols, {drift.PILOTS} pilot tones a symbol), PILOT_GAIN 0, "
+          f"with PILOT set and clear in {2 * count} simulations, {args.jobs} at a time", flush=True)
+
+    tasks = []
+    for c, chunk in enumerate(indices):
+        for n, name in enumerate(PILOT_SIMS):
+            specs = [{"streams": 4, "qam": "64qam", "k": 8, "tones": drift.TONES, "symbols": drift.SYMBOLS,
+                      "n0reg": n0reg, "pilot": name == "set", "pilot_gain": 0,
+                      "scenario": {"seed": [args.seed + 3, index]}} for index in chunk]
+            case = {"seed": f"accuracy_pilot_{name}_{args.seed}_{c}", "accuracy": True, "packets": specs}
+            tasks.append((name, c, case, build / f"{name}_{c:03d}", args.seed + 1 + 2 * c + n))
+
+    totals = {name: dict.fromkeys(PILOT_COUNTS, 0) for name in PILOT_SIMS}
+    failed = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for name, c, case, folder, seed in tasks:
+            folder.mkdir(parents=True, exist_ok=True)
+            for stale in (DUMP, "score.json"):
+                (folder / stale).unlink(missing_ok=True)
+            futures[pool.submit(simulate_case, case, folder, seed, sim, TARGETS[4])] = (name, folder)
+        for future in concurrent.futures.as_completed(futures):
+            name, folder = futures[future]
+            counts, notes = future.result()
+            if counts is None or notes:
+                failed.append(folder.name)
+            if counts is not None:
+                for key in PILOT_COUNTS:
+                    totals[name][key] += counts.get(key, 0)
+            state = "; ".join(notes) if notes else "passed"
+            vectors = counts["vectors"] if counts else 0
+            print(f"  PILOT {name}: {vectors} vectors, {state}, logs in {folder}", flush=True)
+
+    lines, failures = pilot_verdict(totals, args.vectors, len(failed))
+    print(f"SNR {snr:.2f} dB, {len(tasks)} simulations, wall {time.time() - start:.0f} s "
+          f"(SNR search {search_time:.0f} s), CPU {cpu_seconds() - cpu_start:.0f} s")
+    for line in lines:
+        print(line)
+    (build / "summary.json").write_text(json.dumps(dict(totals, snr_db=snr, n0reg=n0reg), indent=1) + "\n")
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    print("accuracy: " + ("FAIL" if failures else "PASS"))
+    return 1 if failures else 0
+
+
 def cpu_seconds():
     own = os.times()
     return own.user + own.system + own.children_user + own.children_system
 
 
 def score_folder(folder):
+    if is_pilot_folder(folder):
+        return score_pilot_folder(folder)
     try:
         stats = score(folder)
     except (OSError, ValueError, IndexError) as error:
@@ -940,7 +1235,7 @@ def main():
     parser.add_argument("--apriori", action="store_true",
                         help=f"packets with Gaussian priors of sigma {PRIOR_SIGMA} (4x4 target or model only)")
     parser.add_argument("--pilot", action="store_true",
-                        help="pilot tracking target on the drift scenario; only --float-only runs")
+                        help="pilot tracking target on the drift scenario, through the RTL with PILOT set and clear")
     parser.add_argument("--float-only", action="store_true",
                         help="with --pilot, the float tracker's figures without the RTL")
     parser.add_argument("--settling", action="store_true",
@@ -962,11 +1257,11 @@ def main():
     if args.score:
         return score_folder(args.score)
     if args.pilot:
-        if not args.float_only:
-            print("FAIL: only the float figures of the pilot tracking target can run (--pilot --float-only), "
-                  "because the RTL has no pilot tracking yet")
-            return 1
-        return pilot_run(args)
+        if args.settling and not args.float_only:
+            parser.error("--settling goes with --pilot --float-only")
+        if args.model_only or args.apriori or args.siso or args.n_ant != 4:
+            parser.error("--pilot runs the 4x4 target alone")
+        return pilot_run(args) if args.float_only else pilot_rtl_run(args)
     if args.float_only or args.settling or args.gains:
         parser.error("--float-only, --settling and --gains go with --pilot")
     if args.siso:

@@ -1,13 +1,17 @@
 """Drift generator and the floating-point pilot phase tracker."""
 
 import io
+import json
+import os
 import sys
+import tempfile
 import unittest
 from unittest import mock
 
 import numpy as np
 
 import accuracy
+import gen_top
 from ankmodel import drift, floating, ingest
 from ankmodel.consts import E_T_BASE
 
@@ -242,14 +246,85 @@ class Runner(unittest.TestCase):
         self.assertFalse(any(result["moved"][result["settled"]:]))
         self.assertGreater(result["moved"][result["settled"] - 1], 0)
 
-    def test_rtl_run_refused(self):
-        for argv in (["--pilot"], ["--pilot", "--model-only"]):
-            with mock.patch.object(sys, "argv", ["accuracy.py"] + argv), \
-                    mock.patch("sys.stdout", new_callable=io.StringIO) as printed:
-                self.assertEqual(accuracy.main(), 1)
-            self.assertIn("FAIL", printed.getvalue())
-            self.assertIn("no pilot tracking", printed.getvalue())
+    def test_rtl_run_needs_the_simulator(self):
+        with mock.patch.object(sys, "argv", ["accuracy.py", "--pilot"]), mock.patch.dict("os.environ", {"SIM": ""}), \
+                mock.patch("sys.stdout", new_callable=io.StringIO) as printed:
+            self.assertEqual(accuracy.main(), 2)
+        self.assertIn("SIM is not set", printed.getvalue())
+        with mock.patch.object(sys, "argv", ["accuracy.py", "--pilot", "--model-only"]), \
+                mock.patch("sys.stderr", new_callable=io.StringIO), self.assertRaises(SystemExit):
+            accuracy.main()
 
+
+class PilotFolder(unittest.TestCase):
+    """Scoring of a folder of scenario packets as gen_top writes it, with the model's beats as seen."""
+
+    def folder(self, folder, tracked):
+        case = {"seed": "score_pilot", "accuracy": True, "packets": [
+            {"streams": 4, "qam": "64qam", "k": 8, "tones": 16, "symbols": 4, "n0reg": accuracy.n0reg_of(25.64, 4),
+             "pilot": tracked, "pilot_gain": 0, "scenario": {"seed": [7, n], "pilots": 2}} for n in range(2)]}
+        with open(os.path.join(folder, "case.json"), "w") as f:
+            json.dump(case, f)
+        gen_top.generate(case, folder)
+        with open(os.path.join(folder, "llr.hex")) as f:
+            beats = [line.strip() for line in f]
+        self.write(folder, beats)
+        return beats
+
+    def write(self, folder, beats):
+        with open(os.path.join(folder, accuracy.DUMP), "w") as f:
+            f.write("".join(line + "\n" for line in beats))
+
+    def test_data_vectors_and_bit_exactness(self):
+        for tracked in (True, False):
+            with tempfile.TemporaryDirectory() as folder:
+                beats = self.folder(folder, tracked)
+                self.assertTrue(accuracy.is_pilot_folder(folder))
+                stats = accuracy.score_pilot(folder)
+                self.assertEqual((stats["packets"], stats["vectors"], stats["pilot_vectors"]), (2, 128, 16))
+                self.assertEqual(stats["data_vectors"], 112)
+                self.assertEqual(stats["bits"], 112 * 24)
+                self.assertEqual(stats["rtl_errors"], stats["model_errors"])
+                self.assertEqual(stats["tracked"], int(tracked))
+                self.assertGreater(stats["confident"], 1000)
+                for name in ("mismatches", "missing", "extra", "misplaced", "keep_errors", "flag_errors"):
+                    self.assertEqual(stats[name], 0, (tracked, name))
+                if not tracked:
+                    self.assertEqual(stats["still_errors"], 0)
+
+                # The pilot flag of a pilot beat, and a lost beat, are both caught
+                pilots = [n for n, line in enumerate(beats) if (int(line.split()[2], 16) >> 28) & 1]
+                self.assertEqual(len(pilots), 16 if tracked else 0)
+                fields = beats[40].split()
+                fields[2] = f"{int(fields[2], 16) ^ (1 << 28):08x}"
+                self.write(folder, beats[:40] + [" ".join(fields)] + beats[41:-1])
+                stats = accuracy.score_pilot(folder)
+                self.assertEqual((stats["mismatches"], stats["flag_errors"], stats["missing"]), (1, 1, 1))
+
+    def test_vectors_must_be_the_scenario(self):
+        with tempfile.TemporaryDirectory() as folder:
+            self.folder(folder, True)
+            with open(os.path.join(folder, "case.json")) as f:
+                case = json.load(f)
+            case["packets"][1]["scenario"]["seed"] = [7, 5]
+            with open(os.path.join(folder, "case.json"), "w") as f:
+                json.dump(case, f)
+            with self.assertRaises(ValueError):
+                accuracy.score_pilot(folder)
+
+    def test_verdict(self):
+        def run(errors, float_errors, still=0):
+            return dict(dict.fromkeys(accuracy.PILOT_COUNTS, 0), data_vectors=100, bits=2400, rtl_errors=errors,
+                        float_errors=float_errors, still_errors=still, confident=1000, agree=1000)
+
+        good = {"set": run(30, 29, 24), "clear": run(70, 70)}
+        self.assertEqual(accuracy.pilot_verdict(good, 100)[1], [])
+        for runs, wanted in (({"set": run(40, 29, 24), "clear": run(70, 70)}, 100),
+                             ({"set": run(30, 29, 24), "clear": run(50, 50)}, 100),
+                             ({"set": run(30, 29, 2), "clear": run(70, 70)}, 100),
+                             (good, 101)):
+            self.assertNotEqual(accuracy.pilot_verdict(runs, wanted)[1], [])
+        self.assertNotEqual(accuracy.pilot_verdict(good, 100, sim_failures=1)[1], [])
 
 if __name__ == "__main__":
     unittest.main()
