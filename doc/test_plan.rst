@@ -240,8 +240,29 @@ top_pilot_sched       random packets with tracking, marks, drift and resets
                       that cut tracked packets
 ===================== ==========================================================
 
-Build J's pilot list is not tested yet, and no throughput or accuracy run
-with pilots exists (DR25 and DR27).
+make long runs the throughput loads with PILOT, and make accuracy the pilot
+tracking target through the RTL:
+
+========================== =====================================================
+run                        target
+========================== =====================================================
+top_pilot_rate_full        16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM
+                           K=8, 16 pilot tones a symbol, PILOT_GAIN 0: at least
+                           97% of clocks deliver a vector (make long)
+top_eight_pilot_rate_full  the same load at eight antennas with 8 streams: at
+                           least 96% from the first input beat and 99.5% from
+                           the first LLR beat (make long)
+pilot step of make         4x4 64-QAM packets of the drift scenario, 1,024
+accuracy                   tones by 16 symbols, at least 200,000 data vectors:
+                           RTL BER at most 1.1 times the float tracker's, sign
+                           agreement with it of at least 99.5% where its LLR
+                           exceeds 2, and at most half the RTL's BER on the same
+                           vectors with PILOT clear. Every LLR beat of both
+                           runs is compared with the bit-true model
+========================== =====================================================
+
+Build J's pilot list is not tested yet, so build J has no pilot throughput run
+(DR25 and DR27).
 
 Cover points
 ------------
