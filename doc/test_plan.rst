@@ -252,8 +252,8 @@ top_pilot_rate_full        16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM
 top_eight_pilot_rate_full  the same load at eight antennas with 8 streams: at
                            least 96% from the first input beat and 99.5% from
                            the first LLR beat (make long)
-pilot step of make         4x4 64-QAM packets of the drift scenario, 1,024
-accuracy                   tones by 16 symbols, at least 200,000 data vectors:
+pilot step, make accuracy  4x4 64-QAM packets of the drift scenario, 1,024
+                           tones by 16 symbols, at least 200,000 data vectors:
                            RTL BER at most 1.1 times the float tracker's, sign
                            agreement with it of at least 99.5% where its LLR
                            exceeds 2, and at most half the RTL's BER on the same
