@@ -22,7 +22,7 @@ module fv_pipeline_order
 
     input logic                 i_y_tvalid,
     input logic [Y_TDATA_W-1:0] i_y_tdata,
-    input logic [Y_TUSER_W-1:0] i_y_tuser,
+    input logic [y_tuser_w(N_ANT)-1:0] i_y_tuser,
     input logic                 i_y_tlast,
 
     input logic                 i_prior_tvalid,
@@ -34,6 +34,7 @@ module fv_pipeline_order
     input logic [  TONE_W-1:0] i_tones_m1,
     input logic [SYMBOL_W-1:0] i_symbols_m1,
     input logic                i_apriori,
+    input logic                i_pilot,
 
     input bank_state_e  [            1:0]              i_bank_state,
     input ctx_der_t     [            1:0]              i_bank_ctx,
@@ -106,7 +107,7 @@ module fv_pipeline_order
       .i_tones_m1  (i_tones_m1),
       .i_symbols_m1(i_symbols_m1),
       .i_apriori   (i_apriori),
-      .i_pilot     (1'b0),
+      .i_pilot     (i_pilot),
       .o_size_room (y_size_room),
       .o_y_valid   (yv_valid),
       .i_y_ready   (yv_ready),
@@ -254,14 +255,36 @@ module fv_pipeline_order
       .o_sb      (llr_sb)
   );
 
-  // Tag of a vector: its bank, counted place, last mark and padding flag
+  // Tag of a vector: its bank, counted place, last mark, padding flag and
+  // pilot mark and codes, in stream order up to the rotator and in detection
+  // order after it
+  typedef logic [ANT_MAX-1:0][PILOT_CODE_W-1:0] codes_t;
+
   typedef struct packed {
     logic                bank;
     logic [TONE_W-1:0]   tone;
     logic [SYMBOL_W-1:0] symbol;
     logic                last;
     logic                perr;
+    logic                mark;
+    codes_t              codes;
   } tag_t;
+
+  localparam int unsigned PERM_W = meta_perm_bits(N_ANT);
+  localparam int unsigned NSTREAMS_W = $clog2(ant_w(N_ANT) + 1);
+
+  // Codes of the streams in the rows of a detection order
+  function automatic codes_t detection_codes(codes_t codes, meta_t meta,
+                                             logic [STREAMS_W-1:0] nstreams);
+    codes_t rows;
+    rows = '0;
+    for (int m = 0; m < N_ANT; m++) begin
+      if (32'(m) < 32'(nstreams)) begin
+        rows[m] = codes[ANT_IDX_W'(meta.perm[m][PERM_W-1:0])];
+      end
+    end
+    return rows;
+  endfunction
 
   // Framed vector waiting for admission
   logic framed;
@@ -279,6 +302,12 @@ module fv_pipeline_order
     framed_tag.symbol = u_ingest_y.symbol;
     framed_tag.last   = u_ingest_y.last;
     framed_tag.perr   = u_ingest_y.pad || u_ingest_y.index_err;
+    framed_tag.mark   = u_ingest_y.pilot && !u_ingest_y.pad && i_y_tuser[PILOT_MARK_BIT];
+    for (int r = 0; r < N_ANT; r++) begin
+      if (framed_tag.mark) begin
+        framed_tag.codes[r] = i_y_tuser[PILOT_CODE_BASE+PILOT_CODE_W*r+:PILOT_CODE_W];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -305,9 +334,14 @@ module fv_pipeline_order
     end
   end
 
-  // Admitted vectors by age, with their tags and K=16 marks
+  // Admitted vectors by age, with their tags and K=16 marks. A vector of a
+  // PILOT context keeps its mark and codes, and the codes go into detection
+  // order with the permutation that the rotator reads in the next clock.
   tag_t               admit_tag;
   logic               admit_k16;
+  logic               admit_tracked;
+  logic [STREAMS_W-1:0] admit_nstreams;
+  logic [STREAMS_W-1:0] age_nstreams_r;
   logic [HISTORY-1:0] age_valid_r;
   logic [HISTORY-1:0] age_k16_r;
   tag_t               age_tag_r   [ROTATE_LAT+1];
@@ -319,7 +353,12 @@ module fv_pipeline_order
     admit_tag.symbol = yv.symbol;
     admit_tag.last   = yv.last;
     admit_tag.perr   = yv.perr || (yv.apriori && pv.perr);
+    admit_tag.mark   = admit_tracked && yv.pilot;
+    admit_tag.codes  = admit_tag.mark ? yv.codes : '0;
   end
+
+  assign admit_tracked  = i_bank_ctx[packet_bank_r].cfg.pilot;
+  assign admit_nstreams = STREAMS_W'(i_bank_ctx[packet_bank_r].cfg.nstreams[NSTREAMS_W-1:0]);
 
   assign admit_k16 = kmode_limit(i_bank_ctx[packet_bank_r].cfg.kmode, KMAX) == KMODE_16;
 
@@ -330,8 +369,11 @@ module fv_pipeline_order
       age_valid_r <= {age_valid_r[HISTORY-2:0], admit};
     end
     age_k16_r    <= {age_k16_r[HISTORY-2:0], admit_k16};
-    age_tag_r[0] <= admit_tag;
-    for (int d = 1; d <= ROTATE_LAT; d++) begin
+    age_tag_r[0]   <= admit_tag;
+    age_nstreams_r <= admit_nstreams;
+    age_tag_r[1]   <= age_tag_r[0];
+    age_tag_r[1].codes <= detection_codes(age_tag_r[0].codes, i_meta_rdata, age_nstreams_r);
+    for (int d = 2; d <= ROTATE_LAT; d++) begin
       age_tag_r[d] <= age_tag_r[d-1];
     end
   end
@@ -343,7 +385,17 @@ module fv_pipeline_order
     tag.symbol = sb.symbol;
     tag.last   = sb.last;
     tag.perr   = sb.perr;
+    tag.mark   = sb.pilot.mark;
+    tag.codes  = sb.pilot.codes;
     return tag;
+  endfunction
+
+  // The LLR unit passes the pilot mark alone, as the LLR pilot flag
+  function automatic tag_t without_codes(tag_t tag);
+    tag_t plain;
+    plain       = tag;
+    plain.codes = '0;
+    return plain;
   endfunction
 
   function automatic tag_t out_tag(llr_sb_t sb);
@@ -353,6 +405,8 @@ module fv_pipeline_order
     tag.symbol = sb.symbol;
     tag.last   = sb.last;
     tag.perr   = sb.flags.perr;
+    tag.mark   = sb.pilot;
+    tag.codes  = '0;
     return tag;
   endfunction
 
@@ -373,6 +427,8 @@ module fv_pipeline_order
         assert (yv.symbol == waiting_tag_r.symbol);
         assert (yv.last == waiting_tag_r.last);
         assert (yv.perr == waiting_tag_r.perr);
+        assert (yv.pilot == waiting_tag_r.mark);
+        assert (yv.codes == waiting_tag_r.codes);
       end
     end
   end
@@ -464,7 +520,7 @@ module fv_pipeline_order
 
   always_comb begin
     if (TAG_CHECKS && started_r && i_rst_n && llr_in_last_r[LLR_LAT-1]) begin
-      assert (out_tag(llr_sb) == llr_in_tag_r[LLR_LAT-1]);
+      assert (out_tag(llr_sb) == without_codes(llr_in_tag_r[LLR_LAT-1]));
     end
   end
 
@@ -587,9 +643,11 @@ module fv_pipeline_order
   localparam position_t UNPUSHED = '{unpushed: 1'b1, default: '0};
 
   packet_t [PACKETS-1:0] packets_r;
+  logic    [PACKETS-1:0] pilots_r;
 
   always_ff @(posedge i_clk) begin
     if (i_size_push) begin
+      pilots_r[push_packet_r] <= i_pilot;
       packets_r[push_packet_r] <= '{
           tones_m1: i_tones_m1,
           symbols_m1: i_symbols_m1,
@@ -786,7 +844,7 @@ module fv_pipeline_order
       assert (u_ingest_p.size_head_r == 2'(p_pop_packet_r));
       for (int n = 0; n < PACKETS; n++) begin
         if (PACKET_W'(n) - y_pop_packet_r < y_level) begin
-          assert (u_ingest_y.size_r[n%SIZE_DEPTH] == {packets_r[n], 1'b0});
+          assert (u_ingest_y.size_r[n%SIZE_DEPTH] == {packets_r[n], pilots_r[n]});
         end
         if (PACKET_W'(n) - p_pop_packet_r < p_level) begin
           assert (u_ingest_p.size_r[n%SIZE_DEPTH] == packets_r[n]);

@@ -7,7 +7,12 @@
 # proves the tags link by link by k-induction of depth 25, which is
 # unbounded too: the longest link is a layer stage of layer_lat(16) clocks,
 # 23 with the sorting network, and every register on a link is filled from
-# the link's input within that window.
+# the link's input within that window. A tag holds the vector's bank, place,
+# last and fault flags and its pilot mark and codes. Each packet's PILOT bit
+# is free, so the mark and codes of a y beat are followed from the framer to
+# the rotator in stream order, and from the rotator to the LLR unit in the
+# detection order of the permutation read with the vector, which the LLR
+# unit reduces to its pilot flag.
 # The prior task proves, unbounded, that the prior FIFO offers the framed
 # priors once and in order with their fault flags, that a vector of an
 # APRIORI packet is admitted with the prior at the FIFO head and that a prior

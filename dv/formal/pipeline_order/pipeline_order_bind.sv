@@ -1,5 +1,7 @@
 // Vector order properties on every core and its y intake
-bind ank_ingest_y pipeline_order_front_sva u_pipeline_order_front_sva (
+bind ank_ingest_y pipeline_order_front_sva #(
+    .N_ANT(N_ANT)
+) u_pipeline_order_front_sva (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
     .i_framed(advance && beat),
@@ -7,6 +9,9 @@ bind ank_ingest_y pipeline_order_front_sva u_pipeline_order_front_sva (
     .i_symbol(symbol),
     .i_last  (last),
     .i_perr  (pad || index_err),
+    .i_pilot (pilot),
+    .i_pad   (pad),
+    .i_tuser (i_y_tuser),
     .i_valid (o_y_valid),
     .i_ready (i_y_ready),
     .i_y     (o_y)
@@ -34,6 +39,7 @@ bind ank_core pipeline_order_sva #(
     .i_prior_head        (u_ingest.u_ingest_p.fifo_out),
     .i_prior_taken       (pv_valid && pv_ready),
     .i_bank_ctx          (bank_ctx),
+    .i_meta_rdata        (meta_rdata),
     .i_chain_valid       (chain_valid),
     .i_chain_half        (chain_half),
     .i_chain_sb          (chain_sb),

@@ -27,6 +27,7 @@ module pipeline_order_sva
     input logic     [PRIOR_ENTRY_W-1:0] i_prior_head,
     input logic                         i_prior_taken,
     input ctx_der_t [              1:0] i_bank_ctx,
+    input meta_t                        i_meta_rdata,
 
     input logic    [2*N_ANT:0] i_chain_valid,
     input logic    [2*N_ANT:0] i_chain_half,
@@ -48,13 +49,40 @@ module pipeline_order_sva
   // A K=16 vector leaves the LLR unit with its second half, one clock later
   localparam int unsigned HISTORY = LLR_OUT_LAT + 1;
 
+  typedef logic [ANT_MAX-1:0][PILOT_CODE_W-1:0] codes_t;
+
+  // Pilot codes in stream order up to the rotator, in detection order after it
   typedef struct packed {
     logic                bank;
     logic [TONE_W-1:0]   tone;
     logic [SYMBOL_W-1:0] symbol;
     logic                last;
     logic                perr;
+    logic                mark;
+    codes_t              codes;
   } tag_t;
+
+  localparam int unsigned PERM_W = meta_perm_bits(N_ANT);
+  localparam int unsigned NSTREAMS_W = $clog2(ant_w(N_ANT) + 1);
+
+  function automatic codes_t detection_codes(codes_t codes, meta_t meta,
+                                             logic [STREAMS_W-1:0] nstreams);
+    codes_t rows;
+    rows = '0;
+    for (int m = 0; m < N_ANT; m++) begin
+      if (32'(m) < 32'(nstreams)) begin
+        rows[m] = codes[ANT_IDX_W'(meta.perm[m][PERM_W-1:0])];
+      end
+    end
+    return rows;
+  endfunction
+
+  function automatic tag_t without_codes(tag_t tag);
+    tag_t plain;
+    plain       = tag;
+    plain.codes = '0;
+    return plain;
+  endfunction
 
   function automatic tag_t chain_tag(vec_sb_t sb);
     tag_t tag;
@@ -63,6 +91,8 @@ module pipeline_order_sva
     tag.symbol = sb.symbol;
     tag.last   = sb.last;
     tag.perr   = sb.perr;
+    tag.mark   = sb.pilot.mark;
+    tag.codes  = sb.pilot.codes;
     return tag;
   endfunction
 
@@ -73,6 +103,8 @@ module pipeline_order_sva
     tag.symbol = sb.symbol;
     tag.last   = sb.last;
     tag.perr   = sb.flags.perr;
+    tag.mark   = sb.pilot;
+    tag.codes  = '0;
     return tag;
   endfunction
 
@@ -97,6 +129,10 @@ module pipeline_order_sva
   logic [HISTORY-1:0] age_valid_r;
   logic [HISTORY-1:0] age_k16_r;
   tag_t               age_tag_r   [HISTORY];
+  logic               admit_mark;
+  logic [STREAMS_W-1:0] age_nstreams_r;
+
+  assign admit_mark = i_bank_ctx[packet_bank_r].cfg.pilot && i_admit_y.pilot;
 
   assign admit_k16 = kmode_limit(i_bank_ctx[packet_bank_r].cfg.kmode, KMAX) == KMODE_16;
 
@@ -106,6 +142,8 @@ module pipeline_order_sva
     admit_tag.symbol = i_admit_y.symbol;
     admit_tag.last   = i_admit_y.last;
     admit_tag.perr   = i_admit_y.perr || (i_admit_y.apriori && i_admit_prior_perr);
+    admit_tag.mark   = admit_mark;
+    admit_tag.codes  = admit_mark ? i_admit_y.codes : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -115,8 +153,11 @@ module pipeline_order_sva
       age_valid_r <= {age_valid_r[HISTORY-2:0], i_admit};
     end
     age_k16_r    <= {age_k16_r[HISTORY-2:0], admit_k16};
-    age_tag_r[0] <= admit_tag;
-    for (int d = 1; d < HISTORY; d++) begin
+    age_tag_r[0]   <= admit_tag;
+    age_nstreams_r <= STREAMS_W'(i_bank_ctx[packet_bank_r].cfg.nstreams[NSTREAMS_W-1:0]);
+    age_tag_r[1]   <= age_tag_r[0];
+    age_tag_r[1].codes <= detection_codes(age_tag_r[0].codes, i_meta_rdata, age_nstreams_r);
+    for (int d = 2; d < HISTORY; d++) begin
       age_tag_r[d] <= age_tag_r[d-1];
     end
   end
@@ -159,7 +200,7 @@ module pipeline_order_sva
   a_llr_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) llr_due |-> out_tag(
       i_llr_sb
-  ) == llr_due_tag)
+  ) == without_codes(llr_due_tag))
   else $error("pipeline_order: LLR unit emits a tag unlike its admission");
 
   // Tags, link by link as the proof states them
@@ -179,9 +220,9 @@ module pipeline_order_sva
     i_chain_valid[LAYERS] && (i_chain_half[LAYERS] || (i_chain_sb[LAYERS].kmode != KMODE_16)) |->
         ##LLR_LAT out_tag(
       i_llr_sb
-  ) == $past(
+  ) == without_codes($past(
       chain_tag(i_chain_sb[LAYERS]), LLR_LAT
-  ))
+  )))
   else $error("pipeline_order: LLR unit changed the tag of its vector");
 
   // Port: beats leave in admission order, each once, with their place and tlast
