@@ -384,12 +384,14 @@ ownership           the store writes only a FILLING bank, at    unbounded       
 rotate_credit       no admission without a credit, also with    unbounded        ``tb_rotate``, ``tb_top``, ``tb_top_j``:
                     the 512 credits of the eight-stream build                    ``rotate_credit/rotate_credit_bind.sv``
 pipeline_order      y input to LLR unit: each vector once, at   unbounded, the   ``tb_top``, ``tb_top_j``:
-                    its latency, with its place and bank, K=16  tags by          ``pipeline_order/pipeline_order_bind.sv``
-                    halves paired (2 antennas, 16-QAM, K up to  k-induction of   into ``ank_core`` and ``ank_ingest_y``,
-                    16), and the prior FIFO and join: framed    depth 25, the    with the order at the LLR port and, at
-                    priors offered once, in order, with their   prior's place by admission, the prior's packet, place and
-                    fault flags, a prior taken with each vector k-induction of   FIFO entry
-                    of an APRIORI packet and no other, and that depth 8
+                    its latency, with its place, bank, pilot    tags by          ``pipeline_order/pipeline_order_bind.sv``
+                    mark and codes (in detection order after    k-induction of   into ``ank_core`` and ``ank_ingest_y``,
+                    the rotator), K=16 halves paired (2         depth 25, the    with the order at the LLR port and, at
+                    antennas, 16-QAM, K up to 16), and the      prior's place by admission, the prior's packet, place and
+                    prior FIFO and join: framed priors offered  k-induction of   FIFO entry
+                    once, in order, with their fault flags, a   depth 8
+                    prior taken with each vector of an APRIORI
+                    packet and no other, and that
                     prior framed for the vector's own packet,
                     tone and symbol
 jobdma_axi/limits   at most 16 reads and 16 writes outstanding, unbounded        ``tb_jobdma`` at both sizes, ``tb_top_j``:
@@ -419,7 +421,33 @@ prior_line          one freely chosen clock's priors reach      unbounded,      
                     every output exactly their offset later,    k-induction of   ``prior_line/prior_line_bind.sv``
                     at two antennas with KMAX 4 and 16 and at   depth 4
                     three antennas
+pilot_own           at two antennas: no pilot table entry is    unbounded        ``tb_top``, ``tb_top_j``:
+                    written while a tracked vector of its                        ``pilot_own/pilot_own_bind.sv`` into
+                    parity is between admission and the last                     ``ank_core``, and the rotator's and
+                    pair's phasor read, every tap lands in the                   ``ank_pilot``'s own assertions
+                    slot of its own symbol, a slot is summed                     (``a_entry_in_force``,
+                    and cleared only after the last tap of its                   ``a_updates_in_order``,
+                    symbol and with its entry fully written,                     ``a_no_tap_into_owned``,
+                    tracked symbol G + 2 is admitted only after                  ``a_entry_owned``)
+                    the update of G, and updates run in order
+                    of G
 =================== =========================================== ================ ==========================================
+
+The pilot ownership proof runs the real rotator, the real tap of each pair's
+first stage and the real ``ank_pilot``. The layer stages between them are
+the fixed-latency delay they are, ``layer_lat(4)`` clocks a stage, carrying
+the rotator's sideband. The y vectors follow the framer's order with up to
+four tones and four symbols a packet, each bank's context is free but held
+for its packet, and resets and credit returns are free. z and the tap's data
+are cut, so the accumulators, the CORDIC and the phasor values drop out. The
+properties read only the table writes, accumulator hits, sum requests and
+slot clears, whose timing does not depend on those values. The harness
+counts the tracked symbols and the cleared updates itself and carries each
+vector's G along the chain, so a wrong parity or count in the RTL shows up
+against it. The phasors are taken as in use from admission until the vector
+enters the last pair's first stage, one clock beyond the real read. The proof
+runs at KMAX=4, so K=16 halves are left to the simulation assertion, which
+holds a K=16 vector's entry one clock longer.
 
 The distinct-key sorter proofs (sorter/sorter and sorter/sorter_long) fix
 the parent and branch of every candidate by its lane and slot, as the

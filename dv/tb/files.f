@@ -14,4 +14,6 @@ dv/formal/pipeline_order/pipeline_order_sva.sv
 dv/formal/pipeline_order/pipeline_order_bind.sv
 dv/formal/prior_line/prior_line_sva.sv
 dv/formal/prior_line/prior_line_bind.sv
+dv/formal/pilot_own/pilot_own_sva.sv
+dv/formal/pilot_own/pilot_own_bind.sv
 dv/tb/tb_top.sv
