@@ -40,7 +40,8 @@ module pilot_own_sva
   // Admission to the last pair's first stage, second half included, and to
   // each pair's accumulator hit
   localparam int unsigned USE_END = ROTATE_LAT + (N_ANT - 1) * PAIR_GAP + 1;
-  localparam int unsigned HISTORY = ROTATE_LAT + (N_ANT - 1) * PAIR_GAP + PILOT_TAP_LAT + 2;
+  localparam int unsigned LAST_HIT_AT = ROTATE_LAT + (N_ANT - 1) * PAIR_GAP + PILOT_TAP_LAT;
+  localparam int unsigned HISTORY = LAST_HIT_AT + 1;
   localparam int unsigned PHASORS = N_ANT + N_ANT * (N_ANT - 1) / 2;
   // The phase multiply reads the table this many clocks after admission
   localparam int unsigned PHASE_AT = ROTATE_LAT - ROT_PILOT_LAT - 1;
@@ -113,7 +114,7 @@ module pilot_own_sva
       if (age_r[d].tracked && ((d < USE_END - 1) || ((d == USE_END - 1) && age_r[d].k16))) begin
         parity_in_use[age_r[d].symbol[0]] = 1'b1;
       end
-      if (age_r[d].tracked && (age_r[d].symbol == done_r)) begin
+      if (age_r[d].tracked && (age_r[d].symbol == done_r) && (d <= LAST_HIT_AT)) begin
         oldest_in_flight = 1'b1;
       end
     end
