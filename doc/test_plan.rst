@@ -421,16 +421,18 @@ prior_line          one freely chosen clock's priors reach      unbounded,      
                     every output exactly their offset later,    k-induction of   ``prior_line/prior_line_bind.sv``
                     at two antennas with KMAX 4 and 16 and at   depth 4
                     three antennas
-pilot_own           at two antennas: no pilot table entry is    unbounded        ``tb_top``, ``tb_top_j``:
-                    written while a tracked vector of its                        ``pilot_own/pilot_own_bind.sv`` into
-                    parity is between admission and the last                     ``ank_core``, and the rotator's and
-                    pair's phasor read, every tap lands in the                   ``ank_pilot``'s own assertions
-                    slot of its own symbol, a slot is summed                     (``a_entry_in_force``,
-                    and cleared only after the last tap of its                   ``a_updates_in_order``,
-                    symbol and with its entry fully written,                     ``a_no_tap_into_owned``,
-                    tracked symbol G + 2 is admitted only after                  ``a_entry_owned``)
-                    the update of G, and updates run in order
-                    of G
+pilot_own           at two antennas: no pilot table entry is    unbounded,       ``tb_top``, ``tb_top_j``:
+                    written while a tracked vector of its       k-induction of   ``pilot_own/pilot_own_bind.sv`` into
+                    parity is between admission and the last    depth 12         ``ank_core``. The admission rule and
+                    pair's phasor read, every tap lands in the                   the parity of the entry read also in
+                    slot of its own symbol, a slot is summed                     ``tb_rotate`` and ``tb_rotate_pilot``
+                    and cleared only after the last tap of its                   at both sizes: ``pilot_own/
+                    symbol and with its entry fully written,                     pilot_admit_bind.sv`` into
+                    tracked symbol G + 2 is admitted only after                  ``ank_rotate``. In ``tb_pilot``, the
+                    the update of G, and updates run in order                    unit's own assertions
+                    of G                                                         (``a_updates_in_order``,
+                                                                                 ``a_no_tap_into_owned``,
+                                                                                 ``a_entry_owned``)
 =================== =========================================== ================ ==========================================
 
 The pilot ownership proof runs the real rotator, the real tap of each pair's

@@ -16,4 +16,6 @@ dv/formal/prior_line/prior_line_sva.sv
 dv/formal/prior_line/prior_line_bind.sv
 dv/formal/pilot_own/pilot_own_sva.sv
 dv/formal/pilot_own/pilot_own_bind.sv
+dv/formal/pilot_own/pilot_admit_sva.sv
+dv/formal/pilot_own/pilot_admit_bind.sv
 dv/tb/tb_top.sv

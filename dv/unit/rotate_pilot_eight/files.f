@@ -1,5 +1,7 @@
 rtl/ank_pkg.sv
 rtl/ank_rotate_phase.sv
 rtl/ank_rotate.sv
+dv/formal/pilot_own/pilot_admit_sva.sv
+dv/formal/pilot_own/pilot_admit_bind.sv
 dv/unit/rotate_pilot/tb_rotate_pilot.sv
 dv/unit/rotate_pilot_eight/tb_rotate_pilot_eight.sv
