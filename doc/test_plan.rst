@@ -39,9 +39,10 @@ top_accuracy     error-rate and LLR agreement targets on the LLRs seen at the
                  output port, one packet of 1,024 tones by 8 symbols
 top_rate_full    throughput target load, outside CI (make long)
 top_latency      each packet alone with ready high at K=4, 8 and 16: the first
-                 LLR beat leaves 201 clocks after the first admission, 202 at
-                 K=16 (top_small_latency: 77 in the small build), the figures
-                 that the sorting network of DR23 moved from 177 and 65
+                 LLR beat leaves 203 clocks after the first admission, 204 at
+                 K=16 (top_small_latency: 79 in the small build), the figures
+                 that the sorting network of DR23 moved from 177 and 65 and
+                 the phase multiply of pilot tracking from 201 and 77
 top_dr16         the DR16 channel on the full build: tone 13 flagged and
                  CNT_RANK_DEF of 1, as top_eight_dr16 gives
 ================ ===============================================================
@@ -67,7 +68,7 @@ top_eight_proto     protocol errors
 top_eight_reset     block and soft reset in mid-traffic, access right after,
                     also from a random register state
 top_eight_regs      register map, BUILD, nine streams refused
-top_eight_latency   the pipeline latency, 386 clocks, 387 at K=16
+top_eight_latency   the pipeline latency, 388 clocks, 389 at K=16
 top_eight_random_1  constrained-random run
 top_eight_rate_full DR14 load outside CI (make long): at least 96% of clocks
                     from the first input beat and 99.5% from the first LLR beat
@@ -260,7 +261,15 @@ rstore     bank state sequences, every tone of both banks, read timing
 rotate     admission, credits, K=16 pacing, z saturation, every e_t, the join
            of y and prior, priors taken apart by standard and permuted by
            pair, the penalty sideband, ordinary vectors passing a waiting
-           prior
+           prior. ``rotate_phase`` checks the phase multiply at two, four
+           and eight antennas against ``ankmodel.pilot`` (table phasors,
+           angle 0, half-way sums, the widest products, saturation and
+           untracked vectors). ``rotate_pilot``, also at eight antennas,
+           checks the pilot sideband with the codes in detection order, the
+           phasor of each row's stream and parity, the tracked-symbol count
+           across packets and after a reset, and that the first vector of a
+           symbol waits for its entry and is admitted in the clock the entry
+           comes into force
 mcu        every constellation, ``|u| = k|R|`` on both signs, negative R, u = 0,
            PED saturation, root and pass-through stages, penalties of each
            label bit of each constellation and standard, pen() at every
@@ -269,9 +278,21 @@ sortnet    networks of 1, 2, 3, 4 and 6 branches against a reference sort,
            ties, saturated and invalid branches, ordered lists unchanged
 layer      every stage of the full and small build against the
            specification's expansion, K-best and path update, with priors
-           that reorder branches, a reset in mid-traffic
+           that reorder branches, a reset in mid-traffic, each vector
+           ROT_PILOT_LAT clocks after its look-ahead and PILOT clear
+layer_tap  the R rotation and the pilot tap of every pair at four antennas
+           against ``ankmodel.pilot``: pair phasors of both entries and their
+           conjugates, untracked vectors unturned, full-scale entries that
+           saturate, zero and absent pilot values, every constellation and
+           amplitude, the last-vector flag and the tap latency
 prior_line every output against the rotator's priors its offset before, at
            the full, small and eight-antenna sizes, resets of 1 to 4 clocks
+pilot      tap records of random tracked symbols at the full, small and
+           eight-antenna sizes against the model: every table entry,
+           PILOT_PHASE write, update count, busy flag and update time, lone
+           and queued updates, sums near ``2^33`` and of a few LSB, streams
+           without pilots, the angle-0 entries of symbols 0 and 1 of the next
+           packet, and resets of 1 to 4 clocks at any point of an update
 sorter     every K mode, PED ties, invalid candidates, the DR3 case, K changes
 llr        labels of both standards, missing counter-hypotheses, MMSE term,
            extrinsic LLRs: zero priors equal to no priors, random and -128
@@ -294,7 +315,8 @@ the 4,500-clock figure), ``ingest_eight`` (four H beats a tone, the lower octave
 ``regs_eight`` (the fields of streams 4 to 7 and the commit checks at eight
 and below), ``rotate_eight`` (64 products, the 36-bit accumulator, the
 rounding points of the largest shift at ``e_t = -3``), ``rstore_eight``,
-``mcu_eight`` (u over seven decided symbols), ``llr_eight`` (64 LLRs, the
+``mcu_eight`` (u over seven decided symbols), ``layer_tap_eight`` (the tap's
+sum over seven rows), ``llr_eight`` (64 LLRs, the
 permutation of eight and the shift ranges at ``e_t = -3``) and ``out_eight``
 (512-bit beats and the tkeep of every stream count and constellation).
 

@@ -1,5 +1,6 @@
 rtl/ank_pkg.sv
 rtl/ank_order_table.sv
+rtl/ank_pilot_cos.sv
 -f rtl/macros.f
 rtl/ank_ram_sp_macro.sv
 rtl/ank_ram_sp.sv
@@ -22,6 +23,7 @@ rtl/ank_qrd_stage.sv
 rtl/ank_qrd_last.sv
 rtl/ank_qrd.sv
 rtl/ank_rstore.sv
+rtl/ank_rotate_phase.sv
 rtl/ank_rotate.sv
 rtl/ank_prior_line.sv
 rtl/ank_mcu_scale.sv
@@ -36,7 +38,13 @@ rtl/ank_merge.sv
 rtl/ank_sort_halves.sv
 rtl/ank_sorter.sv
 rtl/ank_paths.sv
+rtl/ank_layer_rrot.sv
+rtl/ank_pilot_tap.sv
 rtl/ank_layer.sv
+rtl/ank_pilot_acc.sv
+rtl/ank_pilot_cordic.sv
+rtl/ank_pilot_table.sv
+rtl/ank_pilot.sv
 rtl/ank_llr_min.sv
 rtl/ank_llr_scale.sv
 rtl/ank_llr.sv
