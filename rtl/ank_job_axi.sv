@@ -1,7 +1,8 @@
 // AXI4 master of the DMA: address arbitration, the W channel, response routing and counts.
 //
-// An address is granted in the clock it is first presented, y before priors
-// before H before descriptors and status writes before LLR bursts, and is
+// An address is granted in the clock it is first presented, the pilot list
+// before y before priors before H before descriptors and status writes before
+// LLR bursts, and is
 // held in a register if the slave does not take it at once. Every granted
 // write enters one queue that the W channel and then the B channel read in
 // order, so the W beats follow the addresses and each response finds its job.
@@ -15,6 +16,9 @@ module ank_job_axi
     input logic i_issue_stop,
 
     // Read requests
+    input  logic                     i_l_req,
+    input  burst_t                   i_l_burst,
+    output logic                     o_l_grant,
     input  logic                     i_y_req,
     input  burst_t                   i_y_burst,
     output logic                     o_y_grant,
@@ -33,6 +37,7 @@ module ank_job_axi
     output logic                  o_r_h_valid,
     output logic                  o_r_y_valid,
     output logic                  o_r_p_valid,
+    output logic                  o_r_l_valid,
     output logic [AXI_DATA_W-1:0] o_r_data,
     output logic                  o_r_err,
     output logic                  o_r_last,
@@ -131,14 +136,17 @@ module ank_job_axi
   // The block reset gates only the port valids. Everything behind them is
   // reset in the same clock, so i_rst_n stays off the arbitration paths.
   assign ar_open = !ar_busy_r && !i_issue_stop && (32'(rd_out_r) < READS_OUT_MAX);
-  assign o_y_grant = ar_open && i_y_req;
-  assign o_p_grant = ar_open && !i_y_req && i_p_req;
-  assign o_h_grant = ar_open && !i_y_req && !i_p_req && i_h_req;
-  assign o_desc_grant = ar_open && !i_y_req && !i_p_req && !i_h_req && i_desc_req;
-  assign ar_any = o_y_grant || o_p_grant || o_h_grant || o_desc_grant;
+  assign o_l_grant = ar_open && i_l_req;
+  assign o_y_grant = ar_open && !i_l_req && i_y_req;
+  assign o_p_grant = ar_open && !i_l_req && !i_y_req && i_p_req;
+  assign o_h_grant = ar_open && !i_l_req && !i_y_req && !i_p_req && i_h_req;
+  assign o_desc_grant = ar_open && !i_l_req && !i_y_req && !i_p_req && !i_h_req && i_desc_req;
+  assign ar_any = o_l_grant || o_y_grant || o_p_grant || o_h_grant || o_desc_grant;
 
   always_comb begin
-    if (i_y_req) begin
+    if (i_l_req) begin
+      ar_grant = '{id: AXI_ID_LIST, addr: i_l_burst.addr, len_m1: LEN_M1_W'(i_l_burst.len - 1'b1)};
+    end else if (i_y_req) begin
       ar_grant = '{id: AXI_ID_Y, addr: i_y_burst.addr, len_m1: LEN_M1_W'(i_y_burst.len - 1'b1)};
     end else if (i_p_req) begin
       ar_grant = '{
@@ -209,6 +217,7 @@ module ank_job_axi
   assign o_r_h_valid = r_valid_r && !i_soft_req && (r_id_r == AXI_ID_H);
   assign o_r_y_valid = r_valid_r && !i_soft_req && (r_id_r == AXI_ID_Y);
   assign o_r_p_valid = r_valid_r && !i_soft_req && (r_id_r == AXI_ID_PRIOR);
+  assign o_r_l_valid = r_valid_r && !i_soft_req && (r_id_r == AXI_ID_LIST);
   assign o_r_data = r_data_r;
   assign o_r_err = r_err_r;
   assign o_r_last = r_last_r;
@@ -438,17 +447,19 @@ module ank_job_axi
   a_known_read_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_axi_rvalid |-> (i_axi_rid == AXI_ID_DESC) || (i_axi_rid == AXI_ID_H) ||
-                   (i_axi_rid == AXI_ID_Y) || (i_axi_rid == AXI_ID_PRIOR));
+                   (i_axi_rid == AXI_ID_Y) || (i_axi_rid == AXI_ID_PRIOR) ||
+                   (i_axi_rid == AXI_ID_LIST));
 
-  // Fixed read priority: y, priors, H, descriptors
+  // Fixed read priority: pilot list, y, priors, H, descriptors
   a_read_priority :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !((o_y_grant || o_p_grant || o_h_grant || o_desc_grant) && i_l_req) &&
                    !(o_p_grant && i_y_req) && !(o_h_grant && (i_y_req || i_p_req)) &&
                    !(o_desc_grant && (i_y_req || i_p_req || i_h_req)));
 
   a_one_read_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_y_grant, o_p_grant, o_h_grant, o_desc_grant}
+      {o_l_grant, o_y_grant, o_p_grant, o_h_grant, o_desc_grant}
   ));
 
   a_write_id :

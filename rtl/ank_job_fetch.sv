@@ -90,6 +90,7 @@ module ank_job_fetch
     logic [31:0]             n0;
     logic [31:0]             size;
     logic [31:0]             rank_thresh;
+    logic [31:0]             pilot_count;
     logic [ADDR_FIELD_W-1:0] prior_addr;
   } desc_raw_t;
 
@@ -127,6 +128,7 @@ module ank_job_fetch
       s1_raw_r.n0          <= i_r_data[8*DESC_N0+:32];
       s1_raw_r.size        <= i_r_data[8*DESC_SIZE+:32];
       s1_raw_r.rank_thresh <= i_r_data[8*DESC_RANK_THRESH+:32];
+      s1_raw_r.pilot_count <= i_r_data[8*DESC_PILOT_COUNT+:32];
       s1_raw_r.prior_addr  <= i_r_data[8*DESC_PRIOR_ADDR+:ADDR_FIELD_W];
     end
   end
@@ -176,6 +178,7 @@ module ank_job_fetch
   logic [BEAT_ADDR_W-1:0] s2_llr_addr_r;
   logic [BEAT_ADDR_W-1:0] s2_prior_addr_r;
   logic [VEC_COUNT_W-1:0] s2_vectors_r;
+  logic [           31:0] s2_pilot_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -194,6 +197,7 @@ module ank_job_fetch
       s2_y_addr_r <= s1_raw_r.y_addr[BEAT_LOG2+:BEAT_ADDR_W];
       s2_llr_addr_r <= s1_raw_r.llr_addr[BEAT_LOG2+:BEAT_ADDR_W];
       s2_prior_addr_r <= s1_raw_r.prior_addr[BEAT_LOG2+:BEAT_ADDR_W];
+      s2_pilot_count_r <= s1_ctx.pilot ? s1_raw_r.pilot_count : '0;
       s2_vectors_r  <= VEC_COUNT_W'((TONE_W + 1)'(s1_ctx.tones_m1) + (TONE_W + 1)'(1)) *
                        VEC_COUNT_W'((SYMBOL_W + 1)'(s1_ctx.symbols_m1) + (SYMBOL_W + 1)'(1));
     end
@@ -215,22 +219,35 @@ module ank_job_fetch
   assign o_desc_slot  = desc_ptr_r[SLOT_W-1:0];
 
   logic [JOB_BEATS_W-1:0] record_beats;
+  logic [JOB_BEATS_W-1:0] y_beats;
+  logic                   list_over;
+  logic [VEC_COUNT_W-1:0] list_entries;
 
   assign record_beats = JOB_BEATS_W'((s2_vectors_r + VEC_COUNT_W'(1)) >> 1);
+  assign y_beats = JOB_BEATS_W'((s2_vectors_r + VEC_COUNT_W'(3)) >> 2);
+
+  // A pilot list longer than the job makes it illegal, so a legal count fits the vector count
+  assign list_over = (s2_pilot_count_r > 32'(s2_vectors_r));
+  assign list_entries = (s2_err_r || s2_illegal_r || list_over) ? '0 :
+                        VEC_COUNT_W'(s2_pilot_count_r);
 
   always_comb begin
     o_desc             = '0;
     o_desc.desc_err    = s2_err_r;
-    o_desc.illegal     = s2_illegal_r;
+    o_desc.illegal     = (s2_illegal_r || list_over) && !s2_err_r;
     o_desc.ctx         = s2_ctx_r;
     o_desc.h_addr      = s2_h_addr_r;
     o_desc.y_addr      = s2_y_addr_r;
     o_desc.llr_addr    = s2_llr_addr_r;
     o_desc.prior_addr  = s2_prior_addr_r;
+    o_desc.list_addr   = s2_y_addr_r + BEAT_ADDR_W'(y_beats);
     o_desc.h_beats     = JOB_BEATS_W'(s2_ctx_r.tones_m1) + JOB_BEATS_W'(1);
-    o_desc.y_beats     = JOB_BEATS_W'((s2_vectors_r + VEC_COUNT_W'(3)) >> 2);
+    o_desc.y_beats     = y_beats;
     o_desc.llr_beats   = record_beats;
     o_desc.prior_beats = s2_ctx_r.apriori ? record_beats : '0;
+    o_desc.list_beats  = JOB_BEATS_W'((list_entries + VEC_COUNT_W'(LIST_PER_BEAT - 1)) >>
+                                      $clog2(LIST_PER_BEAT));
+    o_desc.list_entries = list_entries;
     o_desc.vectors     = s2_vectors_r;
   end
 
@@ -268,6 +285,10 @@ module ank_job_fetch
   a_prior_beats_with_apriori :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_desc_write |-> ((o_desc.prior_beats != '0) == o_desc.ctx.apriori));
+
+  a_list_only_with_pilot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_desc_write |-> (o_desc.list_beats == '0) || o_desc.ctx.pilot);
 
   a_table_never_over :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(jobs) <= JOB_SLOTS);

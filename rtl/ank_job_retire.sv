@@ -19,6 +19,9 @@ module ank_job_retire
     input logic       [  JOB_SLOTS-1:0] i_y_err,
     input logic       [  JOB_SLOTS-1:0] i_llr_err,
     input logic       [  JOB_SLOTS-1:0] i_prior_err,
+    input logic       [  JOB_SLOTS-1:0] i_list_err,
+    input logic       [  JOB_SLOTS-1:0] i_pilot_err,
+    input logic       [  JOB_SLOTS-1:0] i_pilot,
     input vec_flags_t [  JOB_SLOTS-1:0] i_flags,
     input logic       [  JOB_SLOTS-1:0] i_llr_done,
     input logic       [BEAT_ADDR_W-1:0] i_base,
@@ -31,6 +34,8 @@ module ank_job_retire
     input logic [JOB_PTR_W-1:0] i_y_stream_ptr,
     input logic [JOB_PTR_W-1:0] i_p_issue_ptr,
     input logic [JOB_PTR_W-1:0] i_p_stream_ptr,
+    input logic [JOB_PTR_W-1:0] i_l_issue_ptr,
+    input logic [JOB_PTR_W-1:0] i_l_stream_ptr,
     input logic [JOB_PTR_W-1:0] i_llr_ptr,
 
     // Status write
@@ -67,7 +72,8 @@ module ank_job_retire
   assign units_past = (i_push_ptr != ptr_r) && (i_llr_ptr != ptr_r) &&
                       (i_h_issue_ptr != ptr_r) && (i_h_stream_ptr != ptr_r) &&
                       (i_y_issue_ptr != ptr_r) && (i_y_stream_ptr != ptr_r) &&
-                      (i_p_issue_ptr != ptr_r) && (i_p_stream_ptr != ptr_r);
+                      (i_p_issue_ptr != ptr_r) && (i_p_stream_ptr != ptr_r) &&
+                      (i_l_issue_ptr != ptr_r) && (i_l_stream_ptr != ptr_r);
 
   always_comb begin
     status           = '0;
@@ -78,6 +84,9 @@ module ank_job_retire
     status.y_err     = i_y_err[slot];
     status.llr_err   = i_llr_err[slot];
     status.prior_err = i_prior_err[slot];
+    status.list_err  = i_list_err[slot];
+    status.pilot_err = i_pilot_err[slot];
+    status.pilot     = i_pilot[slot];
     status.flags     = i_flags[slot];
     status.extr      = i_jobs[slot].ctx.apriori && !no_data;
     status.vectors   = no_data ? '0 : 32'(i_jobs[slot].vectors);

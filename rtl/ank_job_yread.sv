@@ -3,10 +3,13 @@
 // The issue side reads every legal job's y buffer in bursts ahead of use. The
 // stream side walks the same jobs and sends the four vectors of each beat in
 // buffer order, counting tone and symbol, and drops the unused vectors of a
-// job's last beat. A failed beat lands as zeros and marks its job.
+// job's last beat. A failed beat lands as zeros and marks its job. A vector of
+// a job with a pilot list goes out only once the list reader knows whether it
+// is a pilot, and then carries the mark and the entry's codes.
 module ank_job_yread
   import ank_pkg::*;
 #(
+    parameter int unsigned N_ANT = 4,
     parameter int unsigned DEPTH = Y_LAND_BEATS
 ) (
     input logic i_clk,
@@ -36,12 +39,19 @@ module ank_job_yread
     output logic [JOB_PTR_W-1:0] o_issue_ptr,
     output logic [JOB_PTR_W-1:0] o_stream_ptr,
 
+    // Pilot marks from the list reader
+    output logic [ VEC_COUNT_W-1:0] o_vector,
+    output logic                    o_accept,
+    input  logic                    i_pilot_known,
+    input  logic                    i_pilot,
+    input  logic [LIST_CODES_W-1:0] i_pilot_codes,
+
     // y stream
-    output logic                 o_y_tvalid,
-    input  logic                 i_y_tready,
-    output logic [Y_TDATA_W-1:0] o_y_tdata,
-    output logic [Y_TUSER_W-1:0] o_y_tuser,
-    output logic                 o_y_tlast
+    output logic                          o_y_tvalid,
+    input  logic                          i_y_tready,
+    output logic [         Y_TDATA_W-1:0] o_y_tdata,
+    output logic [y_tuser_w(N_ANT)-1:0] o_y_tuser,
+    output logic                          o_y_tlast
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 4);
@@ -113,6 +123,7 @@ module ank_job_yread
   logic [   TONE_W-1:0] tone_r;
   logic [ SYMBOL_W-1:0] symbol_r;
   logic [   LANE_W-1:0] lane_r;
+  logic [VEC_COUNT_W-1:0] vector_r;
   logic                 accept;
   logic                 tone_last;
   logic                 vector_last;
@@ -124,12 +135,22 @@ module ank_job_yread
   assign tone_last = (tone_r == tones_m1_r);
   assign vector_last = tone_last && (symbol_r == symbols_m1_r);
 
-  assign o_y_tvalid = loaded_r && land_valid && !i_soft_req;
+  assign o_y_tvalid = loaded_r && land_valid && i_pilot_known && !i_soft_req;
   assign o_y_tdata = land_data[Y_TDATA_W*lane_r+:Y_TDATA_W];
-  assign o_y_tuser = {symbol_r, tone_r};
   assign o_y_tlast = vector_last;
 
+  always_comb begin
+    o_y_tuser = '0;
+    o_y_tuser[Y_TUSER_W-1:0] = {symbol_r, tone_r};
+    o_y_tuser[PILOT_MARK_BIT] = i_pilot;
+    if (i_pilot) begin
+      o_y_tuser[PILOT_CODE_BASE+:LIST_CODES_W] = i_pilot_codes;
+    end
+  end
+
   assign accept = o_y_tvalid && i_y_tready;
+  assign o_accept = accept;
+  assign o_vector = vector_r;
   assign beat_done = accept && (vector_last || (lane_r == LANE_W'(LANES_PER_BEAT - 1)));
 
   always_ff @(posedge i_clk) begin
@@ -141,6 +162,7 @@ module ank_job_yread
       tone_r       <= '0;
       symbol_r     <= '0;
       lane_r       <= '0;
+      vector_r     <= '0;
     end else begin
       if (!loaded_r && avail) begin
         if (i_job_legal[slot]) begin
@@ -156,7 +178,8 @@ module ank_job_yread
       end
 
       if (accept) begin
-        lane_r <= lane_r + LANE_W'(1);
+        lane_r   <= lane_r + LANE_W'(1);
+        vector_r <= vector_last ? '0 : vector_r + VEC_COUNT_W'(1);
         if (tone_last) begin
           tone_r   <= '0;
           symbol_r <= symbol_r + SYMBOL_W'(1);

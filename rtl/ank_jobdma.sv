@@ -1,11 +1,13 @@
-// Job DMA of build J: descriptor ring, H, y and prior readers, LLR writer and status write-back.
+// Job DMA of build J: descriptor ring, H, y, prior and pilot list readers, LLR writer and status write-back.
 //
 // Jobs live in a table of eight slots from the descriptor read to the status
 // write's response, in ring order. Each unit walks the table with its own
 // pointer and takes the slot under it once the descriptor is in, so the k-th
 // legal job is the k-th context, H packet, y packet and LLR run of the core,
 // and the k-th legal job with APRIORI the k-th prior packet. The prior reader
-// starts a job's reads only behind that job's H reads.
+// starts a job's reads only behind that job's H reads. A PILOT job's y vectors
+// take their marks from the list reader, which stays on the job until the y
+// reader has passed it.
 // A soft reset first drains the AXI port, then the data path reset clears the
 // table and every unit while the ring registers cancel the unretired jobs.
 module ank_jobdma
@@ -47,11 +49,11 @@ module ank_jobdma
     output logic                 o_h_tlast,
 
     // y stream
-    output logic                 o_y_tvalid,
-    input  logic                 i_y_tready,
-    output logic [Y_TDATA_W-1:0] o_y_tdata,
-    output logic [Y_TUSER_W-1:0] o_y_tuser,
-    output logic                 o_y_tlast,
+    output logic                          o_y_tvalid,
+    input  logic                          i_y_tready,
+    output logic [         Y_TDATA_W-1:0] o_y_tdata,
+    output logic [y_tuser_w(N_ANT)-1:0] o_y_tuser,
+    output logic                          o_y_tlast,
 
     // Prior stream
     output logic                 o_prior_tvalid,
@@ -140,6 +142,9 @@ module ank_jobdma
   logic        [  JOB_SLOTS-1:0] y_err_r;
   logic        [  JOB_SLOTS-1:0] llr_err_r;
   logic        [  JOB_SLOTS-1:0] prior_err_r;
+  logic        [  JOB_SLOTS-1:0] list_err_r;
+  logic        [  JOB_SLOTS-1:0] pilot_err_r;
+  logic        [  JOB_SLOTS-1:0] pilot_r;
   vec_flags_t  [  JOB_SLOTS-1:0] flags_r;
   logic        [  JOB_SLOTS-1:0] llr_done;
   logic                          alloc;
@@ -155,6 +160,8 @@ module ank_jobdma
   logic        [  JOB_PTR_W-1:0] y_stream_ptr;
   logic        [  JOB_PTR_W-1:0] p_issue_ptr;
   logic        [  JOB_PTR_W-1:0] p_stream_ptr;
+  logic        [  JOB_PTR_W-1:0] l_issue_ptr;
+  logic        [  JOB_PTR_W-1:0] l_stream_ptr;
   logic        [  JOB_PTR_W-1:0] llr_ptr;
   logic        [  JOB_PTR_W-1:0] h_granted_ptr;
   logic                          p_hold;
@@ -172,10 +179,14 @@ module ank_jobdma
   logic                          p_req;
   burst_t                        p_burst;
   logic                          p_grant;
+  logic                          l_req;
+  burst_t                        l_burst;
+  logic                          l_grant;
   logic                          r_desc_valid;
   logic                          r_h_valid;
   logic                          r_y_valid;
   logic                          r_p_valid;
+  logic                          r_l_valid;
   logic        [ AXI_DATA_W-1:0] r_data;
   logic                          r_err;
   logic                          r_last;
@@ -204,6 +215,10 @@ module ank_jobdma
   logic        [     SLOT_W-1:0] y_err_slot;
   logic                          prior_err_set;
   logic        [     SLOT_W-1:0] prior_err_slot;
+  logic                          list_err_set;
+  logic        [     SLOT_W-1:0] list_err_slot;
+  logic                          pilot_err_set;
+  logic        [     SLOT_W-1:0] pilot_err_slot;
   logic                          llr_err_set;
   logic        [     SLOT_W-1:0] llr_err_slot;
   logic                          flags_set;
@@ -253,6 +268,9 @@ module ank_jobdma
       y_err_r     <= '0;
       llr_err_r   <= '0;
       prior_err_r <= '0;
+      list_err_r  <= '0;
+      pilot_err_r <= '0;
+      pilot_r     <= '0;
       flags_r     <= '0;
     end else begin
       if (alloc) begin
@@ -266,6 +284,9 @@ module ank_jobdma
           y_err_r[s]         <= 1'b0;
           llr_err_r[s]       <= 1'b0;
           prior_err_r[s]     <= 1'b0;
+          list_err_r[s]      <= 1'b0;
+          pilot_err_r[s]     <= 1'b0;
+          pilot_r[s]         <= 1'b0;
           flags_r[s]         <= '0;
         end else begin
           if (desc_write && (desc_slot == SLOT_W'(s))) begin
@@ -285,8 +306,15 @@ module ank_jobdma
           if (prior_err_set && (prior_err_slot == SLOT_W'(s))) begin
             prior_err_r[s] <= 1'b1;
           end
+          if (list_err_set && (list_err_slot == SLOT_W'(s))) begin
+            list_err_r[s] <= 1'b1;
+          end
+          if (pilot_err_set && (pilot_err_slot == SLOT_W'(s))) begin
+            pilot_err_r[s] <= 1'b1;
+          end
           if (flags_set && (flags_slot == SLOT_W'(s))) begin
             flags_r[s] <= flags_r[s] | flags;
+            pilot_r[s] <= pilot_r[s] | i_llr_tuser[O_TUSER_PILOT];
           end
         end
       end
@@ -380,7 +408,45 @@ module ank_jobdma
       .o_h_tlast          (o_h_tlast)
   );
 
-  ank_job_yread u_yread (
+  // Pilot marks between the list and the y reader
+  logic [ VEC_COUNT_W-1:0] y_vector;
+  logic                    y_accept;
+  logic                    pilot_known;
+  logic                    pilot;
+  logic [LIST_CODES_W-1:0] pilot_codes;
+
+  ank_job_lread u_lread (
+      .i_clk        (i_clk),
+      .i_rst_n      (dp_rst_n),
+      .i_alloc_ptr  (alloc_ptr_r),
+      .i_retire_ptr (retire_ptr),
+      .i_job_ready  (ready_r),
+      .i_job_legal  (legal),
+      .i_jobs       (jobs_r),
+      .o_req        (l_req),
+      .o_burst      (l_burst),
+      .i_grant      (l_grant),
+      .i_r_valid    (r_l_valid),
+      .i_r_data     (r_data),
+      .i_r_err      (r_err),
+      .i_r_last     (r_last),
+      .o_err_set    (list_err_set),
+      .o_err_slot   (list_err_slot),
+      .o_skip_set   (pilot_err_set),
+      .o_skip_slot  (pilot_err_slot),
+      .o_issue_ptr  (l_issue_ptr),
+      .o_stream_ptr (l_stream_ptr),
+      .i_y_ptr      (y_stream_ptr),
+      .i_y_vector   (y_vector),
+      .i_y_accept   (y_accept),
+      .o_y_known    (pilot_known),
+      .o_y_pilot    (pilot),
+      .o_y_codes    (pilot_codes)
+  );
+
+  ank_job_yread #(
+      .N_ANT(N_ANT)
+  ) u_yread (
       .i_clk       (i_clk),
       .i_rst_n     (dp_rst_n),
       .i_soft_req  (i_soft_req),
@@ -399,6 +465,11 @@ module ank_jobdma
       .o_err_slot  (y_err_slot),
       .o_issue_ptr (y_issue_ptr),
       .o_stream_ptr(y_stream_ptr),
+      .o_vector     (y_vector),
+      .o_accept     (y_accept),
+      .i_pilot_known(pilot_known),
+      .i_pilot      (pilot),
+      .i_pilot_codes(pilot_codes),
       .o_y_tvalid  (o_y_tvalid),
       .i_y_tready  (i_y_tready),
       .o_y_tdata   (o_y_tdata),
@@ -491,6 +562,9 @@ module ank_jobdma
       .i_y_err       (y_err_r),
       .i_llr_err     (llr_err_r),
       .i_prior_err   (prior_err_r),
+      .i_list_err    (list_err_r),
+      .i_pilot_err   (pilot_err_r),
+      .i_pilot       (pilot_r),
       .i_flags       (flags_r),
       .i_llr_done    (llr_done),
       .i_base        (base),
@@ -501,6 +575,8 @@ module ank_jobdma
       .i_y_stream_ptr(y_stream_ptr),
       .i_p_issue_ptr (p_issue_ptr),
       .i_p_stream_ptr(p_stream_ptr),
+      .i_l_issue_ptr (l_issue_ptr),
+      .i_l_stream_ptr(l_stream_ptr),
       .i_llr_ptr     (llr_ptr),
       .o_req         (status_req),
       .o_addr        (status_addr),
@@ -518,6 +594,9 @@ module ank_jobdma
       .i_rst_n         (i_rst_n),
       .i_soft_req      (i_soft_req),
       .i_issue_stop    (issue_stop),
+      .i_l_req         (l_req),
+      .i_l_burst       (l_burst),
+      .o_l_grant       (l_grant),
       .i_y_req         (y_req),
       .i_y_burst       (y_burst),
       .o_y_grant       (y_grant),
@@ -534,6 +613,7 @@ module ank_jobdma
       .o_r_h_valid     (r_h_valid),
       .o_r_y_valid     (r_y_valid),
       .o_r_p_valid     (r_p_valid),
+      .o_r_l_valid     (r_l_valid),
       .o_r_data        (r_data),
       .o_r_err         (r_err),
       .o_r_last        (r_last),

@@ -2,6 +2,7 @@
 rtl/ank_job_land.sv
 rtl/ank_job_rdissue.sv
 rtl/ank_job_hread.sv
+rtl/ank_job_lread.sv
 rtl/ank_job_yread.sv
 rtl/ank_job_pread.sv
 rtl/ank_job_llrwr.sv

@@ -72,7 +72,7 @@ module ank_mimo_j
   logic                  y_tvalid;
   logic                  y_tready;
   logic [ Y_TDATA_W-1:0] y_tdata;
-  logic [ Y_TUSER_W-1:0] y_tuser;
+  logic [y_tuser_w(N_ANT)-1:0] y_tuser;
   logic                  y_tlast;
   logic                  prior_tvalid;
   logic                  prior_tready;
@@ -121,7 +121,7 @@ module ank_mimo_j
       .i_y_tvalid    (y_tvalid),
       .o_y_tready    (y_tready),
       .i_y_tdata     (y_tdata),
-      .i_y_tuser     (y_tuser_w(N_ANT)'(y_tuser)),
+      .i_y_tuser     (y_tuser),
       .i_y_tlast     (y_tlast),
       .i_prior_tvalid(prior_tvalid),
       .o_prior_tready(prior_tready),

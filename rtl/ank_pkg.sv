@@ -647,6 +647,7 @@ package ank_pkg;
   localparam int unsigned H_LAND_BEATS = 128;
   localparam int unsigned Y_LAND_BEATS = 128;
   localparam int unsigned P_LAND_BEATS = 128;
+  localparam int unsigned L_LAND_BEATS = 32;
   localparam int unsigned LLR_BUF_BEATS = 64;
   localparam int unsigned RING_IDX_W = 12;
   localparam int unsigned JOB_SLOTS = 8;
@@ -656,6 +657,7 @@ package ank_pkg;
   localparam logic [AXI_ID_W-1:0] AXI_ID_H = 4'd1;
   localparam logic [AXI_ID_W-1:0] AXI_ID_Y = 4'd2;
   localparam logic [AXI_ID_W-1:0] AXI_ID_PRIOR = 4'd3;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_LIST = 4'd4;
   localparam logic [AXI_ID_W-1:0] AXI_ID_WRITE = 4'd0;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [2:0] AXI_SIZE_64B = 3'd6;
@@ -670,16 +672,19 @@ package ank_pkg;
   localparam int unsigned DESC_N0 = 32;
   localparam int unsigned DESC_SIZE = 36;
   localparam int unsigned DESC_RANK_THRESH = 40;
+  localparam int unsigned DESC_PILOT_COUNT = 44;
   localparam int unsigned DESC_STATUS = 48;
   localparam int unsigned DESC_PRIOR_ADDR = 56;
 
   // Job status word, written at DESC_STATUS
   typedef struct packed {
     logic [31:0] vectors;
-    logic [17:0] zero_hi;
+    logic [15:0] zero_hi;
+    logic        pilot_err;
+    logic        pilot;
     logic        extr;
     vec_flags_t  flags;
-    logic        zero_lo;
+    logic        list_err;
     logic        prior_err;
     logic        llr_err;
     logic        y_err;
@@ -737,7 +742,13 @@ package ank_pkg;
     return (ptr != alloc_ptr) && ready[ptr[SLOT_W-1:0]];
   endfunction
 
-  // A job as its descriptor gave it; beat counts are those of the three buffers
+  // Pilot list entries: vector index in bits 31:0, pilot codes of streams 0 to 3 from bit 32
+  localparam int unsigned LIST_ENTRY_W = 64;
+  localparam int unsigned LIST_VECTOR_W = 32;
+  localparam int unsigned LIST_CODES_W = 4 * PILOT_CODE_W;
+  localparam int unsigned LIST_PER_BEAT = AXI_DATA_W / LIST_ENTRY_W;
+
+  // A job as its descriptor gave it; beat counts are those of the four buffers
   typedef struct packed {
     logic [RING_IDX_W-1:0]  ring_idx;
     logic                   desc_err;
@@ -747,10 +758,13 @@ package ank_pkg;
     logic [BEAT_ADDR_W-1:0] y_addr;
     logic [BEAT_ADDR_W-1:0] llr_addr;
     logic [BEAT_ADDR_W-1:0] prior_addr;
+    logic [BEAT_ADDR_W-1:0] list_addr;
     logic [JOB_BEATS_W-1:0] h_beats;
     logic [JOB_BEATS_W-1:0] y_beats;
     logic [JOB_BEATS_W-1:0] llr_beats;
     logic [JOB_BEATS_W-1:0] prior_beats;
+    logic [JOB_BEATS_W-1:0] list_beats;
+    logic [VEC_COUNT_W-1:0] list_entries;
     logic [VEC_COUNT_W-1:0] vectors;
   } job_t;
 

@@ -11,7 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/ank_pkg.sv" -match "*'ctx'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ank_job_axi.sv" -match "*i_axi_rresp*"
 lint_off -rule UNUSEDSIGNAL -file "*/ank_job_axi.sv" -match "*i_axi_bresp*"
 
-// A descriptor's spare word and status field are never read
+// A descriptor's status field is never read
 lint_off -rule UNUSEDSIGNAL -file "*/ank_job_fetch.sv" -match "*i_r_data*"
 
 // An LLR record's tone and symbol follow from its place in the buffer
@@ -29,3 +29,4 @@ lint_off -rule UNUSEDSIGNAL -file "*/ank_mimo_s.sv" -match "*'soft_*"
 // Only the H reader reports how far its bursts are granted
 lint_off -rule PINCONNECTEMPTY -file "*/ank_job_yread.sv" -match "*o_granted_ptr*"
 lint_off -rule PINCONNECTEMPTY -file "*/ank_job_pread.sv" -match "*o_granted_ptr*"
+lint_off -rule PINCONNECTEMPTY -file "*/ank_job_lread.sv" -match "*o_granted_ptr*"
