@@ -36,6 +36,8 @@ bind ank_jobdma jobdma_sva u_jobdma_sva (
     .i_p_issue_ptr   (p_issue_ptr),
     .i_p_stream_ptr  (p_stream_ptr),
     .i_llr_ptr       (llr_ptr),
+    .i_l_issue_ptr   (l_issue_ptr),
+    .i_l_stream_ptr  (l_stream_ptr),
     .i_status_grant  (status_grant),
     .i_status_addr   (status_addr),
     .i_llr_grant     (llr_grant),
@@ -57,6 +59,8 @@ bind ank_jobdma jobdma_sva u_jobdma_sva (
     .i_p_done        (u_pread.beat_done),
     .i_h_granted_ptr (h_granted_ptr),
     .i_p_active      (u_pread.u_issue.active_r),
+    .i_l_req         (l_req),
+    .i_l_grant       (l_grant),
     .i_y_req         (y_req),
     .i_p_req         (p_req),
     .i_h_req         (h_req),
@@ -71,6 +75,28 @@ bind ank_jobdma jobdma_sva u_jobdma_sva (
     .i_r_h_valid     (r_h_valid),
     .i_r_y_valid     (r_y_valid),
     .i_r_p_valid     (r_p_valid),
+    .i_r_l_valid     (r_l_valid),
     .i_status_word   (status_word),
     .i_prior_err     (prior_err_r)
+);
+
+// Pilot list properties on every DMA
+bind ank_jobdma jobdma_list_sva u_jobdma_list_sva (
+    .i_clk         (i_clk),
+    .i_dp_rst_n    (dp_rst_n),
+    .i_jobs        (jobs_r),
+    .i_l_grant     (l_grant),
+    .i_l_burst     (l_burst),
+    .i_l_burst_ptr (u_lread.u_issue.req_ptr_r),
+    .i_examine     (u_lread.examine),
+    .i_take        (u_lread.take),
+    .i_entry_vector(u_lread.entry_vector),
+    .i_entry_codes (u_lread.entry[LIST_VECTOR_W+:LIST_CODES_W]),
+    .i_loaded      (u_lread.loaded_r),
+    .i_list_slot   (u_lread.slot),
+    .i_y_accept    (u_yread.accept),
+    .i_y_slot      (y_stream_ptr[SLOT_W-1:0]),
+    .i_y_vector    (u_yread.vector_r),
+    .i_y_last      (o_y_tlast),
+    .i_y_tuser     (o_y_tuser)
 );

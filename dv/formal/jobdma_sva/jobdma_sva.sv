@@ -42,6 +42,8 @@ module jobdma_sva
     input logic [  JOB_PTR_W-1:0] i_p_issue_ptr,
     input logic [  JOB_PTR_W-1:0] i_p_stream_ptr,
     input logic [  JOB_PTR_W-1:0] i_llr_ptr,
+    input logic [  JOB_PTR_W-1:0] i_l_issue_ptr,
+    input logic [  JOB_PTR_W-1:0] i_l_stream_ptr,
 
     // Writes: grants, the LLR bursts' jobs and lengths, routed responses, retirement
     input logic                   i_status_grant,
@@ -69,6 +71,8 @@ module jobdma_sva
     input logic                   i_p_active,
 
     // Read requests and the ends of each reader's bursts
+    input logic i_l_req,
+    input logic i_l_grant,
     input logic i_y_req,
     input logic i_p_req,
     input logic i_h_req,
@@ -85,6 +89,7 @@ module jobdma_sva
     input logic                i_r_h_valid,
     input logic                i_r_y_valid,
     input logic                i_r_p_valid,
+    input logic                i_r_l_valid,
 
     // Status word of the status write and the jobs' prior errors
     input job_status_t                 i_status_word,
@@ -92,7 +97,7 @@ module jobdma_sva
 );
 
   localparam int unsigned READER_BURSTS_MAX = 8;
-  localparam int unsigned UNITS = 8;
+  localparam int unsigned UNITS = 10;
 
   // Job pointers of the units that walk the table
   logic [JOB_PTR_W-1:0] unit_ptrs[UNITS];
@@ -105,6 +110,8 @@ module jobdma_sva
           i_y_stream_ptr,
           i_p_issue_ptr,
           i_p_stream_ptr,
+          i_l_issue_ptr,
+          i_l_stream_ptr,
           i_llr_ptr
       };
 
@@ -261,7 +268,8 @@ module jobdma_sva
   // A new read address carries the ID of the reader granted
   a_ar_id_of_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_arvalid && !ar_shown_r |-> (i_y_grant && (i_arid == AXI_ID_Y)) ||
+                   i_arvalid && !ar_shown_r |-> (i_l_grant && (i_arid == AXI_ID_LIST)) ||
+                   (i_y_grant && (i_arid == AXI_ID_Y)) ||
                    (i_p_grant && (i_arid == AXI_ID_PRIOR)) || (i_h_grant && (i_arid == AXI_ID_H)) ||
                    (i_desc_grant && (i_arid == AXI_ID_DESC)));
 
@@ -269,14 +277,16 @@ module jobdma_sva
   // during a soft reset
   a_read_routed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ##1 ({i_r_desc_valid, i_r_h_valid, i_r_y_valid, i_r_p_valid} ==
-                        ({4{$past(i_rvalid && i_rready && !i_soft_req) && !i_soft_req}} &
+                   ##1 ({i_r_desc_valid, i_r_h_valid, i_r_y_valid, i_r_p_valid, i_r_l_valid} ==
+                        ({5{$past(i_rvalid && i_rready && !i_soft_req) && !i_soft_req}} &
                          {$past(i_rid) == AXI_ID_DESC, $past(i_rid) == AXI_ID_H,
-                          $past(i_rid) == AXI_ID_Y, $past(i_rid) == AXI_ID_PRIOR})));
+                          $past(i_rid) == AXI_ID_Y, $past(i_rid) == AXI_ID_PRIOR,
+                          $past(i_rid) == AXI_ID_LIST})));
 
-  // Fixed read priority: y, priors, H, descriptors
+  // Fixed read priority: pilot list, y, priors, H, descriptors
   a_read_priority :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !((i_y_grant || i_p_grant || i_h_grant || i_desc_grant) && i_l_req) &&
                    !(i_p_grant && i_y_req) && !(i_h_grant && (i_y_req || i_p_req)) &&
                    !(i_desc_grant && (i_y_req || i_p_req || i_h_req)));
 

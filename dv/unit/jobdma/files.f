@@ -7,6 +7,7 @@ rtl/ank_job_fetch.sv
 rtl/ank_job_rdissue.sv
 rtl/ank_job_land.sv
 rtl/ank_job_hread.sv
+rtl/ank_job_lread.sv
 rtl/ank_job_yread.sv
 rtl/ank_job_pread.sv
 rtl/ank_job_llrwr.sv
@@ -14,6 +15,7 @@ rtl/ank_job_retire.sv
 rtl/ank_job_axi.sv
 rtl/ank_jobdma.sv
 dv/formal/jobdma_sva/jobdma_sva.sv
+dv/formal/jobdma_sva/jobdma_list_sva.sv
 dv/formal/jobdma_sva/jobdma_bind.sv
 +incdir+dv/unit/jobdma
 dv/tb/tb_axis_rules.sv

@@ -107,7 +107,7 @@ module tb_jobdma;
   logic                   y_valid;
   logic                   y_ready = 1'b0;
   logic  [ Y_TDATA_W-1:0] y_data;
-  logic  [ Y_TUSER_W-1:0] y_user;
+  logic  [y_tuser_w(N_ANT)-1:0] y_user;
   logic                   y_last;
   logic                   p_valid;
   logic                   p_ready = 1'b0;
@@ -283,7 +283,7 @@ module tb_jobdma;
   );
 
   tb_axis_rules #(
-      .WIDTH(Y_TDATA_W + Y_TUSER_W + 1),
+      .WIDTH(Y_TDATA_W + y_tuser_w(N_ANT) + 1),
       .NAME ("y")
   ) u_y_rules (
       .i_clk    (clk),
@@ -340,6 +340,11 @@ module tb_jobdma;
     bit              y_err;
     bit              llr_err;
     bit              prior_err;
+    bit              pilot;
+    int              list_count;
+    logic [63:0]     list_addr;
+    int              list_beats;
+    bit              list_err;
     bit              desc_err_seen;
     bit              status_err;
     int              llr_in;
@@ -363,7 +368,17 @@ module tb_jobdma;
     logic [63:0] y_bad;
     logic [63:0] llr_bad;
     logic [63:0] prior_bad;
+    logic [31:0] pilot_count;
+    int          list_style;
   } settings_t;
+
+  // Pilot lists: entries as software wrote them, and the marks the core saw,
+  // both by job in the upper and entry or vector in the lower 32 bits
+  localparam int LIST_ASCENDING = 0;
+  localparam int LIST_MIXED = 1;
+  localparam int LIST_EVERY = 2;
+  logic  [63:0] list_entry          [longint];
+  bit           mark_seen           [longint];
 
   job_t  jobs                [$];
 
@@ -384,10 +399,12 @@ module tb_jobdma;
   int    yread_q             [$];
   int    llrwr_q             [$];
   int    pread_q             [$];
+  int    lread_q             [$];
   int    hread_off = 0;
   int    yread_off = 0;
   int    llrwr_off = 0;
   int    pread_off = 0;
+  int    lread_off = 0;
 
   // Memory allocation
   addr_t heap_next;
@@ -436,6 +453,9 @@ module tb_jobdma;
     c.kmode = kmode_e'(mode[5:4]);
     c.llr_std = llr_std_e'(mode[8]);
     c.apriori = mode[9];
+    c.pilot = mode[10];
+    c.pilot_amp = mode[11];
+    c.pilot_gain = mode[13:12];
     c.clip = mode[22:16];
     // Build J has at most four streams, and the QAM bits of streams 4 to 7 are ignored
     for (int s = 0; s < 4; s++) c.qam[s] = qam_e'(qam[4*s+:2]);
@@ -505,6 +525,41 @@ module tb_jobdma;
     return data[O_TDATA_W*(v%2)+:O_TDATA_W];
   endfunction
 
+  function automatic longint key(input int j, input int n);
+    return (longint'(j) << 32) | longint'(n);
+  endfunction
+
+  // The list reader's walk of a job's list: entries taken while they rise
+  // and stay below the vector count, up to the first failed beat. Gives
+  // whether vector v is marked, with its codes, or with v < 0 whether an
+  // entry was skipped.
+  function automatic bit list_walk(input int j, input int v, output logic [15:0] codes);
+    bit          taken_any = 1'b0;
+    bit          skipped = 1'b0;
+    logic [31:0] last = '0;
+    logic [31:0] vector;
+    addr_t       beat_addr;
+    codes = '0;
+    if (!jobs[j].has_data || !jobs[j].pilot) return 1'b0;
+    for (int e = 0; e < jobs[j].list_count; e++) begin
+      beat_addr = addr_t'(jobs[j].list_addr) + addr_t'((e / 8) * BEAT_BYTES);
+      if (read_err_beat.exists(longint'(beat_addr))) break;
+      vector = list_entry[key(j, e)][31:0];
+      if (vector < 32'(jobs[j].vectors) && (!taken_any || vector > last)) begin
+        if (v >= 0 && vector == 32'(v)) begin
+          codes = list_entry[key(j, e)][47:32];
+          return 1'b1;
+        end
+        if (v >= 0 && vector > 32'(v)) return 1'b0;
+        taken_any = 1'b1;
+        last = vector;
+      end else begin
+        skipped = 1'b1;
+      end
+    end
+    return (v < 0) ? skipped : 1'b0;
+  endfunction
+
   function automatic int ring_dist(input int from, input int to);
     return (to - from + ring_n) % ring_n;
   endfunction
@@ -539,9 +594,15 @@ module tb_jobdma;
     expected.y_err = jobs[j].y_err;
     expected.llr_err = jobs[j].llr_err;
     expected.prior_err = jobs[j].prior_err;
+    expected.list_err = jobs[j].list_err;
     expected.extr = jobs[j].apriori && jobs[j].has_data;
     if (jobs[j].has_data) begin
-      for (int v = 0; v < jobs[j].vectors; v++) flags |= vector_flags(j, v);
+      logic [15:0] codes;
+      for (int v = 0; v < jobs[j].vectors; v++) begin
+        flags |= vector_flags(j, v);
+        expected.pilot |= list_walk(j, v, codes);
+      end
+      expected.pilot_err = list_walk(j, -1, codes);
       expected.vectors = 32'(jobs[j].vectors);
     end
     expected.flags = flags;
@@ -646,7 +707,8 @@ module tb_jobdma;
   localparam int KIND_LLR = 3;
   localparam int KIND_STATUS = 4;
   localparam int KIND_PRIOR = 5;
-  localparam int READ_IDS = 4;
+  localparam int KIND_LIST = 6;
+  localparam int READ_IDS = 5;
   localparam int READER_BURSTS_MAX = 8;
 
   typedef struct {
@@ -668,6 +730,9 @@ module tb_jobdma;
   int              h_out_beats = 0;
   int              y_out_beats = 0;
   int              p_out_beats = 0;
+  int              l_out_beats = 0;
+  int              list_over_y = 0;
+  int              list_page_ends = 0;
   int              h_held = 0;
   int              y_held = 0;
   int              p_held = 0;
@@ -707,6 +772,7 @@ module tb_jobdma;
     h_out_beats = 0;
     y_out_beats = 0;
     p_out_beats = 0;
+    l_out_beats = 0;
     h_held = 0;
     y_held = 0;
     p_held = 0;
@@ -869,6 +935,43 @@ module tb_jobdma;
               p_held
               ));
       end
+    end else if (arid == AXI_ID_LIST) begin
+      data_reads++;
+      burst.kind = KIND_LIST;
+      if (lread_q.size() == 0) begin
+        fail($sformatf("pilot list read at 0x%0h with no job to read", araddr));
+      end else begin
+        j = lread_q[0];
+        burst.job = j;
+        burst.first = lread_off;
+        check(
+            araddr == addr_t'(jobs[j].list_addr) + addr_t'(lread_off * BEAT_BYTES) &&
+                  burst.beats == burst_beats(
+            araddr, jobs[j].list_beats - lread_off), $sformatf(
+            "job %0d: list read at 0x%0h of %0d beats, expected 0x%0h of %0d",
+            j,
+            araddr,
+            burst.beats,
+            addr_t'(jobs[j].list_addr) + addr_t'(lread_off * BEAT_BYTES),
+            burst_beats(
+                addr_t'(jobs[j].list_addr) + addr_t'(lread_off * BEAT_BYTES),
+                jobs[j].list_beats - lread_off
+            )
+            ));
+        if (burst.beats < BURST_BEATS_MAX && burst.beats == beats_to_page(
+                araddr
+            ) && lread_off + burst.beats < jobs[j].list_beats) begin
+          list_page_ends++;
+        end
+        lread_off += burst.beats;
+        if (lread_off >= jobs[j].list_beats) begin
+          void'(lread_q.pop_front());
+          lread_off = 0;
+        end
+        l_out_beats += burst.beats;
+        check(l_out_beats <= L_LAND_BEATS, $sformatf(
+              "list reader: %0d beats in flight exceed the landing buffer", l_out_beats));
+      end
     end else begin
       fail($sformatf("read with ID %0d", arid));
       return;
@@ -881,15 +984,21 @@ module tb_jobdma;
     reads_out++;
   endfunction
 
-  // Fixed read priority: y, priors, H, descriptors, among the readers that
-  // ask in the clock an address is first presented
+  // Fixed read priority: pilot list, y, priors, H, descriptors, among the
+  // readers that ask in the clock an address is first presented
   function automatic void read_priority();
     int asking;
-    asking = int'(u_dut.y_req) + int'(u_dut.p_req) + int'(u_dut.h_req) + int'(u_dut.desc_req);
+    asking = int'(u_dut.l_req) + int'(u_dut.y_req) + int'(u_dut.p_req) + int'(u_dut.h_req) +
+        int'(u_dut.desc_req);
     if (asking > 1) contended_grants++;
+    if (arid == AXI_ID_LIST && u_dut.y_req === 1'b1) list_over_y++;
+    if (arid != AXI_ID_LIST) begin
+      check(u_dut.l_req === 1'b0, $sformatf("read of ID %0d granted while the list asks", arid));
+    end
     if (arid == AXI_ID_Y && u_dut.p_req === 1'b1) y_over_prior++;
     if (arid == AXI_ID_PRIOR && u_dut.h_req === 1'b1) prior_over_h++;
     case (arid)
+      AXI_ID_LIST: check(u_dut.l_req === 1'b1, "list read granted without its request");
       AXI_ID_Y: check(u_dut.y_req === 1'b1, "y read granted without its request");
       AXI_ID_PRIOR:
       check(u_dut.p_req === 1'b1 && u_dut.y_req === 1'b0, "prior read granted while y asks");
@@ -924,6 +1033,7 @@ module tb_jobdma;
           KIND_H: jobs[burst.job].h_err = 1'b1;
           KIND_Y: jobs[burst.job].y_err = 1'b1;
           KIND_PRIOR: jobs[burst.job].prior_err = 1'b1;
+          KIND_LIST: jobs[burst.job].list_err = 1'b1;
           default: ;
         endcase
       end
@@ -936,6 +1046,7 @@ module tb_jobdma;
       y_out_beats--;
       if (!soft_req) y_held++;
     end
+    if (burst.kind == KIND_LIST) l_out_beats--;
     if (burst.kind == KIND_PRIOR) begin
       p_out_beats--;
       if (!soft_req) p_held++;
@@ -1100,10 +1211,12 @@ module tb_jobdma;
     yread_q.delete();
     llrwr_q.delete();
     pread_q.delete();
+    lread_q.delete();
     hread_off = 0;
     yread_off = 0;
     llrwr_off = 0;
     pread_off = 0;
+    lread_off = 0;
     tail_model = head_reg;
     fetch_model = head_reg;
     h_held = 0;
@@ -1413,8 +1526,17 @@ module tb_jobdma;
         if ((v % 4 == 3 || v == jobs[j].vectors - 1) && y_held > 0) y_held--;
         check(y_data === expected_y(j, v), $sformatf(
               "job %0d: y vector %0d: expected %h, seen %h", j, v, expected_y(j, v), y_data));
-        check(y_user === {SYMBOL_W'(v / jobs[j].tones), TONE_W'(v % jobs[j].tones)}, $sformatf(
-              "job %0d: y vector %0d: tuser 0x%0h", j, v, y_user));
+        begin
+          logic [y_tuser_w(N_ANT)-1:0] want_user;
+          logic [15:0]                 codes;
+          want_user = '0;
+          want_user[Y_TUSER_W-1:0] = {SYMBOL_W'(v / jobs[j].tones), TONE_W'(v % jobs[j].tones)};
+          want_user[PILOT_MARK_BIT] = list_walk(j, v, codes);
+          want_user[PILOT_CODE_BASE+:16] = codes;
+          check(y_user === want_user, $sformatf(
+                "job %0d: y vector %0d: tuser 0x%0h, expected 0x%0h", j, v, y_user, want_user));
+          if (y_user[PILOT_MARK_BIT] === 1'b1) mark_seen[key(j, v)] = 1'b1;
+        end
         check(y_last === (v == jobs[j].vectors - 1), $sformatf(
               "job %0d: y vector %0d: tlast %b", j, v, y_last));
         packets[0].y_got++;
@@ -1469,7 +1591,8 @@ module tb_jobdma;
           llr_data <= llr_record(j, v, expected_y(j, v), expected_prior(j, v));
           llr_keep <= jobs[j].keep;
           llr_user <= {
-            4'd0,
+            3'd0,
+            mark_seen.exists(key(j, v)),
             jobs[j].apriori,
             vector_flags(j, v),
             SYMBOL_W'(v / jobs[j].tones),
@@ -1624,6 +1747,7 @@ module tb_jobdma;
 
   // Settings helpers; a share of the jobs take priors
   int unsigned pct_apriori = 40;
+  int unsigned pct_pilot = 0;
 
   function automatic settings_t legal_settings(input int streams, input int kcode, input int tones,
                                                input int symbols);
@@ -1639,6 +1763,13 @@ module tb_jobdma;
     s.y_bad = '0;
     s.llr_bad = '0;
     s.prior_bad = '0;
+    s.pilot_count = '0;
+    s.list_style = LIST_ASCENDING;
+    if (pct_pilot != 0 && ($urandom % 100) < pct_pilot) begin
+      s.mode[10] = 1'b1;
+      s.pilot_count = 32'($urandom % (tones * symbols + 1));
+      s.list_style = $urandom % 3;
+    end
     return s;
   endfunction
 
@@ -1674,15 +1805,20 @@ module tb_jobdma;
     job.llr_beats = (job.vectors + 1) / 2;
     job.apriori = job.ctx.apriori;
     job.prior_beats = job.apriori ? job.llr_beats : 0;
+    job.pilot = s.mode[10];
+    job.list_count = (job.pilot && s.pilot_count <= 32'(job.vectors)) ? int'(s.pilot_count) : 0;
+    job.list_beats = (job.list_count + 7) / 8;
     job.h_addr = 64'(alloc(job.h_beats)) | s.h_bad;
-    job.y_addr = 64'(alloc(job.y_beats)) | s.y_bad;
+    job.y_addr = 64'(alloc(job.y_beats + job.list_beats)) | s.y_bad;
+    job.list_addr = job.y_addr + 64'(job.y_beats * BEAT_BYTES);
     job.llr_addr = 64'(alloc(job.llr_beats) + addr_t'(BEAT_BYTES)) | s.llr_bad;
 
     // Without APRIORI the field holds whatever software left there
     if (job.apriori) job.prior_addr = 64'(alloc(job.prior_beats)) | s.prior_bad;
     else job.prior_addr = {$urandom, $urandom} | s.prior_bad;
     job.legal = !ctx_illegal(job.ctx, N_ANT, QAM_MAX, KMAX) && address_ok(job.h_addr) && address_ok(
-        job.y_addr) && address_ok(job.llr_addr) && (!job.apriori || address_ok(job.prior_addr));
+        job.y_addr) && address_ok(job.llr_addr) && (!job.apriori || address_ok(job.prior_addr)) &&
+        (!job.pilot || s.pilot_count <= 32'(job.vectors));
     job.desc_err = desc_err;
     job.has_data = job.legal && !desc_err;
     job.keep = keep_mask(job.ctx);
@@ -1716,6 +1852,7 @@ module tb_jobdma;
     desc[8*DESC_N0+:32] = job.n0;
     desc[8*DESC_SIZE+:32] = job.size;
     desc[8*DESC_RANK_THRESH+:32] = job.rank;
+    if (job.pilot) desc[8*DESC_PILOT_COUNT+:32] = s.pilot_count;
     desc[8*DESC_STATUS+:64] = STATUS_SENTINEL | 64'(j);
     desc[8*DESC_PRIOR_ADDR+:64] = job.prior_addr;
     u_mem.poke_beat(job.desc_addr, desc);
@@ -1731,6 +1868,16 @@ module tb_jobdma;
     if (address_ok(job.y_addr)) begin
       for (int b = 0; b < job.y_beats; b++) begin
         u_mem.poke_beat(addr_t'(job.y_addr) + addr_t'(b * BEAT_BYTES), random_beat());
+      end
+    end
+    if (job.legal && job.list_beats != 0) begin
+      make_list(j, job.vectors, job.list_count, s.list_style);
+      for (int b = 0; b < job.list_beats; b++) begin
+        beat_t data = random_beat();
+        for (int e = 8 * b; e < 8 * b + 8 && e < job.list_count; e++) begin
+          data[64*(e%8)+:64] = list_entry[key(j, e)];
+        end
+        u_mem.poke_beat(addr_t'(job.list_addr) + addr_t'(b * BEAT_BYTES), data);
       end
     end
     if (job.apriori && address_ok(job.prior_addr)) begin
@@ -1754,9 +1901,37 @@ module tb_jobdma;
       yread_q.push_back(j);
       llrwr_q.push_back(j);
       if (job.apriori) pread_q.push_back(j);
+      if (job.list_beats != 0) lread_q.push_back(j);
     end
     refresh_regions();
     return j;
+  endfunction
+
+  // Entries of a pilot list: rising vectors, or rising ones with entries out
+  // of order and out of range among them, or every vector. Bits 63:48 are random.
+  function automatic void make_list(input int j, input int vectors, input int count,
+                                    input int style);
+    int step;
+    int v = 0;
+    logic [63:0] entry;
+    step = (count == 0) ? 1 : ((vectors / count > 1) ? vectors / count : 1);
+    for (int e = 0; e < count; e++) begin
+      entry = {16'($urandom), 16'($urandom), 32'(0)};
+      if (style == LIST_EVERY) begin
+        entry[31:0] = 32'(e);
+      end else if (style == LIST_MIXED && $urandom % 4 == 0) begin
+        case ($urandom % 3)
+          0: entry[31:0] = 32'(vectors + $urandom % 64);
+          1: entry[31:0] = (v > 0) ? 32'($urandom % v) : 32'hFFFF_FFFF;
+          default: entry[31:0] = {8'($urandom), 24'($urandom)} | 32'h0100_0000;
+        endcase
+      end else begin
+        v += (e == 0) ? $urandom % step : 1 + $urandom % step;
+        if (v >= vectors) v = vectors - 1;
+        entry[31:0] = 32'(v);
+      end
+      list_entry[key(j, e)] = entry;
+    end
   endfunction
 
   function automatic beat_t random_beat();
@@ -1800,14 +1975,15 @@ module tb_jobdma;
     rd_expect(A_JOB_STATUS, 32'h0, {what, ": JOB_STATUS at rest"});
     check(
         push_q.size() == 0 && hread_q.size() == 0 && yread_q.size() == 0 &&
-              llrwr_q.size() == 0 && pread_q.size() == 0,
+              llrwr_q.size() == 0 && pread_q.size() == 0 && lread_q.size() == 0,
         $sformatf(
-        "%s: left undone: %0d contexts, %0d H, %0d y, %0d prior, %0d LLR jobs",
+        "%s: left undone: %0d contexts, %0d H, %0d y, %0d prior, %0d list, %0d LLR jobs",
         what,
         push_q.size(),
         hread_q.size(),
         yread_q.size(),
         pread_q.size(),
+        lread_q.size(),
         llrwr_q.size()
         ));
     check(
@@ -1833,10 +2009,14 @@ module tb_jobdma;
     yread_q.delete();
     llrwr_q.delete();
     pread_q.delete();
+    lread_q.delete();
     hread_off = 0;
     yread_off = 0;
     llrwr_off = 0;
     pread_off = 0;
+    lread_off = 0;
+    list_entry.delete();
+    mark_seen.delete();
     read_err_beat.delete();
     write_err_beat.delete();
     ring_base = '0;
@@ -1862,6 +2042,7 @@ module tb_jobdma;
     pct_llr = 80;
     pct_p = 80;
     pct_apriori = 40;
+    pct_pilot = 0;
     pct_page_edge = 25;
     heap_base = addr_t'(40'h01_0000_0000) + addr_t'(PAGE_BYTES * ($urandom % 256));
     heap_next = heap_base;

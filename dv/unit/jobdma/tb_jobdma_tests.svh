@@ -42,10 +42,12 @@ function automatic void forget_jobs();
   yread_q.delete();
   llrwr_q.delete();
   pread_q.delete();
+  lread_q.delete();
   hread_off = 0;
   yread_off = 0;
   llrwr_off = 0;
   pread_off = 0;
+  lread_off = 0;
   ring_base = '0;
   ring_n = 1;
   head_reg = 0;
@@ -1797,6 +1799,203 @@ task automatic test_no_starve();
   finish_test();
 endtask
 
+// Settings of a PILOT job with a list of the given length and style
+function automatic settings_t with_list(input settings_t s, input int count, input int style);
+  s.mode[10] = 1'b1;
+  s.pilot_count = 32'(count);
+  s.list_style = style;
+  return s;
+endfunction
+
+// Number of vectors of the job that the list marks
+function automatic int marks_of(input int j);
+  int          marks = 0;
+  logic [15:0] codes;
+  for (int v = 0; v < jobs[j].vectors; v++) marks += int'(list_walk(j, v, codes));
+  return marks;
+endfunction
+
+// Jobs with and without pilot lists alternating: rising lists, lists with
+// entries out of order and out of range between good ones, a list of every
+// vector, PILOT with a count of 0, and priors on some jobs. The y stream
+// check compares every mark and code with the walk of the list.
+task automatic test_pilot_list();
+  settings_t list  [$];
+  int        ids   [$];
+  int        skips = 0;
+  int        marks = 0;
+  int        over_before;
+  settings_t s;
+  logic [15:0] codes;
+
+  begin_test("pilot_list");
+  setup_ring(addr_t'(40'hB9_0000_0000), 16);
+  over_before = list_over_y;
+  for (int n = 0; n < 12; n++) begin
+    s = sized(4 + $urandom % 60, 1 + $urandom % 8);
+    if (n % 2 == 0) begin
+      case (n / 2)
+        0: s = with_list(s, 8, LIST_ASCENDING);
+        1: s = with_list(s, 24, LIST_MIXED);
+        2: s = with_list(s, 0, LIST_ASCENDING);
+        3: s = with_list(s, (int'(s.size[15:0]) + 1) * (int'(s.size[31:16]) + 1), LIST_EVERY);
+        4: s = with_list(s, 40, LIST_MIXED);
+        default: s = with_list(s, 3, LIST_MIXED);
+      endcase
+      if (s.pilot_count > 32'((int'(s.size[15:0]) + 1) * (int'(s.size[31:16]) + 1))) begin
+        s.pilot_count = 32'((int'(s.size[15:0]) + 1) * (int'(s.size[31:16]) + 1));
+      end
+    end
+    list.push_back(s);
+  end
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(12, "pilot_list");
+  foreach (ids[i]) begin
+    marks += marks_of(ids[i]);
+    skips += int'(list_walk(ids[i], -1, codes));
+    check(jobs[ids[i]].legal && !jobs[ids[i]].list_err, $sformatf(
+          "job %0d: legal %0b, LIST_ERR %0b", ids[i], jobs[ids[i]].legal, jobs[ids[i]].list_err));
+  end
+  check(marks > 20 && skips >= 1, $sformatf(
+        "the lists marked %0d vectors and skipped entries in %0d jobs", marks, skips));
+  check(list_over_y - over_before >= 1, "no list read was granted while y asked");
+  check_rest("pilot_list");
+  finish_test();
+endtask
+
+// A count above the vector count makes the job illegal, a count equal to it
+// does not, and PILOT_COUNT is ignored without PILOT
+task automatic test_pilot_illegal();
+  int        ids[4];
+  settings_t s;
+
+  begin_test("pilot_illegal");
+  setup_ring(addr_t'(40'hBA_0000_0000), 8);
+  ids[0] = post(with_list(sized(6, 2), 13, LIST_ASCENDING), 0);
+  ids[1] = post(with_list(sized(6, 2), 12, LIST_EVERY), 1);
+  s = sized(5, 3);
+  s.pilot_count = 32'hFFFF_FFFF;
+  ids[2] = post(s, 2);
+  ids[3] = post(with_list(sized(4, 2), 32'h8000_0000, LIST_ASCENDING), 3);
+  check(!jobs[ids[0]].legal && jobs[ids[1]].legal && jobs[ids[2]].legal && !jobs[ids[3]].legal,
+        "legality of the pilot counts");
+  set_head(4);
+  set_enable(1'b1);
+  wait_for(4, "pilot_illegal");
+  check_llr_untouched(ids[0], "pilot count above the vector count");
+  check_llr_untouched(ids[3], "pilot count of 2^31");
+  check(marks_of(ids[1]) == 12, "a list of every vector did not mark every vector");
+  check_rest("pilot_illegal");
+  finish_test();
+endtask
+
+// List read errors: LIST_ERR, no entry of the failed beat or later taken,
+// every vector still out, and the bus-error event
+task automatic test_pilot_err();
+  int        ids[4];
+  addr_t     l;
+  int        bus_before;
+
+  begin_test("pilot_err");
+  setup_ring(addr_t'(40'hBB_0000_0000), 8);
+  ids[0] = post(with_list(sized(32, 8), 200, LIST_ASCENDING), 0);
+  ids[1] = post(with_list(sized(16, 4), 40, LIST_MIXED), 1);
+  ids[2] = post(with_list(sized(20, 6), 100, LIST_EVERY), 2);
+  ids[3] = post(sized(12, 2), 3);
+  l = addr_t'(jobs[ids[0]].list_addr);
+  u_mem.error_range(CH_READ, l + 10 * BEAT_BYTES, l + 12 * BEAT_BYTES, RESP_SLVERR);
+  l = addr_t'(jobs[ids[2]].list_addr);
+  u_mem.error_range(CH_READ, l, l + BEAT_BYTES, RESP_DECERR);
+  bus_before = bus_err_events;
+  set_head(4);
+  set_enable(1'b1);
+  wait_for(4, "pilot_err");
+  check(jobs[ids[0]].list_err && !jobs[ids[1]].list_err && jobs[ids[2]].list_err &&
+        !jobs[ids[3]].list_err && !jobs[ids[0]].y_err, "list read errors not returned where injected");
+  check(marks_of(ids[0]) > 0 && marks_of(ids[0]) <= 80 && marks_of(ids[2]) == 0,
+        $sformatf("marks after list errors: %0d and %0d", marks_of(ids[0]), marks_of(ids[2])));
+  check(bus_err_events > bus_before, "no bus-error event for the list read errors");
+  check_rest("pilot_err");
+  finish_test();
+endtask
+
+// Lists that start just below a 4 KB line and run across it
+task automatic test_pilot_pages();
+  settings_t list[$];
+  int        ids [$];
+  int        ends_before;
+  int        count;
+
+  begin_test("pilot_pages");
+  pct_page_edge = 100;
+  ends_before = list_page_ends;
+  setup_ring(addr_t'(40'hBC_0000_0000), 8);
+  for (int n = 0; n < 4; n++) begin
+    count = 200 + $urandom % 200;
+    list.push_back(with_list(sized(64, 8), count, n % 2 == 0 ? LIST_ASCENDING : LIST_EVERY));
+  end
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(4, "pilot_pages");
+  check(list_page_ends - ends_before >= 4, $sformatf(
+        "only %0d list bursts ended at a 4 KB line", list_page_ends - ends_before));
+  check_rest("pilot_pages");
+  finish_test();
+endtask
+
+// A soft reset with list reads outstanding: the drain waits for them, and
+// jobs posted again in the same slots read their own lists
+task automatic test_pilot_soft();
+  settings_t list  [$];
+  int        old   [$];
+  int        fresh [$];
+  int        slot;
+  int        guard = 0;
+  settings_t s;
+
+  begin_test("pilot_soft");
+  setup_ring(addr_t'(40'hBD_0000_0000), 8);
+  u_mem.extra_latency = 300;
+  u_mem.extra_fixed = 1'b1;
+  list.push_back(with_list(legal_settings(N_ANT, KCODES - 1, 64, 8), 400, LIST_ASCENDING));
+  list.push_back(with_list(sized(32, 4), 128, LIST_EVERY));
+  list.push_back(with_list(sized(12, 3), 20, LIST_MIXED));
+  post_jobs(list, old);
+  set_enable(1'b1);
+  while (read_bursts[AXI_ID_LIST].size() < 1 && guard < 20000) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(read_bursts[AXI_ID_LIST].size() >= 1, $sformatf(
+        "%0d list reads outstanding at the soft reset", read_bursts[AXI_ID_LIST].size()));
+  soft_reset();
+  check(soft_req && read_bursts[AXI_ID_LIST].size() != 0, "drain ended before the list reads");
+  wait_soft_end();
+  foreach (old[i]) begin
+    check(jobs[old[i]].cancelled, $sformatf("job %0d not cancelled", old[i]));
+    add_stale(addr_t'(jobs[old[i]].h_addr), jobs[old[i]].h_beats);
+    add_stale(addr_t'(jobs[old[i]].y_addr), jobs[old[i]].y_beats + jobs[old[i]].list_beats);
+  end
+  stale_watch = 1'b1;
+  u_mem.extra_fixed = 1'b0;
+  u_mem.extra_latency = 40;
+  slot = head_reg;
+  for (int n = 0; n < 4; n++) begin
+    s = sized(4 + $urandom % 30, 1 + $urandom % 5);
+    if (n != 2) s = with_list(s, 1 + $urandom % 4, n % 2 == 0 ? LIST_ASCENDING : LIST_MIXED);
+    fresh.push_back(post(s, slot));
+    slot = (slot + 1) % ring_n;
+  end
+  set_enable(1'b1);
+  set_head(slot);
+  wait_for(retired_count + fresh.size(), "pilot_soft, jobs after the soft reset");
+  stale_watch = 1'b0;
+  stale_spans.delete();
+  check_rest("pilot_soft");
+  finish_test();
+endtask
+
 function automatic bit selected(input string name);
   string item = "";
   if (test_list == "") return 1'b1;
@@ -1851,6 +2050,11 @@ initial begin
   if (selected("read_priority")) test_read_priority();
   if (selected("prior_skip")) test_prior_skip();
   if (selected("no_starve")) test_no_starve();
+  if (selected("pilot_list")) test_pilot_list();
+  if (selected("pilot_illegal")) test_pilot_illegal();
+  if (selected("pilot_err")) test_pilot_err();
+  if (selected("pilot_pages")) test_pilot_pages();
+  if (selected("pilot_soft")) test_pilot_soft();
   if (selected("random")) begin
     for (int r = 0; r < int'(random_rounds); r++) test_random(r);
   end
