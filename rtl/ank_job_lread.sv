@@ -51,6 +51,8 @@ module ank_job_lread
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 4);
   localparam int unsigned ENTRY_W = $clog2(LIST_PER_BEAT);
+  localparam int unsigned KEPT_W = LIST_VECTOR_W + LIST_CODES_W;
+  localparam int unsigned LAND_W = LIST_PER_BEAT * KEPT_W + 1;
 
   // Jobs that read a list
   logic [JOB_SLOTS-1:0] list_job;
@@ -98,27 +100,35 @@ module ank_job_lread
 
   assign o_err_set = i_r_valid && i_r_err;
 
-  // Landing buffer, each beat with its error bit
-  logic                    land_valid;
-  logic [  AXI_DATA_W:0] land_data;
-  logic [   COUNT_W-1:0] land_count;
-  logic                    land_err;
+  // Landing buffer, each beat with its error bit. Bits 63:48 of an entry are
+  // ignored, so we keep only the vector and the codes of each.
+  logic                      land_valid;
+  logic [      LAND_W-1:0] land_data;
+  logic [     COUNT_W-1:0] land_count;
+  logic                      land_err;
+  logic [LAND_W-2:0] kept;
+
+  always_comb begin
+    for (int e = 0; e < LIST_PER_BEAT; e++) begin
+      kept[KEPT_W*e+:KEPT_W] = i_r_data[LIST_ENTRY_W*e+:KEPT_W];
+    end
+  end
 
   ank_job_land #(
       .DEPTH(DEPTH),
-      .WIDTH(AXI_DATA_W + 1)
+      .WIDTH(LAND_W)
   ) u_land (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_r_valid),
-      .i_data ({i_r_err, i_r_data}),
+      .i_data ({i_r_err, kept}),
       .o_valid(land_valid),
       .o_data (land_data),
       .i_pop  (beat_done),
       .o_count(land_count)
   );
 
-  assign land_err = land_data[AXI_DATA_W];
+  assign land_err = land_data[LAND_W-1];
 
   // Stream side
   logic [    JOB_PTR_W-1:0] ptr_r;
@@ -135,7 +145,7 @@ module ank_job_lread
   logic [  VEC_COUNT_W-1:0] head_vector_r;
   logic [ LIST_CODES_W-1:0] head_codes_r;
 
-  logic [LIST_VECTOR_W+LIST_CODES_W-1:0] entry;
+  logic [       KEPT_W-1:0] entry;
   logic [LIST_VECTOR_W-1:0] entry_vector;
   logic                     in_range;
   logic                     above_last;
@@ -150,8 +160,7 @@ module ank_job_lread
   assign avail = job_waiting(ptr_r, i_alloc_ptr, i_job_ready);
   assign o_stream_ptr = ptr_r;
 
-  // Bits 63:48 of an entry are ignored
-  assign entry = land_data[LIST_ENTRY_W*entry_r+:LIST_VECTOR_W+LIST_CODES_W];
+  assign entry = land_data[KEPT_W*entry_r+:KEPT_W];
   assign entry_vector = entry[LIST_VECTOR_W-1:0];
   assign in_range = (entry_vector < LIST_VECTOR_W'(vectors_r));
   assign above_last = !taken_any_r || (entry_vector > LIST_VECTOR_W'(last_r));
