@@ -11,6 +11,8 @@ module fv_jobdma_axi
     input logic i_soft_req,
     input logic i_issue_stop,
 
+    input logic                          i_l_req,
+    input burst_t                        i_l_burst,
     input logic                          i_y_req,
     input burst_t                        i_y_burst,
     input logic                          i_p_req,
@@ -48,6 +50,7 @@ module fv_jobdma_axi
 
   localparam int unsigned COUNT_W = 6;
 
+  logic                  l_grant;
   logic                  y_grant;
   logic                  p_grant;
   logic                  h_grant;
@@ -56,6 +59,7 @@ module fv_jobdma_axi
   logic                  r_h_valid;
   logic                  r_y_valid;
   logic                  r_p_valid;
+  logic                  r_l_valid;
   logic [AXI_DATA_W-1:0] r_data;
   logic                  r_err;
   logic                  r_last;
@@ -93,6 +97,9 @@ module fv_jobdma_axi
       .i_rst_n         (i_rst_n),
       .i_soft_req      (i_soft_req),
       .i_issue_stop    (i_issue_stop),
+      .i_l_req         (i_l_req),
+      .i_l_burst       (i_l_burst),
+      .o_l_grant       (l_grant),
       .i_y_req         (i_y_req),
       .i_y_burst       (i_y_burst),
       .o_y_grant       (y_grant),
@@ -109,6 +116,7 @@ module fv_jobdma_axi
       .o_r_h_valid     (r_h_valid),
       .o_r_y_valid     (r_y_valid),
       .o_r_p_valid     (r_p_valid),
+      .o_r_l_valid     (r_l_valid),
       .o_r_data        (r_data),
       .o_r_err         (r_err),
       .o_r_last        (r_last),
@@ -313,12 +321,13 @@ module fv_jobdma_axi
     if (i_axi_rvalid) begin
       assume (reads_r != '0);
       assume ((i_axi_rid == AXI_ID_DESC) || (i_axi_rid == AXI_ID_H) || (i_axi_rid == AXI_ID_Y) ||
-              (i_axi_rid == AXI_ID_PRIOR));
+              (i_axi_rid == AXI_ID_PRIOR) || (i_axi_rid == AXI_ID_LIST));
     end
     if (i_axi_bvalid) begin
       assume ((writes_r != '0) && (answerable_r != '0));
       assume (i_axi_bid == AXI_ID_WRITE);
     end
+    assume ((i_l_burst.len != '0) && (32'(i_l_burst.len) <= BURST_BEATS_MAX));
     assume ((i_y_burst.len != '0) && (32'(i_y_burst.len) <= BURST_BEATS_MAX));
     assume ((i_h_burst.len != '0) && (32'(i_h_burst.len) <= BURST_BEATS_MAX));
     assume ((i_p_burst.len != '0) && (32'(i_p_burst.len) <= BURST_BEATS_MAX));
@@ -333,13 +342,15 @@ module fv_jobdma_axi
       assert (32'(reads_r) + 32'(arvalid) <= READS_OUT_MAX);
       assert (32'(writes_r) + 32'(awvalid) <= WRITES_OUT_MAX);
 
-      // fixed read priority, y, priors, H, descriptors, one grant a clock, and
-      // a new read address carries the ID of the reader granted
+      // fixed read priority, pilot list, y, priors, H, descriptors, one grant a
+      // clock, and a new read address carries the ID of the reader granted
+      assert (!((y_grant || p_grant || h_grant || desc_grant) && i_l_req));
       assert (!(p_grant && i_y_req));
       assert (!(h_grant && (i_y_req || i_p_req)));
       assert (!(desc_grant && (i_y_req || i_p_req || i_h_req)));
-      assert (32'(y_grant) + 32'(p_grant) + 32'(h_grant) + 32'(desc_grant) <= 1);
-      assert (!(arvalid && !ar_shown_r) || (y_grant && (arid == AXI_ID_Y)) ||
+      assert (32'(l_grant) + 32'(y_grant) + 32'(p_grant) + 32'(h_grant) + 32'(desc_grant) <= 1);
+      assert (!(arvalid && !ar_shown_r) || (l_grant && (arid == AXI_ID_LIST)) ||
+              (y_grant && (arid == AXI_ID_Y)) ||
               (p_grant && (arid == AXI_ID_PRIOR)) || (h_grant && (arid == AXI_ID_H)) ||
               (desc_grant && (arid == AXI_ID_DESC)));
 
@@ -397,14 +408,17 @@ module fv_jobdma_axi
       assert (r_h_valid == (r_seen_r && !i_soft_req && (r_seen_id_r == AXI_ID_H)));
       assert (r_y_valid == (r_seen_r && !i_soft_req && (r_seen_id_r == AXI_ID_Y)));
       assert (r_p_valid == (r_seen_r && !i_soft_req && (r_seen_id_r == AXI_ID_PRIOR)));
-      assert (!(r_desc_valid || r_h_valid || r_y_valid || r_p_valid) || (r_last == r_seen_last_r));
+      assert (r_l_valid == (r_seen_r && !i_soft_req && (r_seen_id_r == AXI_ID_LIST)));
+      assert (!(r_desc_valid || r_h_valid || r_y_valid || r_p_valid || r_l_valid) ||
+              (r_last == r_seen_last_r));
 `endif
     end
   end
 
   // Reached: 16 reads and 16 writes in flight, a status response during a
   // soft reset, a drained soft reset after traffic, a prior read granted over
-  // H and a descriptor, and the last beat of a prior burst
+  // H and a descriptor, a list read granted over y, and the last beat of a
+  // prior and of a list burst
   logic traffic_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
@@ -421,6 +435,8 @@ module fv_jobdma_axi
       cover (i_soft_req && drained && traffic_r);
       cover (p_grant && i_h_req && i_desc_req);
       cover (r_p_valid && r_last);
+      cover (l_grant && i_y_req);
+      cover (r_l_valid && r_last);
     end
   end
 

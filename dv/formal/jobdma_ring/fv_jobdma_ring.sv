@@ -6,9 +6,9 @@
 module fv_jobdma_ring
   import ank_pkg::*;
 #(
-    // Pointers of the context push, the H, y and prior readers' issue and
-    // stream sides and the LLR writer, in the retire unit's port order
-    parameter int unsigned UNITS = 8,
+    // Pointers of the context push, the H, y, prior and list readers' issue
+    // and stream sides and the LLR writer
+    parameter int unsigned UNITS = 10,
     parameter int unsigned PRIOR_STREAM = 6
 ) (
     input logic i_clk,
@@ -241,6 +241,9 @@ module fv_jobdma_ring
       .i_y_err       ('0),
       .i_llr_err     ('0),
       .i_prior_err   (prior_err_r),
+      .i_list_err    ('0),
+      .i_pilot_err   ('0),
+      .i_pilot       ('0),
       .i_flags       ('0),
       .i_llr_done    (llr_done_r),
       .i_base        (base),
@@ -251,6 +254,8 @@ module fv_jobdma_ring
       .i_y_stream_ptr(unit_ptr_r[4]),
       .i_p_issue_ptr (unit_ptr_r[5]),
       .i_p_stream_ptr(unit_ptr_r[6]),
+      .i_l_issue_ptr (unit_ptr_r[8]),
+      .i_l_stream_ptr(unit_ptr_r[9]),
       .i_llr_ptr     (unit_ptr_r[7]),
       .o_req         (status_req),
       .o_addr        (status_addr),

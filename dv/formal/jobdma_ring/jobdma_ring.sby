@@ -4,7 +4,7 @@
 # passes RING_FETCH or RING_HEAD, and takes RING_HEAD when a soft reset ends.
 # A status write goes to the oldest job's descriptor, after its LLR writes are
 # answered and the unit pointers are past the job, with no other status write
-# in flight, and it carries the job's PRIOR_ERR and EXTR. All eight unit
+# in flight, and it carries the job's PRIOR_ERR and EXTR. All ten unit
 # pointers are modelled, drive the retire unit's own gate and never fall
 # behind RING_TAIL. Rings of up to 8 slots at base 0. The cover task shows a ring wrap, a retire during
 # the drain and a status write with PRIOR_ERR and EXTR.
