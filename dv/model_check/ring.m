@@ -4,9 +4,10 @@
 -- starts soft resets. The memory accepts addresses, returns read data per ID
 -- in order but across IDs in any order, answers OKAY or an error, and
 -- returns B in write-address order. Each job has one H burst, one y burst,
--- one prior burst when software sets APRIORI, and LLR_BURSTS LLR bursts of
--- LLR_BEATS beats. Data is a tag: the buffer's generation as software wrote
--- it, or zeros after an error response.
+-- one prior burst when software sets APRIORI, one pilot list burst when it
+-- sets PILOT, and LLR_BURSTS LLR bursts of LLR_BEATS beats. Data is a tag:
+-- the buffer's generation as software wrote it, or zeros after an error
+-- response.
 
 const
   SLOTS        : 3;    -- ring slots, so at most two jobs are posted
@@ -15,6 +16,7 @@ const
   H_ROOM       : 1;    -- H landing buffer, in bursts
   Y_ROOM       : 1;    -- y landing buffer, in bursts
   P_ROOM       : 1;    -- prior landing buffer, in bursts
+  L_ROOM       : 1;    -- pilot list landing buffer, in bursts
   CORE_JOBS    : 2;    -- jobs inside the core, one per bank
   WRITES_MAX   : 2;    -- write bursts waiting for B
   LLR_BURSTS   : 2;
@@ -22,11 +24,13 @@ const
   WBUF_BEATS   : 2;    -- LLR write buffer
   SOFT_RESET_ON : true;
   PRIORS_ON    : true;   -- software sets APRIORI on some jobs
+  PILOTS_ON    : true;   -- software sets PILOT with a list on some jobs
   FAULT        : 0;      -- planted fault, 0 for none (see run_model.py)
   DESC_ERRORS  : false;  -- error responses, per channel
   H_ERRORS     : false;
   Y_ERRORS     : false;
   P_ERRORS     : false;
+  L_ERRORS     : false;
   B_ERRORS     : false;
 
   LLR_TOTAL    : LLR_BURSTS * LLR_BEATS;
@@ -38,7 +42,7 @@ type
   data_t    : 0..2;    -- generation 0, generation 1 or ZEROS
   owner_t   : enum { SOFTWARE, BLOCK };
   kind_t    : enum { PENDING, LEGAL, ILLEGAL, DESC_ERROR };
-  read_id_t : enum { READ_DESC, READ_H, READ_Y, READ_P };
+  read_id_t : enum { READ_DESC, READ_H, READ_Y, READ_P, READ_L };
   write_kind_t : enum { WRITE_LLR, WRITE_STATUS };
   reset_t   : enum { RUNNING, DRAINING };
 
@@ -46,9 +50,11 @@ type
     kind          : kind_t;
     gen           : gen_t;
     priors        : boolean;
+    pilots        : boolean;
     h_err         : boolean;
     y_err         : boolean;
     p_err         : boolean;
+    l_err         : boolean;
     llr_err       : boolean;
     llr_issued    : 0..LLR_BURSTS;
     llr_done      : 0..LLR_BURSTS;
@@ -84,6 +90,7 @@ type
     h_err      : boolean;
     y_err      : boolean;
     p_err      : boolean;
+    l_err      : boolean;
     llr_err    : boolean;
   end;
 
@@ -112,6 +119,7 @@ var
   h_ptr       : slot_t;
   y_ptr       : slot_t;
   p_ptr       : slot_t;
+  l_ptr       : slot_t;
   llr_ptr     : slot_t;
 
   -- read address channel, one address presented at a time
@@ -130,6 +138,8 @@ var
   y_land_count : 0..Y_ROOM;
   p_land       : array [0..P_ROOM - 1] of land_t;
   p_land_count : 0..P_ROOM;
+  l_land       : array [0..L_ROOM - 1] of land_t;
+  l_land_count : 0..L_ROOM;
 
   -- core, jobs in context order
   core        : array [0..CORE_JOBS - 1] of core_t;
@@ -148,10 +158,12 @@ var
   buf_gen        : array [slot_t] of gen_t;
   desc_kind      : array [slot_t] of kind_t;
   desc_priors    : array [slot_t] of boolean;
+  desc_pilots    : array [slot_t] of boolean;
   mem_desc_err   : array [slot_t] of boolean;
   mem_h_err      : array [slot_t] of boolean;
   mem_y_err      : array [slot_t] of boolean;
   mem_p_err      : array [slot_t] of boolean;
+  mem_l_err      : array [slot_t] of boolean;
   mem_llr_err    : array [slot_t] of boolean;
   mem_llr_b      : array [slot_t] of 0..LLR_BURSTS;
   status_written : array [slot_t] of boolean;
@@ -172,7 +184,7 @@ end;
 function reads_out () : 0..READS_MAX + 1;
 begin
   return (ar_valid ? 1 : 0) + read_count[READ_DESC] + read_count[READ_H] + read_count[READ_Y]
-         + read_count[READ_P];
+         + read_count[READ_P] + read_count[READ_L];
 end;
 
 function aw_pending () : boolean;
@@ -332,6 +344,24 @@ begin
   p_land_count := p_land_count - 1;
 end;
 
+procedure pop_l_land ();
+var i : 0..L_ROOM;
+begin
+  i := 0;
+  while i + 1 < l_land_count do
+    l_land[i] := l_land[i + 1];
+    i := i + 1;
+  end;
+  undefine l_land[l_land_count - 1];
+  l_land_count := l_land_count - 1;
+end;
+
+-- a job the list reader passes over: no data, or legal without PILOT
+function no_list (s : slot_t) : boolean;
+begin
+  return job[s].kind != PENDING & (job[s].kind != LEGAL | !job[s].pilots);
+end;
+
 -- first core job with priors still waiting for them, or core_count
 function p_next () : 0..CORE_JOBS;
 begin
@@ -377,6 +407,7 @@ begin
   h_ptr := 0;
   y_ptr := 0;
   p_ptr := 0;
+  l_ptr := 0;
   llr_ptr := 0;
   ar_valid := false;
   undefine ar_id;
@@ -391,6 +422,8 @@ begin
   y_land_count := 0;
   undefine p_land;
   p_land_count := 0;
+  undefine l_land;
+  l_land_count := 0;
   undefine core;
   core_count := 0;
   undefine wbuf;
@@ -402,10 +435,12 @@ begin
     buf_gen[s] := 0;
     undefine desc_kind[s];
     desc_priors[s] := false;
+    desc_pilots[s] := false;
     mem_desc_err[s] := false;
     mem_h_err[s] := false;
     mem_y_err[s] := false;
     mem_p_err[s] := false;
+    mem_l_err[s] := false;
     mem_llr_err[s] := false;
     mem_llr_b[s] := 0;
     status_written[s] := false;
@@ -416,7 +451,8 @@ end;
 
 -- APRIORI is set on every other job posted into a slot, so that jobs with and
 -- without priors follow each other in all four orders without doubling the
--- choices of software
+-- choices of software. PILOT is set on the others, so a job with a list
+-- follows a job without one and the other way round.
 ruleset legal : boolean do
   rule "software posts a descriptor"
     next(head) != tail
@@ -426,10 +462,12 @@ ruleset legal : boolean do
     buf_gen[head] := 1 - buf_gen[head];
     desc_kind[head] := legal ? LEGAL : ILLEGAL;
     desc_priors[head] := PRIORS_ON & buf_gen[head] = 1;
+    desc_pilots[head] := PILOTS_ON & buf_gen[head] = 0;
     mem_desc_err[head] := false;
     mem_h_err[head] := false;
     mem_y_err[head] := false;
     mem_p_err[head] := false;
+    mem_l_err[head] := false;
     mem_llr_err[head] := false;
     mem_llr_b[head] := 0;
     status_written[head] := false;
@@ -473,9 +511,11 @@ begin
   job[fetch].kind := PENDING;
   undefine job[fetch].gen;
   job[fetch].priors := false;
+  job[fetch].pilots := false;
   job[fetch].h_err := false;
   job[fetch].y_err := false;
   job[fetch].p_err := false;
+  job[fetch].l_err := false;
   job[fetch].llr_err := false;
   job[fetch].llr_issued := 0;
   job[fetch].llr_done := 0;
@@ -507,6 +547,7 @@ rule "pointers skip a job without data"
    | (fetched(h_ptr) & job[h_ptr].kind != PENDING & job[h_ptr].kind != LEGAL)
    | (fetched(y_ptr) & job[y_ptr].kind != PENDING & job[y_ptr].kind != LEGAL)
    | (fetched(p_ptr) & no_priors(p_ptr))
+   | (fetched(l_ptr) & no_list(l_ptr))
    | (fetched(llr_ptr) & job[llr_ptr].kind != PENDING & job[llr_ptr].kind != LEGAL))
 ==>
 begin
@@ -528,6 +569,11 @@ begin
   if fetched(p_ptr) then
     if no_priors(p_ptr) then
       p_ptr := next(p_ptr);
+    end;
+  end;
+  if fetched(l_ptr) then
+    if no_list(l_ptr) then
+      l_ptr := next(l_ptr);
     end;
   end;
   if fetched(llr_ptr) then
@@ -587,6 +633,22 @@ begin
   p_ptr := next(p_ptr);
 end;
 
+-- The list reader reads only for legal jobs with PILOT
+rule "list read address"
+  reset_state = RUNNING & fetched(l_ptr) & job[l_ptr].kind = LEGAL & job[l_ptr].pilots
+  & !ar_valid & reads_out() < READS_MAX & l_land_count < L_ROOM
+==>
+begin
+  ar_valid := true;
+  ar_id := READ_L;
+  ar_slot := l_ptr;
+  l_land[l_land_count].slot := l_ptr;
+  l_land[l_land_count].filled := false;
+  undefine l_land[l_land_count].data;
+  l_land_count := l_land_count + 1;
+  l_ptr := next(l_ptr);
+end;
+
 -- Memory, read side
 
 rule "memory takes the read address"
@@ -606,7 +668,8 @@ begin
     case READ_DESC: return DESC_ERRORS;
     case READ_H:    return H_ERRORS;
     case READ_Y:    return Y_ERRORS;
-    else            return P_ERRORS;
+    case READ_P:    return P_ERRORS;
+    else            return L_ERRORS;
   end;
 end;
 
@@ -633,6 +696,18 @@ begin
     end;
   end;
   return p_land_count;
+end;
+
+function l_waiting () : 0..L_ROOM;
+begin
+  for i : 0..L_ROOM - 1 do
+    if i < l_land_count then
+      if !l_land[i].filled then
+        return i;
+      end;
+    end;
+  end;
+  return l_land_count;
 end;
 
 function y_waiting () : 0..Y_ROOM;
@@ -673,6 +748,7 @@ ruleset id : read_id_t; err : boolean do
           job[s].kind := err ? DESC_ERROR : desc_kind[s];
           job[s].gen := buf_gen[s];
           job[s].priors := !err & desc_priors[s];
+          job[s].pilots := !err & desc_pilots[s];
         end;
       case READ_H:
         if err then
@@ -710,6 +786,18 @@ ruleset id : read_id_t; err : boolean do
         if err & reset_state = RUNNING then
           job[s].p_err := true;
         end;
+      case READ_L:
+        if err then
+          mem_l_err[s] := true;
+        end;
+        i := l_waiting();
+        assert i < l_land_count "list data that no burst waits for";
+        assert l_land[i].slot = s "list data taken for another job";
+        l_land[i].filled := true;
+        l_land[i].data := data;
+        if err & reset_state = RUNNING then
+          job[s].l_err := true;
+        end;
     end;
   end;
 end;
@@ -732,14 +820,25 @@ begin
   pop_h_land();
 end;
 
+-- A job with a list sends its y packet only once its list has landed, and
+-- the list leaves with the y packet, which carries its marks
 rule "core takes a y packet"
   reset_state = RUNNING & y_land_count > 0 & y_land[0].filled
   & y_next() < core_count & core[y_next()].h_in
+  & (!job[y_land[0].slot].pilots | (l_land_count > 0 & l_land[0].filled))
 ==>
 var i : 0..CORE_JOBS - 1;
+var s : slot_t;
 begin
   i := y_next();
-  assert y_land[0].slot = core[i].slot "y packet of another job than the context";
+  s := core[i].slot;
+  assert y_land[0].slot = s "y packet of another job than the context";
+  if job[s].pilots then
+    assert l_land[0].slot = s "pilot marks of another job than the y packet";
+    assert desc_kind[s] = LEGAL & desc_pilots[s] "pilot list read for a job without PILOT";
+    assert data_ok(l_land[0].data, s, mem_l_err[s]) "pilot marks of a wrong buffer or generation";
+    pop_l_land();
+  end;
   core[i].y_in := true;
   core[i].y_data := y_land[0].data;
   pop_y_land();
@@ -808,7 +907,8 @@ end;
 -- reader passes over a legal job without APRIORI, so the LLR responses alone
 -- do not put its pointer past the job.
 -- Fault 1 lets a job without data go ahead of older jobs (the case of DR5).
--- Fault 5 lets a job retire while the prior reader's pointer rests on it.
+-- Fault 5 lets a job retire while the prior reader's pointer rests on it,
+-- and fault 6 while the list reader's does.
 ruleset s : slot_t do
   rule "status write address"
     reset_state = RUNNING & !aw_pending() & write_count < WRITES_MAX
@@ -817,6 +917,7 @@ ruleset s : slot_t do
     & (job[s].kind != LEGAL
        | (job[s].llr_issued = LLR_BURSTS & job[s].llr_done = LLR_BURSTS))
     & ctx_ptr != s & h_ptr != s & y_ptr != s & llr_ptr != s & (FAULT = 5 | p_ptr != s)
+    & (FAULT = 6 | l_ptr != s)
   ==>
   begin
     assert !status_pending() "status write while the previous one waits for B";
@@ -832,6 +933,7 @@ ruleset s : slot_t do
     writes[write_count].status.h_err := job[s].h_err;
     writes[write_count].status.y_err := job[s].y_err;
     writes[write_count].status.p_err := job[s].p_err;
+    writes[write_count].status.l_err := job[s].l_err;
     writes[write_count].status.llr_err := job[s].llr_err;
     write_count := write_count + 1;
     job[s].status_issued := true;
@@ -880,6 +982,7 @@ begin
     assert writes[i].status.h_err = mem_h_err[s] "status H_ERR wrong";
     assert writes[i].status.y_err = mem_y_err[s] "status Y_ERR wrong";
     assert writes[i].status.p_err = mem_p_err[s] "status PRIOR_ERR wrong";
+    assert writes[i].status.l_err = mem_l_err[s] "status LIST_ERR wrong";
     assert writes[i].status.llr_err = mem_llr_err[s] "status LLR_ERR wrong";
     status_written[s] := true;
   end;
@@ -940,6 +1043,7 @@ begin
   h_ptr := head;
   y_ptr := head;
   p_ptr := head;
+  l_ptr := head;
   llr_ptr := head;
   undefine h_land;
   h_land_count := 0;
@@ -947,6 +1051,8 @@ begin
   y_land_count := 0;
   undefine p_land;
   p_land_count := 0;
+  undefine l_land;
+  l_land_count := 0;
   undefine core;
   core_count := 0;
   undefine wbuf;
@@ -969,7 +1075,8 @@ invariant "job table holds at most TABLE jobs"
 
 invariant "unit pointers stay between RING_TAIL and RING_FETCH"
   dist(ctx_ptr) <= dist(fetch) & dist(h_ptr) <= dist(fetch)
-  & dist(y_ptr) <= dist(fetch) & dist(p_ptr) <= dist(fetch) & dist(llr_ptr) <= dist(fetch);
+  & dist(y_ptr) <= dist(fetch) & dist(p_ptr) <= dist(fetch) & dist(l_ptr) <= dist(fetch)
+  & dist(llr_ptr) <= dist(fetch);
 
 invariant "outstanding reads within the limit"
   reads_out() <= READS_MAX;

@@ -20,6 +20,7 @@ RUNS = [
     ("ring_h_errors", "ring.m", {"H_ERRORS": "true"}),
     ("ring_y_errors", "ring.m", {"Y_ERRORS": "true"}),
     ("ring_prior_errors", "ring.m", {"P_ERRORS": "true"}),
+    ("ring_list_errors", "ring.m", {"L_ERRORS": "true"}),
     ("ring_b_errors", "ring.m", {"B_ERRORS": "true"}),
     ("ring_no_reset", "ring.m", {"SOFT_RESET_ON": "false"}),
     ("retire", "retire.m", {}),
@@ -37,6 +38,7 @@ FAULTS = [
     ("fault_status_before_b", "retire.m", {"FAULT": "1"},
      "status write before every LLR B of the job"),
     ("fault_prior_pointer_left", "ring.m", {"FAULT": "5"}, "unit pointers stay between"),
+    ("fault_list_pointer_left", "ring.m", {"FAULT": "6"}, "unit pointers stay between"),
 ]
 
 
