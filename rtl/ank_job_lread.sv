@@ -75,9 +75,10 @@ module ank_job_lread
     end
   end
 
+  // Two bursts in flight cover the list's pace, one entry a clock at most
   ank_job_rdissue #(
       .DEPTH         (DEPTH),
-      .BURSTS_OUT_MAX(DEPTH / BURST_BEATS_MAX)
+      .BURSTS_OUT_MAX(2)
   ) u_issue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -160,7 +161,14 @@ module ank_job_lread
   assign avail = job_waiting(ptr_r, i_alloc_ptr, i_job_ready);
   assign o_stream_ptr = ptr_r;
 
-  assign entry = land_data[KEPT_W*entry_r+:KEPT_W];
+  always_comb begin
+    entry = '0;
+    for (int e = 0; e < LIST_PER_BEAT; e++) begin
+      if (entry_r == ENTRY_W'(e)) begin
+        entry = land_data[KEPT_W*e+:KEPT_W];
+      end
+    end
+  end
   assign entry_vector = entry[LIST_VECTOR_W-1:0];
   assign in_range = (entry_vector < LIST_VECTOR_W'(vectors_r));
   assign above_last = !taken_any_r || (entry_vector > LIST_VECTOR_W'(last_r));
