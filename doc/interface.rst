@@ -497,19 +497,20 @@ bits   field        meaning
 Transfers
 ---------
 
-Reads use four IDs: 0 for descriptors, 1 for H, 2 for y and 3 for priors.
+Reads use five IDs: 0 for descriptors, 1 for H, 2 for y, 3 for priors and 4
+for pilot lists.
 Each reader's bursts use one ID, so their data returns in order, and the
 slave may return the IDs in any order and interleave their beats. Every write uses ID 0,
 so write responses return in the order of the write addresses.
 
 * Descriptor reads are one beat each.
-* H, y and prior buffers are read in bursts of 16 beats, shorter only at the
+* H, y, prior and pilot list buffers are read in bursts of 16 beats, shorter only at the
   end of the buffer or where a burst would cross a 4 KB boundary. A burst is
   issued only when its reader's landing buffer has room for all its beats. At
   most 8 bursts of one reader and 16 read bursts in all are outstanding. While
   the core takes the y of a job with APRIORI, at most 3 H bursts of a later
-  job are outstanding. When several readers could issue in the same clock, y
-  goes first, then priors, then H, then descriptors. Priors go before H, and H
+  job are outstanding. When several readers could issue in the same clock,
+  the pilot list goes first, then y, priors, H and descriptors. Priors go before H, and H
   is held to 3 bursts, so that a job's priors keep up with its y while the
   next job's H streams.
 * LLR bursts follow the same length rule. A burst's address is issued only
@@ -727,10 +728,7 @@ Pilot phase tracking
 ====================
 
 This section gives the ports, registers and memory formats of pilot phase
-tracking, which the detector specification describes. Build J does not read
-the pilot list yet. It takes MODE bits 10 to 13 of a descriptor but ignores
-descriptor offset 44, marks no vector as a pilot, and keeps status bits 7, 14
-and 15 at zero.
+tracking, which the detector specification describes.
 
 Settings
 --------

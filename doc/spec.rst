@@ -701,8 +701,8 @@ Pilot phase tracking
 --------------------
 
 The RTL implements pilot phase tracking as the bit-true model
-(``ankmodel.pilot``) does, except for the pilot list of build J, so a build J
-job marks no vector as a pilot yet.
+(``ankmodel.pilot``) does. In build J the DMA marks the pilot vectors from
+each job's pilot list (see Build J).
 
 Between the channel estimate and the last data symbol of a packet each
 stream's phase drifts. In the uplink every stream comes from its own
@@ -1329,9 +1329,11 @@ ank_job_hread     H bursts, H landing buffer, two stream beats per tone
 ank_job_yread     y bursts, y landing buffer, one stream beat per vector
 ank_job_pread     prior bursts of APRIORI jobs, prior landing buffer, one
                   stream beat per vector
+ank_job_lread     pilot list bursts of PILOT jobs, list landing buffer, the
+                  pilot mark and codes of each y vector
 ank_job_rdissue   burst cutting and landing room of one reader, used by all
-                  three readers
-ank_job_land      RAM FIFO with a two-beat head queue, for the four buffers
+                  four readers
+ank_job_land      RAM FIFO with a two-beat head queue, for the five buffers
 ank_job_llrwr     LLR records into beats, write buffer, LLR bursts
 ank_job_retire    status writes in ring order, tail advance, events
 ank_job_axi       read and write address arbitration, response routing, counts
@@ -1434,6 +1436,48 @@ The buffers are 1R1W register-file macros behind the RAM wrapper, because a
 beat is written from R or from the core while another is read in the same
 clock.
 
+Pilot lists
+~~~~~~~~~~~
+
+A PILOT job with a nonzero PILOT_COUNT reads its pilot list with
+``ank_job_lread``. The fetch unit checks the count against the job's vector
+count (a longer list makes the job illegal) and places the list at the y
+buffer's end, so the table holds the list's address, beats and entry count.
+The issue side reads the list with ID 4 under the usual burst rules into a
+landing buffer of ``L_LAND_BEATS`` (32 beats), with at most 2 bursts in
+flight. It walks the legal jobs with a list and passes over the others, and
+nothing is read for a job without PILOT or with a count of 0.
+
+The stream side examines one entry a clock in list order. An entry is taken
+when its VECTOR is below the job's vector count and above the last entry
+taken, and any other entry sets the job's PILOT_ERR. A taken entry waits in a
+head register until the y reader reaches its vector. Because taken entries
+rise and y vectors come in order, the head is never behind the y reader, so
+the y reader only compares its vector index with the head. For example, with
+the list 64, 0x00FFFFFF, 128 the head holds 64 while vectors 0 to 63 go out
+unmarked, vector 64 goes out with the mark and the codes of entry 0, entry 1
+is skipped with PILOT_ERR, and the head then holds 128.
+
+A y vector of a job with a list is passed to the core only once the list
+reader is on the same job and either holds a head entry or has no more
+entries to take (the count is used up, or a read error ended the list). A job
+without a list never waits. The list reader leaves a job only once the y
+reader has passed it, so it cannot hand a later job's entries to an earlier
+job's vectors. A beat that lands with an error response marks the job's
+LIST_ERR and ends its list. Its entries and those after it are still popped
+from the landing buffer, but none is taken, and the job still yields all its
+vectors.
+
+The y reader waits on the list and never the other way round, and the list
+reader waits for the y reader only with a taken entry in its head or at the
+end of a job. The list's reads need only landing room, which the stream side
+frees as it examines entries, so the list cannot hold y back for longer than
+its own reads take. The list goes first in the read priority, because a y
+vector that waits for its list holds up the core. At full rate with every
+vector a pilot the list needs one entry, 8 bytes, a clock, and 2 bursts of 16
+beats per 216 clocks carry 9.5 bytes a clock. PILOT is the OR of the LLR
+tuser pilot flags of the job's records, gathered like the other vector flags.
+
 Retirement
 ~~~~~~~~~~
 
@@ -1470,7 +1514,11 @@ Rules the design keeps
 * Outstanding reads never exceed 16 in all, nor 8 of one reader, and a
   reader's outstanding beats plus the beats it holds never exceed its landing
   buffer. Under the cap an H burst is issued only with fewer than 3 in flight.
-* Read addresses are granted in a fixed priority, y, priors, H, descriptors.
+* Read addresses are granted in a fixed priority, pilot list, y, priors, H,
+  descriptors.
+* The list reader reads at most the ``ceil(PILOT_COUNT / 8)`` beats of a
+  job's list and examines at most PILOT_COUNT entries, and a y vector carries
+  the pilot mark exactly when the list walk has taken an entry of its index.
 * The prior reader issues the first burst of a job only after every H burst
   of that job has been granted.
 * Nothing is read from the prior buffer of a job without APRIORI, and an error
@@ -1502,15 +1550,17 @@ requests meet (``make model``, outside CI). ``dv/model_check/ring.m`` works on
 messages. Software posts descriptors, moves RING_HEAD, sets and clears ENABLE
 and starts soft resets at any time. It sets APRIORI on every other job that
 it posts into a slot, so jobs with and without priors follow each other in all
-four orders. The prior reader reads a job only after the H reader has. The
-memory takes one address at a time, returns each read ID in order and the
-four IDs in any order, may take W beats before their address, returns B in
+four orders, and PILOT with a list on the other jobs. The prior reader reads a
+job only after the H reader has. A job with a list sends its y packet only
+once its list has landed, and the list leaves with it. The memory takes one
+address at a time, returns each read ID in order and the five IDs in any
+order, may take W beats before their address, returns B in
 address order and may answer any read or write with an error. A response that no outstanding request of the block
 expects is an error of the model. Data is modelled as a tag, the generation
 of the buffer that software last wrote, or zeros after an error, so a beat
 made from another job's H or y, or written into a buffer that software has
-taken back, is caught where the memory takes it, and priors of another job or
-of an old generation are caught where the core takes them.
+taken back, is caught where the memory takes it, and priors or pilot marks of
+another job or of an old generation are caught where the core takes them.
 ``dv/model_check/retire.m`` runs the retire path clock by clock. Every
 register takes its next value from the current ones and the clock's inputs
 (AWREADY, BVALID, LLR beats ready, descriptor data, one APB write), and no
@@ -1529,22 +1579,24 @@ model              slots   table reads writes LLR bursts other
 ring.m             3       2     2     2      2 of 2     one H and one y burst
                                                          per job, one prior
                                                          burst per job with
-                                                         APRIORI, landing
+                                                         APRIORI, one list
+                                                         burst per job with
+                                                         PILOT, landing
                                                          buffers of one burst
 retire.m           4       3     --    3      2          data path reset of 2
                                                          clocks
 ================== ======= ===== ===== ====== ========== =====================
 
 The ring model checks error responses one channel at a time (descriptor, H,
-y, priors, B), and each model also runs without soft reset, so that the
+y, priors, pilot list, B), and each model also runs without soft reset, so that the
 progress check cannot lean on the reset's cancel. The models leave out
 RING_BASE and RING_SIZE changes, the 4 KB split of bursts, beat interleaving
-inside a read burst, the read priority, the VECTORS field, EXTR and the
-interrupts. Six planted faults must each be reported: a job without data
+inside a read burst, the read priority, the list's entries and marks, the VECTORS field, EXTR and the
+interrupts. Seven planted faults must each be reported: a job without data
 retiring ahead of an older job (DR5), a status response dropped by the drain,
 a drain that ends before its read data, a burst address issued before its
 beats are buffered (DR4, found as a hang), a job retiring while the prior
-reader's pointer rests on it and, in the retire model, a status write asked
+reader's or the list reader's pointer rests on it and, in the retire model, a status write asked
 for before the job's last LLR response.
 
 The first ring model found that the LLR writer could give the beats of the

@@ -411,6 +411,14 @@ jobdma_pread        the prior reader at a 20-beat landing       unbounded       
                     beats in flight and held fit, at most 8
                     bursts, bursts within a page, records only
                     of legal APRIORI jobs
+jobdma_list         the list reader at a 4-beat landing buffer, bounded,         ``tb_jobdma`` at both sizes, ``tb_top_j``:
+                    jobs of 1 to 16 vectors: a y vector of a    depth 17         ``jobdma_sva/jobdma_list_sva.sv`` bound by
+                    list job is marked exactly when a reference                  ``jobdma_bind.sv``, with a queue of taken
+                    walk of the list beats takes an entry of                     entries in place of the walk, and
+                    its index, with its codes, no taken entry                    ``ank_job_lread``'s own assertions
+                    is left at a job's last vector, at most
+                    PILOT_COUNT entries examined, reads only
+                    inside the list
 sortnet             each per-path network's output is its       unbounded,       ``tb_sortnet``, ``tb_layer`` at both
                     input of 3 clocks before, permuted and      k-induction of   sizes: ``sortnet/sortnet_check.sv`` on
                     sorted by (valid first, PED, branch rank),  depth 6          every network. The permutation also as
@@ -658,7 +666,7 @@ row line                            kind    result    how
 45  ``ank_rotate.sv:181``           control caught    ``unit_rotate``: a prior taken without its
                                                       vector
 46  ``ank_ingest_p.sv:169``         control caught    ``unit_ingest``: not idle after reset
-47  ``ank_job_fetch.sv:162``        data    caught    ``unit_jobdma``: every APRIORI job illegal
+47  ``ank_job_fetch.sv:168``        data    caught    ``unit_jobdma``: every APRIORI job illegal
 48  ``ank_mcu_branch.sv:80``        data    caught    ``unit_mcu``: PEDs differ from the
                                                       reference
 49  ``ank_job_pread.sv:171``        data    proved    the record counter is one bit, so adding
@@ -667,7 +675,7 @@ row line                            kind    result    how
                                                       but its latency and sort stay
 === =============================== ======= ========= ==========================================
 
-Row 51 (``ank_job_retire.sv:70``, data) turns the prior issue pointer's
+Row 51 (``ank_job_retire.sv:75``, data) turns the prior issue pointer's
 inequality into an equality, so a job retires only while that pointer rests
 on it. ``unit_jobdma`` catches it (``make mutants ONLY=51``): the first job
 never retires and the bench's watchdog ends the regs test.
@@ -822,6 +830,22 @@ no_starve       twelve jobs with and without priors and an illegal one against
                 different IDs return in any order, and random stream rates:
                 every job completes, and every job's first prior read comes
                 after its last H read
+pilot_list      jobs with and without pilot lists alternating, with rising
+                lists, lists with entries out of order and out of range between
+                good ones, a list of every vector, PILOT with a count of 0 and
+                priors on some jobs: every y vector's mark and codes against
+                the bench's own walk of the list, PILOT and PILOT_ERR in the
+                status, a list read granted while y asks
+pilot_illegal   a count one above the vector count and of 2^31 (illegal, no
+                write in the LLR buffer), a count equal to it (every vector
+                marked), PILOT_COUNT ignored without PILOT
+pilot_err       SLVERR and DECERR on list beats: LIST_ERR, no entry of the
+                failed beat or later taken, every vector out, the bus-error
+                event
+pilot_pages     lists that start below a 4 KB line and run across it
+pilot_soft      soft reset with list reads at the longest latency, the same
+                slots posted again with new lists, no access to the cancelled
+                jobs' lists
 random          12 rounds of random rings, sizes, latencies, ready rates and
                 errors on fixed seeds
 =============== ================================================================ ========
