@@ -184,6 +184,7 @@
 #define ANK_DESC_N0              32u
 #define ANK_DESC_SIZE            36u
 #define ANK_DESC_RANK_THRESH     40u
+#define ANK_DESC_PILOT_COUNT     44u  /* read when MODE has PILOT set */
 #define ANK_DESC_STATUS          48u
 #define ANK_DESC_PRIOR_ADDR      56u  /* read when MODE has APRIORI set */
 
@@ -195,12 +196,15 @@
 #define ANK_JOB_Y_ERR            0x00000010u
 #define ANK_JOB_LLR_ERR          0x00000020u
 #define ANK_JOB_PRIOR_ERR        0x00000040u
+#define ANK_JOB_LIST_ERR         0x00000080u
 #define ANK_JOB_FLAG_RANK        0x00000100u
 #define ANK_JOB_FLAG_ZSAT        0x00000200u
 #define ANK_JOB_FLAG_PEDSAT      0x00000400u
 #define ANK_JOB_FLAG_CLIP        0x00000800u
 #define ANK_JOB_FLAG_PERR        0x00001000u
 #define ANK_JOB_EXTR             0x00002000u
+#define ANK_JOB_PILOT            0x00004000u
+#define ANK_JOB_PILOT_ERR        0x00008000u
 #define ANK_JOB_VECTORS_SHIFT    32u
 
 /* Build J: buffer layout */
@@ -208,5 +212,6 @@
 #define ANK_Y_VECTOR_BYTES       16u
 #define ANK_LLR_RECORD_BYTES     32u
 #define ANK_PRIOR_RECORD_BYTES   32u
+#define ANK_PILOT_ENTRY_BYTES    8u   /* list at the y buffer's end, 64-byte aligned */
 
 #endif /* ANK_REGS_H */
