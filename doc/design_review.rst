@@ -206,8 +206,9 @@ Findings
        18 bytes a clock and cost about 80 clocks of prior stalls per job. The
        prior reader also starts a job only once every H burst of that job is
        granted, so at start-up y and priors no longer take all 16 read slots
-       before job 0's H. The run reaches 97.61% from the first read (99.80%
-       from the first record).
+       before job 0's H. The run reaches 97.54% from the first read (99.73%
+       from the first record) with pilot tracking and the list reader in the
+       RTL, and 97.61% (99.80%) before them.
    * - DR22
      - A one-thread source presents y beat 0 and waits for its handshake
        before the prior beat, while y's ready waits for the prior's valid, so
