@@ -848,4 +848,6 @@ pilot_soft      soft reset with list reads at the longest latency, the same
                 jobs' lists
 random          12 rounds of random rings, sizes, latencies, ready rates and
                 errors on fixed seeds
+pilot_random    6 more rounds of the same kind with half the jobs taking pilot
+                lists of every style
 =============== ================================================================ ========

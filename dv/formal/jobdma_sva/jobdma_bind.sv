@@ -91,7 +91,7 @@ bind ank_jobdma jobdma_list_sva u_jobdma_list_sva (
     .i_examine     (u_lread.examine),
     .i_take        (u_lread.take),
     .i_entry_vector(u_lread.entry_vector),
-    .i_entry_codes (u_lread.entry[LIST_VECTOR_W+:LIST_CODES_W]),
+    .i_entry_codes (u_lread.entry[ank_pkg::LIST_VECTOR_W+:ank_pkg::LIST_CODES_W]),
     .i_loaded      (u_lread.loaded_r),
     .i_list_slot   (u_lread.slot),
     .i_y_accept    (u_yread.accept),

@@ -67,7 +67,13 @@ module jobdma_list_sva
   // The list reader can run ahead onto a later job while y is still on a job without a list
   assign mark   = i_y_tuser[PILOT_MARK_BIT];
   assign y_list = (i_jobs[i_y_slot].list_beats != '0);
-  assign due    = y_list && (taken.size() > 0) && (taken[0].vector == LIST_VECTOR_W'(i_y_vector));
+
+  always_comb begin
+    due = 1'b0;
+    if (y_list && (taken.size() > 0)) begin
+      due = (taken[0].vector == LIST_VECTOR_W'(i_y_vector));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) begin

@@ -660,7 +660,7 @@ task automatic test_same_clock();
 endtask
 
 // Random rings, sizes, latencies and errors on fixed seeds
-task automatic test_random(input int round);
+task automatic test_random(input int round, input int unsigned pilot_share = 0);
   settings_t list       [$];
   int        ids        [$];
   int        total;
@@ -673,6 +673,7 @@ task automatic test_random(input int round);
   addr_t     a;
 
   begin_test($sformatf("random%0d", round));
+  pct_pilot = pilot_share;
   u_mem.base_latency = 50 + $urandom % 200;
   u_mem.extra_latency = $urandom % 300;
   u_mem.pct_ar = 30 + $urandom % 71;
@@ -2057,6 +2058,11 @@ initial begin
   if (selected("pilot_soft")) test_pilot_soft();
   if (selected("random")) begin
     for (int r = 0; r < int'(random_rounds); r++) test_random(r);
+  end
+  // Random rounds of their own with half the jobs taking pilot lists, so that
+  // the rounds above keep their seeds
+  if (selected("pilot_random")) begin
+    for (int r = 0; r < 6; r++) test_random(100 + r, 50);
   end
 
   check(u_h_rules.failures == 0 && u_y_rules.failures == 0 && u_p_rules.failures == 0,
