@@ -1,6 +1,7 @@
 # Ankogel-MIMO
 
-Release 1.0, with the eight-stream build and the a priori input added since.
+Release 1.0, with the eight-stream build, the a priori input and pilot phase
+tracking added since.
 
 Ankogel-MIMO is a soft-output K-best MIMO detector for OFDM receivers, written
 in SystemVerilog for one 384 MHz clock on ASAP7. It takes a channel matrix per
@@ -11,7 +12,10 @@ fills a ping-pong store while the previous packet is detected by a real-valued
 K-best pipeline of two layers per antenna with ordered partial expansion and a
 distributed sorter. For iterative detection and decoding a packet can also
 bring a priori LLRs from the decoder, one per coded bit, and then returns
-extrinsic LLRs.
+extrinsic LLRs. With pilot phase tracking the detector measures one phase per
+stream from the pilot tones of each symbol and turns R and z of later symbols
+by it, so that streams from users with their own oscillators stay detectable
+to the last symbol of a long packet without a new QR decomposition.
 
 ```
  APB ==> ank_regs -- context --+                                           o_irq
@@ -20,20 +24,23 @@ extrinsic LLRs.
  y ===>     ||                            | Q^H, meta      | R slices
  prior =>   ||                            |                |
             ++======== y ============> ank_rotate == z ==> layer 1 ==> ... ==> layer 8
-                                          ^               (ank_mcu, ank_sorter, ank_paths)
-                                          |                                     |
-                                          +---- credits ---- ank_out <== ank_llr <=+
-                                                                ||
-                                                                ++==> LLR
+                                        ^    ^            (ank_mcu, ank_sorter, ank_paths)
+                                        |    |  phasors       |  pilot taps         |
+                                        |    +----------- ank_pilot <--------+      |
+                                        |                                           |
+                                        +---- credits ---- ank_out <== ank_llr <====+
+                                                              ||
+                                                              ++==> LLR
 
  build S: H, y, prior and LLR are AXI4-Stream ports
- build J: ank_jobdma feeds H, y and priors and takes the LLRs
+ build J: ank_jobdma feeds H, y with its pilot marks and priors, and takes the LLRs
 
             +------------------------------ ank_jobdma ---------------------------+
   AXI4 <==> | ank_job_axi <== ank_job_fetch (descriptors) -- context --> ank_ingest |
   512-bit   |      ^ ^ ^   <== ank_job_hread  (H landing buffer) == H ==>          |
   master    |      | | |   <== ank_job_yread  (y landing buffer) == y ==>          |
             |      | | |   <== ank_job_pread  (prior landing buffer) == prior ==>  |
+            |      | | |   <== ank_job_lread  (pilot list) == marks on y ==>       |
             |      | | +===> ank_job_llrwr  (write buffer)      <== LLR ==        |
             |      | +-----> ank_job_retire (status, RING_TAIL)                   |
             |      +-------- ank_job_regs   (ring registers on APB)               |
@@ -111,9 +118,27 @@ clock.
   antennas (DR23).
 - Build J reads priors with a prior reader beside the y reader (1 KB bursts,
   at most 8 outstanding per reader and 16 in all, read priority y, then
-  priors, then H). With priors, build J runs at one vector a clock only from
-  5 symbols a packet up, because a vector then needs 48 + 64/S bytes of reads
-  on the 64-byte bus.
+  priors, then H). The prior reader starts a job only once every H burst of
+  that job has been granted, so at start-up the first QRD is not held back
+  by priors, and while an APRIORI job's y streams the H reader keeps at most
+  3 bursts of a later job in flight, so the priors keep their share of the
+  bus. With priors, build J runs at one vector a clock only from 5 symbols a
+  packet up, because a vector then needs 48 + 64/S bytes of reads on the
+  64-byte bus.
+- Pilot phase tracking in every build, with no build parameter. A packet with
+  CFG_MODE bit 10 (PILOT) takes pilot marks and per-stream pilot codes on the
+  y stream's tuser in build S, or from a pilot list after the y buffer in
+  build J (descriptor offset 44 holds the entry count). The first stage of
+  each pair taps every pilot vector, ank_pilot sums the taps per stream after
+  each tracked symbol, finds the residual angle with a vectoring CORDIC and
+  runs a first-order loop of gain 2^-g (PILOT_GAIN), and the rotator and the
+  pairs turn z and R of the symbol two later by phasors from a quarter-wave
+  table. PILOT_PHASE0 to 7 give each stream's latest estimate, and pilot
+  vectors leave with LLR tuser bit 28 (build J: the PILOT status bit). Packets
+  without PILOT give exactly the LLRs of the builds before it. The phase
+  multiply adds 2 clocks to the rotator in every build and mode, so the
+  pipeline latency is 2 clocks longer (a deliberate change, see the
+  specification's Pipeline latency).
 - Framing by count with protocol errors, soft reset, statistics counters that
   never drop an event, and interrupts.
 - The top-level tests compare every LLR beat (build S) and every LLR record and
@@ -141,7 +166,7 @@ make mutants      # planted faults on copies of the RTL (ONLY=ids for some rows)
 make formal-long  # the longer proofs of dv/formal/long_proofs.txt, an hour of CPU time a task (ONLY=files for some; outside CI)
 make model        # Murphi models of the descriptor ring (outside CI)
 make long         # throughput runs and long random seeds (outside CI)
-make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4, 8x8, then 4x4 with priors, and the float K-best against the exact soft-in soft-out detector (outside CI)
+make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4, 8x8, 4x4 with priors, 4x4 with drifting phases and pilot tracking, then the float K-best against the exact soft-in soft-out detector (outside CI)
 make synth        # slow-corner synthesis of units and tops (outside CI)
 make synth-eight  # slow-corner synthesis of the eight-stream build, unit by unit (outside CI)
 make pnr          # layout, equivalence and the gate-level run (outside CI)
