@@ -985,9 +985,10 @@ symbol's rule has not settled.
 Update latency and admission stall
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The update latency ``PILOT_UPD_LAT`` counts from the admission of tracked
-symbol ``G``'s last vector to the first clock in which the first vector of
-``G + 2`` can be admitted:
+The update latency ``PILOT_UPD_LAT`` is the budget from the admission of
+tracked symbol ``G``'s last vector to the first clock in which the first
+vector of ``G + 2`` can be admitted. The design must admit it no later than
+that:
 
 ================================================ ========= ========= =========
 step                                             small     full      eight
@@ -1006,7 +1007,10 @@ total ``PILOT_UPD_LAT``                          93        248       539
 The CORDIC of one stream takes 2 clocks of normalization, 1 of quadrant, 16
 iterations and 1 of rounding, and the loop step of a stream overlaps the
 next stream's CORDIC. The ``ank_pilot`` part (from the sums on) takes 49, 96
-and 202 clocks. An update of ``G + 1`` that is ready before the update of
+and 202 clocks in the budget. The RTL registers the tap records on entry and
+lets the last loop step overlap the first phasor, so it admits the first
+vector of ``G + 2`` one clock inside the budget, 92, 247 and 538 clocks after
+``G``'s last, as the short-symbol test measures (top_pilot_short). An update of ``G + 1`` that is ready before the update of
 ``G`` ends waits for it, so updates queue when a symbol takes fewer clocks
 than that.
 
