@@ -11,8 +11,8 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_top  # noqa: E402
-from ankmodel import framing, top  # noqa: E402
-from ankmodel.consts import K_CODES  # noqa: E402
+from ankmodel import framing, pilot, top  # noqa: E402
+from ankmodel.consts import K_CODES, ant_w  # noqa: E402
 
 BEAT = 64
 RECORD = 32
@@ -29,6 +29,7 @@ DESC_QAM = 28
 DESC_N0 = 32
 DESC_SIZE = 36
 DESC_RANK_THRESH = 40
+DESC_PILOT_COUNT = 44
 DESC_STATUS = 48
 DESC_PRIOR_ADDR = 56
 
@@ -40,7 +41,10 @@ STATUS_H_ERR = 1 << 3
 STATUS_Y_ERR = 1 << 4
 STATUS_LLR_ERR = 1 << 5
 STATUS_PRIOR_ERR = 1 << 6
+STATUS_LIST_ERR = 1 << 7
 STATUS_EXTR = 1 << 13
+STATUS_PILOT = 1 << 14
+STATUS_PILOT_ERR = 1 << 15
 FLAG_BITS = {"rank_def": 8, "zsat": 9, "ped_sat": 10, "llr_clip": 11, "perr": 12}
 
 # Job kinds for the bench
@@ -51,17 +55,26 @@ KIND_STATUS_ERR = 1 << 2
 CASE_KEYS = {"name", "seed", "build", "comment", "ring", "layout", "jobs", "random"}
 RING_KEYS = {"base", "slots", "start"}
 LAYOUT_KEYS = {"data", "llr", "idle", "spread"}
-# Build J takes its pilot marks from a list in memory, which no job case draws yet
-JOB_KEYS = gen_top.PACKET_KEYS - {"faults"} - gen_top.PILOT_PACKET_KEYS
-JOB_KEYS |= {"descriptor", "errors", "place", "repeat"}
-DESCRIPTOR_KEYS = {"h_addr", "y_addr", "llr_addr", "prior_addr", "mode", "qam", "n0", "size", "rank_thresh"}
+# Build J takes its pilot marks from the list in memory, not from y's tuser
+JOB_KEYS = gen_top.PACKET_KEYS - {"faults", "decide_from"}
+JOB_KEYS |= {"descriptor", "errors", "place", "repeat", "pilot_list"}
+DESCRIPTOR_KEYS = {"h_addr", "y_addr", "llr_addr", "prior_addr", "mode", "qam", "n0", "size", "rank_thresh",
+                   "pilot_count"}
+PILOT_LIST_KEYS = {"extra"}
 ERROR_KEYS = {"on", "beat", "count"}
-ERROR_PLACES = {"desc", "h", "y", "llr", "status", "prior"}
+ERROR_PLACES = {"desc", "h", "y", "llr", "status", "prior", "pilot"}
 RANDOM_KEYS = {"jobs", "tones", "symbols", "illegal_pct", "error_pct", "apriori_pct"}
 
 # Bus errors that random jobs draw from, without priors
 RANDOM_ERROR_PLACES = ("desc", "h", "llr", "status", "y")
 APRIORI = 1 << 9
+PILOT = 1 << 10
+
+# Pilot list entries, and the generator of a job's list bytes that the job's tags
+# keep apart from every other draw of the case
+ENTRY = 8
+ENTRY_VALUES = 4
+LIST_SEED_TAG = 0x9C
 
 
 def number(value):
@@ -78,6 +91,9 @@ def check_keys(case):
         unknown |= set(spec) - JOB_KEYS
         unknown |= set(spec.get("prior", {})) - gen_top.PRIOR_KEYS
         unknown |= set(spec.get("descriptor", {})) - DESCRIPTOR_KEYS
+        unknown |= set(spec.get("pilot_list", {})) - PILOT_LIST_KEYS
+        unknown |= set(spec.get("pilots", {})) - gen_top.PILOTS_KEYS
+        unknown |= set(spec.get("drift", {})) - gen_top.DRIFT_KEYS
         for error in spec.get("errors", []):
             unknown |= set(error) - ERROR_KEYS
             if error.get("on") not in ERROR_PLACES:
@@ -98,8 +114,9 @@ def bursts(addr, beats):
     return out
 
 
-def illegal(regs, addrs, limits):
-    """The interface's legality rule for a descriptor: the commit check and the address rule.
+def illegal(regs, addrs, limits, pilot_count=0):
+    """The interface's legality rule for a descriptor: the commit check, the address rule and,
+    for a job with PILOT in its mode, a pilot count no larger than the vector count.
 
     addrs holds the H, y and LLR addresses and, for a job with APRIORI in its mode, PRIOR_ADDR,
     which is checked only then.
@@ -116,6 +133,8 @@ def illegal(regs, addrs, limits):
     bad |= clip == 0
     bad |= any(((qam >> (4 * j)) & 3) > qam_max for j in range(min(nstreams, 4)))
     bad |= any(a % BEAT != 0 or a >= ADDR_LIMIT for a in addrs)
+    vectors = ((regs[3] & 0x3FF) + 1) * (((regs[3] >> 16) & 0xFFF) + 1)
+    bad |= bool(mode & PILOT) and pilot_count > vectors
     return bad
 
 
@@ -227,10 +246,56 @@ def ranges(addr, beats):
     return out
 
 
-def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
+def pilot_entries(spec, settings, y_stream, list_rng):
+    """(VECTOR, codes) of every list entry: the pilot places drawn into y in ascending order,
+    with the extra entries of pilot_list put in at their positions."""
+    entries = []
+    for v, beat in enumerate(y_stream):
+        codes = pilot.codes_of(beat.tuser, ENTRY_VALUES)
+        if codes is not None:
+            entries.append((v, codes))
+    for position, vector in sorted(spec.get("pilot_list", {}).get("extra", [])):
+        if not 0 <= position <= len(entries):
+            raise ValueError(f"extra pilot entry at position {position} of a list of {len(entries)}")
+        codes = [int(c) for c in list_rng.integers(0, 16, ENTRY_VALUES)]
+        entries.insert(position, (number(vector) % (1 << 32), codes))
+    return entries
+
+
+def taken_entries(entries, vectors, first_failed_beat):
+    """The entries that the DMA takes by the list's rules, by vector, and whether it skipped one.
+
+    An error response on a list beat ends the list at the first entry of that beat, and no
+    entry from there on is looked at."""
+    end = len(entries) if first_failed_beat is None else min(len(entries), first_failed_beat * BEAT // ENTRY)
+    taken = {}
+    skipped = False
+    last = None
+    for vector, codes in entries[:end]:
+        if vector < vectors and (last is None or vector > last):
+            taken[vector] = codes
+            last = vector
+        else:
+            skipped = True
+    return taken, skipped
+
+
+def list_memory(addr, entries, beats, list_rng):
+    """Beats of a pilot list. Bits 63:48 of each entry and the bytes after the last entry
+    are random, because the DMA must ignore them."""
+    data = bytearray(list_rng.bytes(BEAT * beats))
+    for e, (vector, codes) in enumerate(entries):
+        word = vector | (sum(code << (4 * j) for j, code in enumerate(codes)) << 32)
+        word |= int(list_rng.integers(0, 1 << 16)) << 48
+        data[ENTRY * e:ENTRY * (e + 1)] = word.to_bytes(ENTRY, "little")
+    return [(addr + BEAT * b, int.from_bytes(data[BEAT * b:BEAT * (b + 1)], "little")) for b in range(beats)]
+
+
+def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None, pilot_state=None):
     """One job: its descriptor, memory image, expected records and status word.
 
-    original holds what draw_packet drew for the job that this one repeats.
+    original holds what draw_packet drew for the job that this one repeats. pilot_state carries
+    the tracked-symbol count and PILOT_PHASE from job to job.
     """
     settings = gen_top.settings_of(spec)
     settings.n0reg = gen_top.noise_power(spec, settings)[1]
@@ -245,17 +310,25 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
     place = spec.get("place", {})
     desc_err = bool(errors_of(spec, "desc"))
     status_err = bool(errors_of(spec, "status"))
+    overrides = spec.get("descriptor", {})
+
+    # The pilot list follows y, so a job with pilots takes room for both
+    list_count = 0
+    if settings.pilot:
+        list_count = len(gen_top.pilot_places(spec, settings)) + len(spec.get("pilot_list", {}).get("extra", []))
+    elif "pilots" in spec or "pilot_list" in spec:
+        raise ValueError(f"job {index}: pilots on a job without PILOT, which has no list")
+    list_beats = (ENTRY * list_count + BEAT - 1) // BEAT
 
     # Buffers; a job that must not move data points into an area the bench never serves
     data_area = alloc["data"] if not desc_err else idle
     addrs = [
         data_area.take(BEAT * h_beats, place.get("h")),
-        data_area.take(BEAT * y_beats, place.get("y")),
+        data_area.take(BEAT * (y_beats + list_beats), place.get("y")),
         (alloc["llr"] if not desc_err else idle).take(RECORD * vectors, place.get("llr")),
     ]
 
     # A prior buffer only for a job that names one, so that other jobs keep their layout
-    overrides = spec.get("descriptor", {})
     has_prior = settings.apriori or "prior_addr" in overrides
     if has_prior:
         addrs.append(data_area.take(BEAT * prior_beats, place.get("prior")))
@@ -274,13 +347,17 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
                 addrs[n] |= 1 << (40 + int(junk.integers(0, 24)))
             else:
                 addrs[n] = number(value)
-    bad = illegal(regs, addrs, limits)
 
+    # A job without PILOT keeps random bytes at PILOT_COUNT, which it must ignore
     desc = bytearray(junk.bytes(64))
     for offset, value in zip((DESC_H_ADDR, DESC_Y_ADDR, DESC_LLR_ADDR, DESC_PRIOR_ADDR), addrs):
         put(desc, offset, value, 8)
     for offset, value in zip((DESC_MODE, DESC_QAM, DESC_N0, DESC_SIZE, DESC_RANK_THRESH), regs):
         put(desc, offset, value, 4)
+    if settings.pilot or "pilot_count" in overrides:
+        put(desc, DESC_PILOT_COUNT, number(overrides.get("pilot_count", list_count)), 4)
+    pilot_count = int.from_bytes(desc[DESC_PILOT_COUNT:DESC_PILOT_COUNT + 4], "little")
+    bad = illegal(regs, addrs, limits, pilot_count)
 
     job = {
         "index": index, "desc": desc, "kind": 0, "status": STATUS_DONE, "records": [],
@@ -288,6 +365,7 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
         "prior": (0, 0),
         "memory": [], "errors": [], "counts": None, "legal": not bad,
         "tones": tones, "symbols": symbols, "drawn": None, "agree": [],
+        "list": (0, 0), "phases": None, "estimates": [],
     }
     if desc_err:
         job["kind"] |= KIND_DESC_ERR
@@ -303,7 +381,10 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
         raise ValueError(f"job {index}: descriptor overrides change the settings of a legal job")
 
     # Channels, received vectors and priors of a legal job, drawn as build S draws them
-    drawn = gen_top.draw_packet(spec, rng, limits, gen_top.prior_rngs(seed, index), original)
+    if settings.pilot and pilot_count != list_count:
+        raise ValueError(f"job {index}: a legal job's pilot count must be its list's")
+    pilot_rng = gen_top.pilot_rng_of(seed, index) if "pilots" in spec else None
+    drawn = gen_top.draw_packet(spec, rng, limits, gen_top.prior_rngs(seed, index), original, pilot_rng)
     settings, h_stream, y_stream = drawn[:3]
     job["drawn"] = drawn[6]
     job["kind"] |= KIND_DATA
@@ -352,6 +433,25 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
     elif errors_of(spec, "prior"):
         raise ValueError(f"job {index}: prior read errors on a job without APRIORI")
 
+    # Pilot list and the marks that the DMA puts on y from it
+    marks = {}
+    if list_count:
+        list_rng = np.random.default_rng([int(seed) % (1 << 64), LIST_SEED_TAG, index])
+        entries = pilot_entries(spec, settings, y_stream, list_rng)
+        list_addr = addrs[1] + BEAT * y_beats
+        job["list"] = (list_addr, list_beats)
+        job["memory"] += list_memory(list_addr, entries, list_beats, list_rng)
+        list_failed = beat_errors(spec, "pilot", list_beats)
+        for lo, hi in ranges(list_addr, list_failed):
+            job["errors"].append(("r", lo, hi))
+        marks, skipped = taken_entries(entries, vectors, list_failed[0] if list_failed else None)
+        if list_failed:
+            job["status"] |= STATUS_LIST_ERR
+        if skipped:
+            job["status"] |= STATUS_PILOT_ERR
+    elif errors_of(spec, "pilot"):
+        raise ValueError(f"job {index}: pilot list read errors on a job without a list")
+
     mask256 = (1 << 256) - 1
     mask128 = (1 << 128) - 1
     h_in = []
@@ -361,8 +461,24 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
     y_in = []
     for v in range(vectors):
         word = (y_mem[v // 4] >> (128 * (v % 4))) & mask128
-        y_in.append(framing.Beat(word, framing.y_index(tones, v), int(v == vectors - 1)))
-    result = top.run([settings], h_in, y_in, n_ant=limits[0], prior_stream=prior_in)[0]
+        codes = marks.get(v)
+        if codes is not None:
+            codes = codes + [0] * (ant_w(limits[0]) - len(codes))
+            tuser = pilot.tuser_of(v % tones, v // tones, codes)
+        else:
+            tuser = framing.y_index(tones, v)
+        y_in.append(framing.Beat(word, tuser, int(v == vectors - 1)))
+    if settings.pilot:
+        if pilot_state is None:
+            raise ValueError("a PILOT job needs the pilot state of the jobs before it")
+        result = gen_top.run_tracked([settings], h_in, y_in, prior_in, False, limits[0], pilot_state)[0]
+        job["phases"] = list(pilot_state.phase_regs)
+        for update in result.pilot or []:
+            for k, theta in enumerate(update["estimate"]):
+                if theta is not None:
+                    job["estimates"].append((update["symbol"], k, theta & 0xFFFF))
+    else:
+        result = top.run([settings], h_in, y_in, n_ant=limits[0], prior_stream=prior_in)[0]
 
     # A failed LLR burst leaves its records unwritten
     llr_failed = set()
@@ -380,11 +496,33 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None):
         for name, bit in FLAG_BITS.items():
             if vector.flags[name]:
                 flags |= 1 << bit
+        if vector.flags["pilot"]:
+            flags |= STATUS_PILOT
         job["records"].append((addrs[2] + RECORD * v, vector.tdata, int(v // 2 not in llr_failed)))
         job["agree"].append(vector.agree)
     job["status"] |= flags | (vectors << 32)
     job["counts"] = result.counts()
     return job
+
+
+def write_pilot_files(out_dir, jobs):
+    """The list of every job that reads one, and PILOT_PHASE after every PILOT job that moves
+    data, with the streams it updated and each estimate it made."""
+    with open(os.path.join(out_dir, "pilots.txt"), "w") as f:
+        for job in jobs:
+            if job["list"][1]:
+                f.write(f"{job['index']:x} {job['list'][0] % ADDR_LIMIT:010x} {job['list'][1]:08x}\n")
+    with open(os.path.join(out_dir, "phases.txt"), "w") as f:
+        for job in jobs:
+            if job["phases"] is not None:
+                touched = 0
+                for _, k, _ in job["estimates"]:
+                    touched |= 1 << k
+                f.write(f"{job['index']} {touched:02x} " + " ".join(f"{v & 0xFFFF:04x}" for v in job["phases"]) + "\n")
+    with open(os.path.join(out_dir, "estimates.txt"), "w") as f:
+        for job in jobs:
+            for symbol, k, theta in job["estimates"]:
+                f.write(f"{job['index']} {symbol} {k} {theta:04x}\n")
 
 
 def generate(case, out_dir):
@@ -413,13 +551,14 @@ def generate(case, out_dir):
     listed = expand_jobs(case, junk, limits)
     specs = gen_top.repeated(listed)
     jobs = []
+    state = pilot.State(limits[0])
     for n, spec in enumerate(specs):
         original = None
         if "repeat_of" in listed[n]:
             original = jobs[listed[n]["repeat_of"]]["drawn"]
             if original is None:
                 raise ValueError(f"job {n} repeats job {listed[n]['repeat_of']}, which moves no data")
-        jobs.append(job_of(spec, n, rng, junk, alloc, idle, limits, seed, original))
+        jobs.append(job_of(spec, n, rng, junk, alloc, idle, limits, seed, original, state))
 
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "ring.txt"), "w") as f:
@@ -451,6 +590,7 @@ def generate(case, out_dir):
         for job in jobs:
             for zero, one in job["agree"]:
                 f.write(f"{zero:08x} {one:08x}\n")
+    write_pilot_files(out_dir, jobs)
     with open(os.path.join(out_dir, "summary.txt"), "w") as f:
         names = ["vectors", "rank_def_tones", "zsat", "ped_sat", "llr_clip", "perr"]
         f.write("job legal kind tones symbols " + " ".join(names) + "\n")
