@@ -16,6 +16,7 @@ module tb_top_j #(
   localparam int RECORD_BYTES = 32;
   localparam logic [31:0] INT_ALL = 32'h7F;
   localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8);
+  localparam int PILOT_UPD_LAT = (N_ANT == 2) ? 93 : (N_ANT == 8) ? 539 : 248;
 
   // Knobs
   string           vecdir = ".";
@@ -379,6 +380,7 @@ module tb_top_j #(
               ));
     end
     check(number == records.size(), "llr.hex holds only the records of the jobs");
+    load_pilot_files();
     $display(
         "vectors: %0d jobs, %0d LLR records, %0d memory beats, %0d error ranges, ring of %0d at 0x%010h",
         jobs.size(), records.size(), loaded, data_errors.size(), ring_slots, ring_base);
@@ -419,6 +421,7 @@ module tb_top_j #(
     u_mem.allow_writes(slot_addr(s) + DESC_STATUS, slot_addr(s) + DESC_STATUS + 8);
   endfunction
 
+  `include "tbj_pilot.svh"
   `include "tbj_monitor.svh"
   `include "tbj_software.svh"
   `include "tbj_tests.svh"
@@ -473,6 +476,9 @@ module tb_top_j #(
       test_jobs();
       "topj_prior_errors": test_prior_errors();
       "topj_prior_reset", "topj_small_prior_reset": test_prior_reset();
+      "topj_pilot", "topj_pilot_skip", "topj_pilot_errors", "topj_pilot_prior", "topj_small_pilot":
+      test_pilot_jobs();
+      "topj_pilot_reset": test_pilot_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

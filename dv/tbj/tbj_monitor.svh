@@ -31,9 +31,10 @@ localparam int WALK_H = 0;
 localparam int WALK_Y = 1;
 localparam int WALK_LLR = 2;
 localparam int WALK_PRIOR = 3;
+localparam int WALK_LIST = 4;
 
-int     walk_job                [4] = '{0, 0, 0, 0};
-int     walk_beat               [4] = '{0, 0, 0, 0};
+int     walk_job                [5] = '{0, 0, 0, 0, 0};
+int     walk_beat               [5] = '{0, 0, 0, 0, 0};
 int     status_job = 0;
 int     fetch_job = 0;
 
@@ -73,18 +74,21 @@ longint last_record_cycle = -1;
 // Soft reset coverage: a write burst cut by the request, reads in flight
 bit     w_mid_burst = 1'b0;
 
-// Prior bursts cut short by a 4 KB boundary
+// Prior and pilot list bursts cut short by a 4 KB boundary
 int     prior_page_splits = 0;
+int     list_page_splits = 0;
 
 function automatic bit walks_data(int n);
   return (jobs[n].kind & KIND_DATA) != 0 && jobs[n].state != JOB_CANCELLED &&
       jobs[n].state != JOB_RETIRED;
 endfunction
 
-// A walk passes jobs without data, and the prior walk also jobs without priors
+// A walk passes jobs without data, the prior walk also jobs without priors and
+// the list walk jobs without a pilot list
 function automatic bit walk_passes(int walk, int n);
   if (jobs[n].state == JOB_WAITING) return 1'b0;
-  return !walks_data(n) || (walk == WALK_PRIOR && jobs[n].prior_beats == 0);
+  return !walks_data(n) || (walk == WALK_PRIOR && jobs[n].prior_beats == 0) ||
+      (walk == WALK_LIST && jobs[n].list_beats == 0);
 endfunction
 
 // Next job whose buffers a walk may visit, from its pointer on
@@ -100,6 +104,7 @@ function automatic tb_addr_t walk_base(int walk, int n);
   case (walk)
     WALK_H: return jobs[n].h_addr;
     WALK_Y: return jobs[n].y_addr;
+    WALK_LIST: return jobs[n].list_addr;
     default: return jobs[n].prior_addr;
   endcase
 endfunction
@@ -108,6 +113,7 @@ function automatic int walk_total(int walk, int n);
   case (walk)
     WALK_H: return jobs[n].h_beats;
     WALK_Y: return jobs[n].y_beats;
+    WALK_LIST: return jobs[n].list_beats;
     default: return jobs[n].prior_beats;
   endcase
 endfunction
@@ -130,6 +136,7 @@ function automatic void check_read(string reader, int walk, tb_addr_t addr, int 
   total = walk_total(walk, n);
   want  = burst_beats(base + tb_addr_t'(BEAT_BYTES * beat), total - beat);
   if (walk == WALK_PRIOR && want < 16 && want < total - beat) prior_page_splits++;
+  if (walk == WALK_LIST && want < 16 && want < total - beat) list_page_splits++;
   if (!jobs[n].fetched) bus_fail($sformatf("%s read of job %0d before its descriptor", reader, n));
   if (addr !== base + tb_addr_t'(BEAT_BYTES * beat) || beats != want) begin
     bus_fail($sformatf(
@@ -148,6 +155,7 @@ function automatic void check_read(string reader, int walk, tb_addr_t addr, int 
   case (walk)
     WALK_H: jobs[n].h_read += beats;
     WALK_Y: jobs[n].y_read += beats;
+    WALK_LIST: jobs[n].list_read += beats;
     default: jobs[n].prior_read += beats;
   endcase
   walk_beat[walk] = beat;
@@ -238,6 +246,13 @@ function automatic void write_address(tb_addr_t addr, int beats);
             $sformatf(
             "status write of job %0d after %0d of %0d y beats", n, jobs[n].y_read, jobs[n].y_beats
             ));
+      if ((jobs[n].kind & KIND_DATA) && jobs[n].list_read != jobs[n].list_beats)
+        bus_fail($sformatf(
+                 "status write of job %0d after %0d of %0d pilot list beats",
+                 n,
+                 jobs[n].list_read,
+                 jobs[n].list_beats
+                 ));
       if ((jobs[n].kind & KIND_DATA) && jobs[n].prior_read != jobs[n].prior_beats)
         bus_fail($sformatf(
                  "status write of job %0d after %0d of %0d prior beats",
@@ -441,6 +456,7 @@ always @(posedge clk) begin : bus_monitor
         AXI_ID_H: check_read("H", WALK_H, araddr, int'(arlen) + 1);
         AXI_ID_Y: check_read("y", WALK_Y, araddr, int'(arlen) + 1);
         AXI_ID_PRIOR: check_read("prior", WALK_PRIOR, araddr, int'(arlen) + 1);
+        LIST_READ_ID: check_read("pilot list", WALK_LIST, araddr, int'(arlen) + 1);
         default: bus_fail($sformatf("read ID %0d", arid));
       endcase
     end
@@ -502,7 +518,7 @@ always @(posedge clk) begin : watchdog
     foreach (jobs[n]) begin
       if (jobs[n].state == JOB_POSTED)
         $display(
-            "watchdog: job %0d in slot %0d: fetched %0d, H %0d/%0d, y %0d/%0d, priors %0d/%0d, records %0d/%0d, LLR bursts %0d/%0d",
+            "watchdog: job %0d in slot %0d: fetched %0d, H %0d/%0d, y %0d/%0d, priors %0d/%0d, list %0d/%0d, records %0d/%0d, LLR bursts %0d/%0d",
             n,
             jobs[n].slot,
             jobs[n].fetched,
@@ -512,6 +528,8 @@ always @(posedge clk) begin : watchdog
             jobs[n].y_beats,
             jobs[n].prior_read,
             jobs[n].prior_beats,
+            jobs[n].list_read,
+            jobs[n].list_beats,
             jobs[n].records_seen,
             jobs[n].records,
             jobs[n].llr_bursts_done,

@@ -32,7 +32,14 @@ package tbj_pkg;
   localparam int STATUS_Y_ERR_BIT = 4;
   localparam int STATUS_LLR_ERR_BIT = 5;
   localparam int STATUS_PRIOR_ERR_BIT = 6;
+  localparam int STATUS_LIST_ERR_BIT = 7;
   localparam int STATUS_EXTR_BIT = 13;
+  localparam int STATUS_PILOT_BIT = 14;
+  localparam int STATUS_PILOT_ERR_BIT = 15;
+
+  // Pilot list reads and the descriptor's entry count
+  localparam logic [AXI_ID_W-1:0] LIST_READ_ID = 4'd4;
+  localparam int DESC_PILOT_COUNT = 44;
 
   // Job kinds written by the generator
   localparam int KIND_DATA = 1;
@@ -62,6 +69,8 @@ package tbj_pkg;
     tb_addr_t    llr_addr;
     tb_addr_t    prior_addr;
     int          prior_beats;
+    tb_addr_t    list_addr;
+    int          list_beats;
     int          first_record;
     int          tones;
     int          symbols;
@@ -79,6 +88,7 @@ package tbj_pkg;
     int     h_read;
     int     y_read;
     int     prior_read;
+    int     list_read;
     int     llr_sent;
     int     llr_bursts;
     int     llr_bursts_done;

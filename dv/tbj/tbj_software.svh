@@ -249,15 +249,18 @@ task automatic check_retired(int n);
 
   if (jobs[n].kind & KIND_DATA) begin
     check(jobs[n].h_read == jobs[n].h_beats && jobs[n].y_read == jobs[n].y_beats &&
-          jobs[n].prior_read == jobs[n].prior_beats, $sformatf(
-          "job %0d read %0d of %0d H beats, %0d of %0d y beats and %0d of %0d prior beats",
+          jobs[n].prior_read == jobs[n].prior_beats && jobs[n].list_read == jobs[n].list_beats,
+          $sformatf(
+          "job %0d read %0d of %0d H beats, %0d of %0d y beats, %0d of %0d prior beats and %0d of %0d list beats",
           n,
           jobs[n].h_read,
           jobs[n].h_beats,
           jobs[n].y_read,
           jobs[n].y_beats,
           jobs[n].prior_read,
-          jobs[n].prior_beats
+          jobs[n].prior_beats,
+          jobs[n].list_read,
+          jobs[n].list_beats
           ));
     check(jobs[n].llr_sent == (jobs[n].records + 1) / 2, $sformatf(
           "job %0d sent %0d of %0d LLR beats", n, jobs[n].llr_sent, (jobs[n].records + 1) / 2));
@@ -283,14 +286,16 @@ task automatic check_retired(int n);
     total_zsat += jobs[n].zsat;
     int_must[INT_PACKET_DONE] = 1'b1;
     int_must[INT_CTX_TAKEN]   = 1'b1;
+    if (phase_after.exists(n)) phase_done(n);
   end else begin
     check(jobs[n].h_read == 0 && jobs[n].y_read == 0 && jobs[n].prior_read == 0 &&
-          jobs[n].llr_bursts == 0, $sformatf(
-          "job %0d without data moved no data (%0d H, %0d y, %0d prior beats read, %0d LLR bursts)",
+          jobs[n].list_read == 0 && jobs[n].llr_bursts == 0, $sformatf(
+          "job %0d without data moved no data (%0d H, %0d y, %0d prior, %0d list beats read, %0d LLR bursts)",
           n,
           jobs[n].h_read,
           jobs[n].y_read,
           jobs[n].prior_read,
+          jobs[n].list_read,
           jobs[n].llr_bursts
           ));
   end
@@ -362,6 +367,7 @@ task automatic run_jobs(int first, int last);
     if (post_next > group_end && group_end < last) begin
       wait_retired();
       check_ring_empty();
+      if (pilot_case) phase_check_idle($sformatf("with job %0d retired", group_end));
       group_end = (group_end + int'(empty_every) < last) ? group_end + int'(empty_every) : last;
       continue;
     end
@@ -481,6 +487,7 @@ task automatic after_soft_reset();
       end
     end
   end
+  phase_soft_reset(soft_write_cycle);
   monitor_cancel();
   sw_tail = sw_head;
   read_check(REG_RING_TAIL, 32'(sw_head), "RING_TAIL equal to RING_HEAD after the soft reset");
@@ -518,6 +525,7 @@ task automatic finish_checks();
     if (jobs[n].state == JOB_POSTED) check(0, $sformatf("job %0d posted and never retired", n));
   end
   check_interrupts("at the end");
+  if (pilot_case) phase_check_idle("at the end");
   if (check_counters) check_all_counters();
   if (same_records != "") check_same_records();
   if (order_check) begin

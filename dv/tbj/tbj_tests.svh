@@ -96,6 +96,7 @@ task automatic soft_reset_then_job(int job, string cut);
       end
     end
   end
+  phase_soft_reset(soft_write_cycle);
   monitor_cancel();
   sw_tail   = sw_head;
   post_next = job;
@@ -505,4 +506,146 @@ task automatic test_prior_reset();
   enable_ring();
   run_jobs(first + 2, jobs.size() - 1);
   finish_checks();
+endtask
+
+// Jobs with pilot lists, and the corners each case must reach
+task automatic test_pilot_jobs();
+  int with_list = 0;
+  int empty_list = 0;
+  int untracked = 0;
+  int illegal_count = 0;
+  int marked = 0;
+  int skipped = 0;
+  int list_errors = 0;
+  int with_priors = 0;
+
+  foreach (jobs[n]) begin
+    if (!(jobs[n].kind & KIND_DATA)) begin
+      if (job_pilot(n) && !jobs[n].legal && jobs[n].status[STATUS_ILLEGAL_BIT] &&
+          job_pilot_count(n) > jobs[n].tones * jobs[n].symbols)
+        illegal_count++;
+      continue;
+    end
+    if (!job_pilot(n)) untracked++;
+    else if (jobs[n].list_beats == 0) empty_list++;
+    else with_list++;
+    if (jobs[n].status[STATUS_PILOT_BIT]) marked++;
+    if (jobs[n].status[STATUS_PILOT_ERR_BIT]) skipped++;
+    if (jobs[n].status[STATUS_LIST_ERR_BIT]) list_errors++;
+    if (job_pilot(n) && job_apriori(n)) with_priors++;
+  end
+  $display("STAT %s: %0d jobs with a list, %0d PILOT jobs without one, %0d without PILOT, %0d illegal by their count; PILOT on %0d, PILOT_ERR on %0d, LIST_ERR on %0d, %0d with APRIORI",
+           test_name, with_list, empty_list, untracked, illegal_count, marked, skipped, list_errors,
+           with_priors);
+  check(with_list > 0 && marked > 0, "the case has jobs with pilot lists that mark vectors");
+
+  program_ring();
+  enable_ring();
+  run_jobs(0, jobs.size() - 1);
+
+  case (test_name)
+    "topj_pilot": begin
+      check(untracked > 0 && empty_list > 0, "jobs without PILOT and a PILOT job with no list");
+      check(phase_reads >= 8 * (with_list + 1), $sformatf(
+            "PILOT_PHASE read after every job (%0d reads)", phase_reads));
+    end
+    "topj_pilot_skip": begin
+      check(skipped > 0 && illegal_count > 0, "jobs with PILOT_ERR and a count above the vectors");
+      check(list_page_splits > 0, $sformatf(
+            "%0d list bursts end at a 4 KB boundary", list_page_splits));
+    end
+    "topj_pilot_errors": begin
+      check(list_errors > 0 && error_responses > 0, $sformatf(
+            "jobs with LIST_ERR (%0d) and error responses (%0d)", list_errors, error_responses));
+      check(list_page_splits > 0, $sformatf(
+            "%0d list bursts end at a 4 KB boundary", list_page_splits));
+    end
+    "topj_pilot_prior": check(with_priors > 0, "jobs with APRIORI and PILOT together");
+    "topj_small_pilot":
+    check(skipped > 0 && list_errors > 0 && illegal_count > 0,
+          "jobs with PILOT_ERR, LIST_ERR and a count above the vectors");
+    default: ;
+  endcase
+  $display("%0d list bursts cut short by a 4 KB boundary", list_page_splits);
+  finish_checks();
+  $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong", test_name, phase_reads, phase_failures);
+endtask
+
+// Soft reset with pilot list reads in flight at the longest latency and ENABLE
+// in the first clock after it, then i_rst_n with list reads in flight and
+// PILOT_PHASE read in the first clock after it
+task automatic test_pilot_reset();
+  int first;
+  longint first_clock;
+
+  if (jobs.size() < 7) $fatal(1, "topj_pilot_reset needs seven jobs");
+  program_ring();
+  enable_ring();
+
+  memory_knobs(mem_ready, mem_latency, 300);
+  u_mem.extra_fixed = 1'b1;
+  post_next = 0;
+  post_jobs(2, 1);
+  while (!(jobs[0].list_read > 0 && u_mem.reads_outstanding_id(LIST_READ_ID) > 0)) begin
+    @(posedge clk);
+    if (jobs[0].state != JOB_POSTED) $fatal(1, "job 0 retired before its list reads were caught");
+  end
+  $display("soft reset with %0d list reads in flight", u_mem.reads_outstanding_id(LIST_READ_ID));
+  check(u_mem.reads_outstanding_id(LIST_READ_ID) > 0, "list reads in flight at the soft reset");
+  soft_reset_then_job(2, "list reads at the longest latency");
+  wait_retired();
+  phase_check_idle("after the soft reset and job 2");
+  u_mem.extra_fixed = 1'b0;
+  memory_knobs(mem_ready, mem_latency, mem_extra);
+
+  // i_rst_n while job 4's list is read, with job 3 in its y
+  first = 3;
+  post_next = first;
+  post_jobs(2, first + 1);
+  while (!(jobs[first+1].list_read > 0 && u_mem.reads_outstanding_id(LIST_READ_ID) > 0)) begin
+    @(posedge clk);
+    if (jobs[first+1].state != JOB_POSTED) $fatal(1, "job %0d retired before the reset", first + 1);
+  end
+  $display("i_rst_n asserted at clock %0d with %0d list reads in flight, job %0d at %0d of %0d records",
+           cycle, u_mem.reads_outstanding_id(LIST_READ_ID), first, jobs[first].records_seen,
+           jobs[first].records);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  foreach (jobs[n]) if (jobs[n].state == JOB_POSTED) posted_live--;
+  monitor_cancel();
+  phase_reset_all();
+  sw_head = 0;
+  sw_tail = 0;
+  counter_sum.delete();
+  total_vectors = 0;
+  total_packets = 0;
+  total_rank = 0;
+  total_ped_sat = 0;
+  total_clip = 0;
+  total_zsat = 0;
+  int_must = '0;
+  int_may = '0;
+  errors_at_clear = error_responses;
+  no_issue = 1'b1;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  first_clock = cycle + 1;
+
+  read_check(REG_PILOT_PHASE0, 32'h0, "PILOT_PHASE0 in the first clock after i_rst_n");
+  check(
+      u_apb.setup_cycle == first_clock, $sformatf(
+      "APB setup at clock %0d, the first clock after i_rst_n is %0d", u_apb.setup_cycle, first_clock
+      ));
+  phase_check("after i_rst_n");
+  read_check(REG_STATUS, STATUS_RESET, "STATUS after i_rst_n");
+  read_check(REG_RING_TAIL, 32'h0, "RING_TAIL reset");
+  read_check(REG_JOB_STATUS, 32'h0, "JOB_STATUS reset");
+
+  ring_start = 0;
+  program_ring();
+  enable_ring();
+  run_jobs(first + 2, jobs.size() - 1);
+  finish_checks();
+  $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong", test_name, phase_reads, phase_failures);
 endtask
