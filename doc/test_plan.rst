@@ -240,8 +240,36 @@ top_pilot_sched       random packets with tracking, marks, drift and resets
                       that cut tracked packets
 ===================== ==========================================================
 
-Build J's pilot list is not tested yet, and no throughput or accuracy run
-with pilots exists (DR25 and DR27).
+Build J takes its marks from the pilot list in memory. ``gen_topj.py`` draws
+the pilots as above, writes them as a list after the y buffer and applies the
+list's rules before the model runs, so the records, the status word with
+PILOT, PILOT_ERR and LIST_ERR, and PILOT_PHASE all come from the model of the
+entries the DMA must take.
+
+===================== ==========================================================
+test                  corner
+===================== ==========================================================
+topj_pilot            build J, PILOT jobs with lists and jobs without PILOT in
+                      turn, a PILOT job with a count of 0, every amplitude and
+                      loop gain, PILOT_PHASE read after every job
+topj_pilot_skip       build J, entries out of order, repeated and out of range
+                      followed by good ones, an early entry that hides later
+                      ones, a first entry at ``V``, a count of ``V``, a count of
+                      ``V + 1`` (illegal), a count of 0xFFFFFFFF ignored without
+                      PILOT and a list across a 4 KB boundary (DR26)
+topj_pilot_errors     build J, error responses on list beats (first, middle,
+                      last, past a 4 KB boundary, after a skipped entry) and y
+                      read errors on pilot vectors, which keep their marks
+topj_pilot_prior      build J, APRIORI and PILOT together
+topj_pilot_reset      build J, soft reset with list reads outstanding and
+                      ENABLE taken in the first clock after it, then a block
+                      reset with list reads outstanding and PILOT_PHASE read in
+                      its first clock
+topj_small_pilot      build J at the small size, skipped entries, a list read
+                      error, a count above ``V`` and APRIORI with PILOT
+===================== ==========================================================
+
+No throughput or accuracy run with pilots exists yet (DR25 and DR27).
 
 Cover points
 ------------
