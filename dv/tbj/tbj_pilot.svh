@@ -16,7 +16,7 @@ function automatic bit job_pilot(int n);
 endfunction
 
 function automatic int job_pilot_count(int n);
-  return int'(jobs[n].desc[8*DESC_PILOT_COUNT+:32]);
+  return int'(jobs[n].desc[8*PILOT_COUNT_BYTE+:32]);
 endfunction
 
 task automatic load_pilot_files();

@@ -39,7 +39,7 @@ package tbj_pkg;
 
   // Pilot list reads and the descriptor's entry count
   localparam logic [AXI_ID_W-1:0] LIST_READ_ID = 4'd4;
-  localparam int DESC_PILOT_COUNT = 44;
+  localparam int PILOT_COUNT_BYTE = 44;
 
   // Job kinds written by the generator
   localparam int KIND_DATA = 1;
