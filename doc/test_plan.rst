@@ -256,7 +256,8 @@ topj_pilot_skip       build J, entries out of order, repeated and out of range
                       followed by good ones, an early entry that hides later
                       ones, a first entry at ``V``, a count of ``V``, a count of
                       ``V + 1`` (illegal), a count of 0xFFFFFFFF ignored without
-                      PILOT and a list across a 4 KB boundary (DR26)
+                      PILOT and a list across a 4 KB boundary (DR26), also from
+                      a random state
 topj_pilot_errors     build J, error responses on list beats (first, middle,
                       last, past a 4 KB boundary, after a skipped entry) and y
                       read errors on pilot vectors, which keep their marks
