@@ -46,20 +46,40 @@ task automatic load_pilot_files();
     if (jobs[j].kind & KIND_DATA) pilot_case |= job_pilot(j);
     want = ((jobs[j].kind & KIND_DATA) && job_pilot(j)) ? (8 * job_pilot_count(j) + 63) / 64 : 0;
     check(jobs[j].list_beats == want, $sformatf(
-          "job %0d: %0d list beats in pilots.txt, %0d from the descriptor", j, jobs[j].list_beats, want));
+          "job %0d: %0d list beats in pilots.txt, %0d from the descriptor",
+          j,
+          jobs[j].list_beats,
+          want
+          ));
     if (want > 0)
-      check(jobs[j].list_addr == jobs[j].y_addr + tb_addr_t'(BEAT_BYTES * jobs[j].y_beats), $sformatf(
-            "job %0d: list at 0x%010h, the y buffer ends at 0x%010h", j, jobs[j].list_addr,
-            jobs[j].y_addr + tb_addr_t'(BEAT_BYTES * jobs[j].y_beats)));
+      check(jobs[j].list_addr == jobs[j].y_addr + tb_addr_t'(BEAT_BYTES * jobs[j].y_beats),
+            $sformatf(
+            "job %0d: list at 0x%010h, the y buffer ends at 0x%010h",
+            j,
+            jobs[j].list_addr,
+            jobs[j].y_addr + tb_addr_t'(BEAT_BYTES * jobs[j].y_beats)
+            ));
   end
 
   fd = open_vector_file("phases.txt");
   forever begin
-    items = $fscanf(fd, "%d %h %h %h %h %h %h %h %h %h\n", n, touched, regs[0], regs[1], regs[2],
-                    regs[3], regs[4], regs[5], regs[6], regs[7]);
+    items = $fscanf(
+        fd,
+        "%d %h %h %h %h %h %h %h %h %h\n",
+        n,
+        touched,
+        regs[0],
+        regs[1],
+        regs[2],
+        regs[3],
+        regs[4],
+        regs[5],
+        regs[6],
+        regs[7]
+    );
     if (items != 10) break;
     phase_touched[n] = touched;
-    phase_after[n] = {regs[7], regs[6], regs[5], regs[4], regs[3], regs[2], regs[1], regs[0]};
+    phase_after[n]   = {regs[7], regs[6], regs[5], regs[4], regs[3], regs[2], regs[1], regs[0]};
   end
   $fclose(fd);
   foreach (jobs[j])
@@ -79,7 +99,8 @@ endtask
 
 // Values each PILOT_PHASE register may hold
 function automatic void phase_allow(int stream, logic [15:0] value);
-  for (int i = 0; i < phase_allowed[stream].size(); i++) if (phase_allowed[stream][i] === value) return;
+  for (int i = 0; i < phase_allowed[stream].size(); i++)
+  if (phase_allowed[stream][i] === value) return;
   phase_allowed[stream].push_back(value);
 endfunction
 
@@ -105,8 +126,9 @@ function automatic void phase_partial(int n);
   if (phase_cut_seen.exists(n)) return;
   phase_cut_seen[n] = 1'b1;
   for (int k = 0; k < 8; k++)
-    if (phase_estimates.exists(8 * n + k))
-      for (int i = 0; i < phase_estimates[8*n+k].size(); i++) phase_allow(k, phase_estimates[8*n+k][i]);
+  if (phase_estimates.exists(8 * n + k))
+    for (int i = 0; i < phase_estimates[8*n+k].size(); i++)
+    phase_allow(k, phase_estimates[8*n+k][i]);
 endfunction
 
 function automatic void phase_done(int n);
@@ -129,13 +151,13 @@ function automatic void phase_soft_reset(longint at);
     else phase_partial(n);
   end
   foreach (jobs[j])
-    if (jobs[j].state == JOB_POSTED && phase_after.exists(j) && jobs[j].fetched) phase_partial(j);
+  if (jobs[j].state == JOB_POSTED && phase_after.exists(j) && jobs[j].fetched) phase_partial(j);
 endfunction
 
 function automatic string phase_text(int stream);
   string text = "";
   for (int i = 0; i < phase_allowed[stream].size(); i++)
-    text = {text, $sformatf("%s0x%04h", i ? " or " : "", phase_allowed[stream][i])};
+  text = {text, $sformatf("%s0x%04h", i ? " or " : "", phase_allowed[stream][i])};
   return text;
 endfunction
 
@@ -149,7 +171,8 @@ task automatic phase_check(string when);
       for (int i = 0; i < phase_allowed[k].size(); i++) ok |= value[15:0] === phase_allowed[k][i];
     phase_reads++;
     if (!ok) phase_failures++;
-    check(ok, $sformatf("PILOT_PHASE%0d %s: expected %s, seen 0x%08h", k, when, phase_text(k), value));
+    check(ok, $sformatf("PILOT_PHASE%0d %s: expected %s, seen 0x%08h", k, when, phase_text(k), value
+          ));
   end
 endtask
 
