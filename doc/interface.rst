@@ -45,7 +45,8 @@ port               dir   width  function
 ``i_y_tvalid``     in    1      y stream valid
 ``o_y_tready``     out   1      y stream ready
 ``i_y_tdata``      in    32 W   y beat
-``i_y_tuser``      in    22     symbol index [21:10], tone index [9:0]
+``i_y_tuser``      in    32+4 W pilot codes [32+4W-1:32], pilot mark [22],
+                                 symbol index [21:10], tone index [9:0]
 ``i_y_tlast``      in    1      last beat of the packet
 ``i_prior_tvalid`` in    1      prior stream valid
 ``o_prior_tready`` out   1      prior stream ready
@@ -56,7 +57,8 @@ port               dir   width  function
 ``i_llr_tready``   in    1      LLR stream ready
 ``o_llr_tdata``    out   64 W   LLR beat, one vector
 ``o_llr_tkeep``    out   8 W    bytes that hold LLRs
-``o_llr_tuser``    out   32     flags [27:22], symbol [21:10], tone [9:0]
+``o_llr_tuser``    out   32     pilot [28], flags [27:22], symbol [21:10],
+                                 tone [9:0]
 ``o_llr_tlast``    out   1      last vector of the packet
 ``o_irq``          out   1      interrupt, level, active high
 ================== ===== ====== ===================================================
@@ -76,7 +78,7 @@ columns 4 and 5, and entry (6, 5) is at bits 448 to 479 of that beat.
 
 A y packet has one beat per tone and symbol, all tones of symbol 0 first.
 Antenna ``r`` is at bits ``32 r`` upwards. ``i_y_tuser`` carries the tone and
-symbol index.
+symbol index, and the pilot mark and codes of Pilot phase tracking.
 
 A build reads the H rows and y antennas below its antenna count (the BUILD
 register gives it) and the H columns of its active streams, and ignores the
@@ -495,20 +497,21 @@ bits   field        meaning
 Transfers
 ---------
 
-Reads use four IDs: 0 for descriptors, 1 for H, 2 for y and 3 for priors.
+Reads use five IDs: 0 for descriptors, 1 for H, 2 for y, 3 for priors and 4
+for pilot lists.
 Each reader's bursts use one ID, so their data returns in order, and the
 slave may return the IDs in any order and interleave their beats. Every write uses ID 0,
 so write responses return in the order of the write addresses.
 
 * Descriptor reads are one beat each.
-* H, y and prior buffers are read in bursts of 16 beats, shorter only at the
+* H, y, prior and pilot list buffers are read in bursts of 16 beats, shorter only at the
   end of the buffer or where a burst would cross a 4 KB boundary. A burst is
   issued only when its reader's landing buffer has room for all its beats. At
   most 8 bursts of one reader and 16 read bursts in all are outstanding. While
-  the core takes the y of a job with APRIORI, at most 4 H bursts of a later
-  job are outstanding. When several readers could issue in the same clock, y
-  goes first, then priors, then H, then descriptors. Priors go before H, and H
-  is held to 4 bursts, so that a job's priors keep up with its y while the
+  the core takes the y of a job with APRIORI, at most 3 H bursts of a later
+  job are outstanding. When several readers could issue in the same clock,
+  the pilot list goes first, then y, priors, H and descriptors. Priors go before H, and H
+  is held to 3 bursts, so that a job's priors keep up with its y while the
   next job's H streams.
 * LLR bursts follow the same length rule. A burst's address is issued only
   when all its beats are in the write buffer, and its W beats follow in
@@ -725,10 +728,7 @@ Pilot phase tracking
 ====================
 
 This section gives the ports, registers and memory formats of pilot phase
-tracking, which the detector specification describes. Build J does not read
-the pilot list yet. It takes MODE bits 10 to 13 of a descriptor but ignores
-descriptor offset 44, marks no vector as a pilot, and keeps status bits 7, 14
-and 15 at zero.
+tracking, which the detector specification describes.
 
 Settings
 --------

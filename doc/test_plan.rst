@@ -494,6 +494,14 @@ jobdma_pread        the prior reader at a 20-beat landing       unbounded       
                     beats in flight and held fit, at most 8
                     bursts, bursts within a page, records only
                     of legal APRIORI jobs
+jobdma_list         the list reader at a 4-beat landing buffer, bounded,         ``tb_jobdma`` at both sizes, ``tb_top_j``:
+                    jobs of 1 to 16 vectors: a y vector of a    depth 17         ``jobdma_sva/jobdma_list_sva.sv`` bound by
+                    list job is marked exactly when a reference                  ``jobdma_bind.sv``, with a queue of taken
+                    walk of the list beats takes an entry of                     entries in place of the walk, and
+                    its index, with its codes, no taken entry                    ``ank_job_lread``'s own assertions
+                    is left at a job's last vector, at most
+                    PILOT_COUNT entries examined, reads only
+                    inside the list
 sortnet             each per-path network's output is its       unbounded,       ``tb_sortnet``, ``tb_layer`` at both
                     input of 3 clocks before, permuted and      k-induction of   sizes: ``sortnet/sortnet_check.sv`` on
                     sorted by (valid first, PED, branch rank),  depth 6          every network. The permutation also as
@@ -601,6 +609,11 @@ no longer needed for K=8 and K=16. It still runs under ``make formal-long``,
 where its K=8 task passes at depth 16 and the others stay undecided.
 
 The ring proof holds for rings of up to 8 slots at base 0. Its harness
+walks all eight unit pointers over the job table and feeds them to
+``ank_job_retire``, so the proof covers the retire unit's own gate. With the
+prior reader's two pointers taken out of that gate in a copy of the unit, the
+proof fails, and a bounded run of the same harness finds a status request
+for a job that the prior reader still rests on at step 11. The harness
 asserts, beside the properties, the lemmas that make them inductive. The job
 table holds the jobs from RING_TAIL on in ring order, and the retire unit's
 state is the status write in flight. In a soft reset RING_TAIL and
@@ -701,6 +714,8 @@ rows       drawn from                                              test
            (``eight_lines.txt``)                                   bench
 43 to 50   lines that exist only or mainly for the a priori input  the unit's full-size bench
            (``apriori_lines.txt``)
+51         the retire gate's line on the prior reader's pointers   ``unit_jobdma``
+           (``gate_lines.txt``)
 ========== ======================================================= ==========================
 
 A row is caught when its test fails a check or stops on an error, and a
@@ -734,14 +749,19 @@ row line                            kind    result    how
 45  ``ank_rotate.sv:181``           control caught    ``unit_rotate``: a prior taken without its
                                                       vector
 46  ``ank_ingest_p.sv:169``         control caught    ``unit_ingest``: not idle after reset
-47  ``ank_job_fetch.sv:162``        data    caught    ``unit_jobdma``: every APRIORI job illegal
+47  ``ank_job_fetch.sv:168``        data    caught    ``unit_jobdma``: every APRIORI job illegal
 48  ``ank_mcu_branch.sv:80``        data    caught    ``unit_mcu``: PEDs differ from the
                                                       reference
-49  ``ank_job_pread.sv:166``        data    proved    the record counter is one bit, so adding
+49  ``ank_job_pread.sv:171``        data    proved    the record counter is one bit, so adding
                                                       and subtracting one agree
 50  ``ank_sortnet.sv:97``           data    proved    the six-branch network's registers move
                                                       but its latency and sort stay
 === =============================== ======= ========= ==========================================
+
+Row 51 (``ank_job_retire.sv:75``, data) turns the prior issue pointer's
+inequality into an equality, so a job retires only while that pointer rests
+on it. ``unit_jobdma`` catches it (``make mutants ONLY=51``): the first job
+never retires and the bench's watchdog ends the regs test.
 
 Row 41 of the eight-antenna draw survived its bench until ``qrd_eight`` got the
 rank thresholds one above and exactly at ``2 R_mm``. With ``JOBS=3`` on a
@@ -888,6 +908,29 @@ soft_repost     soft reset with descriptor, H and y reads at the longest
                 clock after, no access to the cancelled jobs' buffers
 late_llr_b      a job's last LLR response held 2,500 clocks while the next
                 job's bursts go, its status address only after that response
+no_starve       twelve jobs with and without priors and an illegal one against
+                read latencies of 20 to 620 clocks a burst, so that bursts of
+                different IDs return in any order, and random stream rates:
+                every job completes, and every job's first prior read comes
+                after its last H read
+pilot_list      jobs with and without pilot lists alternating, with rising
+                lists, lists with entries out of order and out of range between
+                good ones, a list of every vector, PILOT with a count of 0 and
+                priors on some jobs: every y vector's mark and codes against
+                the bench's own walk of the list, PILOT and PILOT_ERR in the
+                status, a list read granted while y asks
+pilot_illegal   a count one above the vector count and of 2^31 (illegal, no
+                write in the LLR buffer), a count equal to it (every vector
+                marked), PILOT_COUNT ignored without PILOT
+pilot_err       SLVERR and DECERR on list beats: LIST_ERR, no entry of the
+                failed beat or later taken, every vector out, the bus-error
+                event
+pilot_pages     lists that start below a 4 KB line and run across it
+pilot_soft      soft reset with list reads at the longest latency, the same
+                slots posted again with new lists, no access to the cancelled
+                jobs' lists
 random          12 rounds of random rings, sizes, latencies, ready rates and
                 errors on fixed seeds
+pilot_random    6 more rounds of the same kind with half the jobs taking pilot
+                lists of every style
 =============== ================================================================ ========
