@@ -842,8 +842,10 @@ skipped and sets PILOT_ERR in the job's status, and the entries after it are
 still taken. For example, with ``V`` = 1,024 the list 64, 0x00FFFFFF, 128,
 192 marks vectors 64, 128 and 192 and sets PILOT_ERR, and the list 64, 32,
 128 marks 64 and 128. An error response on a list read sets LIST_ERR and ends
-the list there: no entry of the failed beats or later is taken, and the job
-still yields all its vectors. A y read error does not remove a vector's mark.
+the list there. The entries of earlier beats that returned without error are
+taken by the rules above, even in the same burst. No entry of the first failed
+beat or of a later beat is taken or looked at, so none of them sets PILOT_ERR,
+and the job still yields all its vectors. A y read error does not remove a vector's mark.
 
 The list is read with ID 4 in bursts under the rules of Transfers (16 beats at
 most, never across a 4 KB boundary, only with room in its landing buffer, and
