@@ -417,7 +417,10 @@ module ank_llr
     logic [X2_SUM_W-1:0] x2_sum;
     for (int lane = 0; lane < USED_LANES; lane++) begin
       for (int pair = 0; pair < PAIRS; pair++) begin
-        term_r[lane][pair] <= PART_W'(x2_r[pair]) * PART_W'(tri_r[2][lane][pair]);
+        // Two short products by the upper and lower three bits of m, whose
+        // sum synthesis times better than one product over all six bits
+        term_r[lane][pair] <= (PART_W'(x2_r[pair]) * PART_W'(tri_r[2][lane][pair][TRI_W-1:3]) << 3) +
+                              PART_W'(x2_r[pair]) * PART_W'(tri_r[2][lane][pair][2:0]);
       end
     end
     x2_sum = '0;

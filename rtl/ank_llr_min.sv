@@ -20,6 +20,10 @@ module ank_llr_min
     output logic [  LLR_BITS-1:0][    PEDC_W:0] o_diff
 );
 
+  localparam int unsigned DIFF_W = PEDC_W + 1;
+  localparam int unsigned LOW_W = DIFF_W / 2 + 1;
+  localparam int unsigned HIGH_W = DIFF_W - LOW_W;
+
   // Shared comparisons, not_above[a][b] for a < b
   logic [LIST_LANES-1:0][LIST_LANES-1:0] not_above;
 
@@ -58,6 +62,25 @@ module ank_llr_min
     return $signed(value);
   endfunction
 
+  // M1 - M0 as a carry-select subtraction
+  // The subtraction ends the longest path of the clock, and synthesis builds
+  // it as one ripple adder. We form both upper halves, for a borrow and for
+  // none, beside the lower half and pick one by its borrow.
+  function automatic logic [DIFF_W-1:0] difference(logic signed [PEDC_W-1:0] least1,
+                                                   logic signed [PEDC_W-1:0] least0);
+    logic [DIFF_W-1:0] minuend;
+    logic [DIFF_W-1:0] subtrahend;
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high_borrow;
+    logic [HIGH_W-1:0] high_clear;
+    minuend     = DIFF_W'(least1);
+    subtrahend  = ~DIFF_W'(least0);
+    low         = {1'b0, minuend[LOW_W-1:0]} + {1'b0, subtrahend[LOW_W-1:0]} + 1'b1;
+    high_borrow = minuend[DIFF_W-1:LOW_W] + subtrahend[DIFF_W-1:LOW_W];
+    high_clear  = minuend[DIFF_W-1:LOW_W] + subtrahend[DIFF_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_clear : high_borrow, low[LOW_W-1:0]};
+  endfunction
+
   // Per bit and hypothesis
   always_comb begin
     for (int k = 0; k < LLR_BITS; k++) begin
@@ -73,7 +96,7 @@ module ank_llr_min
       least1        = pick(winner(eligible1, not_above), i_pedc);
       o_present0[k] = |eligible0;
       o_present1[k] = |eligible1;
-      o_diff[k]     = (PEDC_W + 1)'(least1) - (PEDC_W + 1)'(least0);
+      o_diff[k]     = difference(least1, least0);
     end
   end
 
