@@ -20,12 +20,15 @@ UNITS = {
     "rotate": (["ank_rotate*.sv", "ank_cmac*.sv"], "unit_rotate"),
     "mcu": (["ank_mcu*.sv"], "unit_mcu"),
     "sorter": (["ank_sorter*.sv", "ank_merge*.sv", "ank_sort_*.sv"], "unit_sorter"),
-    "paths": (["ank_paths*.sv", "ank_layer*.sv"], "top_basic"),
+    "paths": (["ank_paths*.sv", "ank_layer.sv"], "top_basic"),
     "llr": (["ank_llr*.sv"], "unit_llr"),
     "out": (["ank_out*.sv"], "unit_out"),
     "jobdma": (["ank_jobdma.sv", "ank_job_*.sv"], "unit_jobdma"),
     "sortnet": (["ank_sortnet*.sv"], "unit_sortnet"),
     "prior_line": (["ank_prior_line*.sv"], "unit_prior_line"),
+    "pilot": (["ank_pilot.sv", "ank_pilot_acc.sv", "ank_pilot_cordic.sv", "ank_pilot_table.sv",
+               "ank_pilot_cos.sv"], "unit_pilot"),
+    "pilot_tap": (["ank_layer_rrot.sv", "ank_pilot_tap.sv"], "unit_layer_tap"),
 }
 
 # The fixed operator list, tried in this order on a drawn line
@@ -112,8 +115,17 @@ def main():
     parser.add_argument("--bench-suffix", default="",
                         help="appended to each unit's test, such as _eight for its bench at "
                              "eight antennas")
+    parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST",
+                        help="name this test for the unit's rows instead of its usual one, "
+                             "such as a bench that drives the lines of the draw")
     args = parser.parse_args()
     ranges = line_ranges(args.lines) if args.lines else None
+    tests = {unit: test + args.bench_suffix for unit, (_, test) in UNITS.items()}
+    for pair in args.test:
+        unit, _, test = pair.partition("=")
+        if unit not in UNITS or not test:
+            parser.error(f"--test takes UNIT=TEST with a known unit, not {pair}")
+        tests[unit] = test
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     taken = {tuple(row.split("\t")[1:3]) for row in existing[1:] if row and not row.startswith("#")}
@@ -142,7 +154,7 @@ def main():
                 mutated = code[: match.start()] + new + code[match.end():]
                 break
         rows.append("\t".join([str(next_id), unit, file, number, kind, code.strip(),
-                               mutated.strip(), UNITS[unit][1] + args.bench_suffix]))
+                               mutated.strip(), tests[unit]]))
         next_id += 1
     TABLE.write_text("\n".join(rows) + "\n")
     print(f"{len(control) + len(data)} rows added to {TABLE.relative_to(ROOT)}")
