@@ -368,6 +368,33 @@ module tb_rotate_pilot #(
     end
   end
 
+  // Look-ahead, ROT_PILOT_LAT clocks before the vector or half it announces
+  vec_ahead_t ahead_seen[ROT_PILOT_LAT];
+  int aheads_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < ROT_PILOT_LAT; d++) ahead_seen[d] <= '0;
+    end else begin
+      vec_ahead_t early;
+      early = ahead_seen[ROT_PILOT_LAT-1];
+      check(early.valid == rot_valid, $sformatf(
+            "look-ahead valid %0b, output valid %0b", early.valid, rot_valid));
+      if (rot_valid && early.valid) begin
+        bit same;
+        same = (early.half == rot_half) && (early.bank == rot_sb.bank) &&
+            (early.tone == rot_sb.tone) && (early.nstreams == rot_sb.nstreams) &&
+            (early.tracked == rot_sb.pilot.tracked) && (early.parity == rot_sb.pilot.parity);
+        for (int m = 0; m < N_ANT; m++) same &= early.perm[m] == rot_sb.meta.perm[m];
+        check(same, $sformatf("look-ahead %p against tone %0d half %0b", early, rot_sb.tone,
+                              rot_half));
+        aheads_checked++;
+      end
+      ahead_seen[0] <= ahead;
+      for (int d = 1; d < ROT_PILOT_LAT; d++) ahead_seen[d] <= ahead_seen[d-1];
+    end
+  end
+
   // Updates start once a tracked symbol's last vector has left
   int updates_requested;
 
@@ -424,6 +451,7 @@ module tb_rotate_pilot #(
     marks_checked = 0;
     turned_checked = 0;
     untracked_checked = 0;
+    aheads_checked = 0;
 
     // Tracked packets of short symbols, so most symbols wait for their entry,
     // between packets with tracking off
@@ -452,6 +480,7 @@ module tb_rotate_pilot #(
     check(turned_checked > 0, "no vector turned by a phasor other than 1");
     check(marks_checked > 0, "no pilot mark");
     check(untracked_checked > 0, "no untracked vector");
+    check(aheads_checked > 0, "no look-ahead checked");
     $display("tracked vectors %0d (%0d pilots, %0d turned), untracked %0d, waits %0d",
              tracked_checked, marks_checked, turned_checked, untracked_checked, first_waits);
     $display("antennas %0d", N_ANT);
