@@ -323,7 +323,8 @@ rotate     admission, credits, K=16 pacing, z saturation, every e_t, the join
            phasor of each row's stream and parity, the tracked-symbol count
            across packets and after a reset, and that the first vector of a
            symbol waits for its entry and is admitted in the clock the entry
-           comes into force
+           comes into force, and the look-ahead of the R read against the
+           vector that follows it
 mcu        every constellation, ``|u| = k|R|`` on both signs, negative R, u = 0,
            PED saturation, root and pass-through stages, penalties of each
            label bit of each constellation and standard, pen() at every
@@ -679,7 +680,16 @@ rows       drawn from                                              test
            (``apriori_lines.txt``)
 51         the retire gate's line on the prior reader's pointers   ``unit_jobdma``
            (``gate_lines.txt``)
+52 to 59   lines that exist only or mainly for pilot phase         ``unit_pilot``,
+           tracking (``pilot_lines.txt``)                          ``unit_layer_tap`` or
+                                                                   ``unit_rotate_pilot``
 ========== ======================================================= ==========================
+
+The pilot draw names ``unit_rotate_pilot`` for the rotator's rows and
+``top_pilot_offsets`` for those of the layer stage (``draw.py --test``),
+because ``unit_rotate`` and ``top_basic`` run with PILOT clear. The pilot
+unit's rows run on ``unit_pilot`` and those of the R rotation and the pilot
+tap on ``unit_layer_tap``.
 
 A row is caught when its test fails a check or stops on an error, and a
 bench's cycle watchdog counts as a failure. A copy that does not build and a
@@ -726,11 +736,42 @@ inequality into an equality, so a job retires only while that pointer rests
 on it. ``unit_jobdma`` catches it (``make mutants ONLY=51``): the first job
 never retires and the bench's watchdog ends the regs test.
 
+The rows on the pilot lines:
+
+=== =============================== ======= ========= ==========================================
+row line                            kind    result    how
+=== =============================== ======= ========= ==========================================
+52  ``ank_pilot_tap.sv:61``         control caught    ``unit_layer_tap``: tap records differ
+                                                      from the model
+53  ``ank_rotate.sv:664``           control caught    ``unit_rotate_pilot``: the look-ahead is
+                                                      never valid
+54  ``ank_pilot_cordic.sv:175``     control caught    ``unit_pilot``: the rounding step is
+                                                      flagged on the wrong steps, entries and
+                                                      PILOT_PHASE writes differ and the
+                                                      table's assertion fails
+55  ``ank_pilot_cordic.sv:123``     control caught    ``unit_pilot``: the CORDIC turns the
+                                                      wrong way, PILOT_PHASE writes differ
+56  ``ank_layer_rrot.sv:74``        data    caught    ``unit_layer_tap``: turned R slices
+                                                      differ from the model
+57  ``ank_rotate_phase.sv:110``     data    caught    ``unit_rotate_pilot``: z of tracked
+                                                      vectors differs from the model
+58  ``ank_pilot_acc.sv:131``        data    caught    ``unit_pilot``: PILOT_PHASE writes differ
+59  ``ank_rotate.sv:652``           data    caught    ``unit_rotate_pilot``: a look-ahead
+                                                      without its vector in the first clock
+                                                      after each reset
+=== =============================== ======= ========= ==========================================
+
+Rows 53 and 59 were first caught by the rotator's own ``a_ahead_valid``
+assertion alone, because ``unit_rotate_pilot`` did not check the look-ahead.
+The bench now checks each look-ahead against the vector or half that leaves
+``ROT_PILOT_LAT`` clocks later (valid, half, bank, tone, stream count,
+permutation, tracked flag and parity), and its own checks catch both rows.
+
 Row 41 of the eight-antenna draw survived its bench until ``qrd_eight`` got the
 rank thresholds one above and exactly at ``2 R_mm``. With ``JOBS=3`` on a
-loaded machine (load average near 60 on 8 processors), ``make mutants`` took
-5 minutes 18 seconds wall for all 49 rows: 43 caught, 5 proved equivalent
-(rows 7, 13, 44, 49 and 50) and row 33 waived.
+loaded machine (load average about 35 on 8 processors), ``make mutants`` took
+110 seconds wall for all 58 rows: 52 caught, 5 proved equivalent (rows 7, 13,
+44, 49 and 50) and row 33 waived.
 
 Netlists and layout
 -------------------
