@@ -648,6 +648,12 @@ simulation therefore return through a result variable, and only functions
 that run at elaboration and the failure paths of checker functions are
 excluded.
 
+Verilator 5.052 takes the negation of an ``inside`` test whose range has a
+negative lower bound as true even when the value lies in the range, and an
+assertion such as ``x inside {[-16384 : 16384]}`` fails in every coverage run
+although it holds in the simulator of make test. Range checks in assertions
+must therefore compare against both bounds.
+
 Planted faults
 --------------
 
