@@ -197,8 +197,8 @@ module ank_layer_rrot
   for (genvar k = 0; k < TERMS; k++) begin : g_check
     a_phasor_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r[2] |->
-      ($signed(phasor_r[k].re) inside {[-16384 : 16384]}) &&
-      ($signed(phasor_r[k].im) inside {[-16384 : 16384]}))
+      ($signed(phasor_r[k].re) >= -16384) && ($signed(phasor_r[k].re) <= 16384) &&
+      ($signed(phasor_r[k].im) >= -16384) && ($signed(phasor_r[k].im) <= 16384))
     else $error("ank_layer_rrot: pair %0d entry %0d phasor beyond 1", PAIR, k + 1);
   end
 
