@@ -390,7 +390,12 @@ layer_tap  the R rotation and the pilot tap of every pair at four antennas
            against ``ankmodel.pilot``: pair phasors of both entries and their
            conjugates, untracked vectors unturned, full-scale entries that
            saturate, zero and absent pilot values, every constellation and
-           amplitude, the last-vector flag and the tap latency
+           amplitude, the last-vector flag and the tap latency. Three more
+           sections, each with its own table, turn entries at and near -2^15
+           and 2^15 - 1 by phasors at and one step beside a quarter and an
+           eighth turn and their conjugates. The generator prints the
+           saturated parts of each section and fails unless both signs of
+           both parts saturate.
 prior_line every output against the rotator's priors its offset before, at
            the full, small and eight-antenna sizes, resets of 1 to 4 clocks
 pilot      tap records of random tracked symbols at the full, small and
@@ -422,7 +427,7 @@ the 4,500-clock figure), ``ingest_eight`` (four H beats a tone, the lower octave
 and below), ``rotate_eight`` (64 products, the 36-bit accumulator, the
 rounding points of the largest shift at ``e_t = -3``), ``rstore_eight``,
 ``mcu_eight`` (u over seven decided symbols), ``layer_tap_eight`` (the tap's
-sum over seven rows), ``llr_eight`` (64 LLRs, the
+sum over seven rows and the saturation sections), ``llr_eight`` (64 LLRs, the
 permutation of eight and the shift ranges at ``e_t = -3``) and ``out_eight``
 (512-bit beats and the tkeep of every stream count and constellation).
 

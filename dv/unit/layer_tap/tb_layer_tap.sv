@@ -30,6 +30,8 @@ module tb_layer_tap #(
   int passed = 0;
   int failed = 0;
 
+  int sections = 0;
+  int section = 0;
   int count = 0;
   int line[VECTORS_MAX][WORDS];
   pilot_entry_t [1:0] table_entries;
@@ -75,40 +77,35 @@ module tb_layer_tap #(
     );
   end
 
-  function automatic bit load(input string path);
-    int fd;
+  // One section of the vector file: its count, its table line and its vectors
+  function automatic bit load(input int fd);
     int word;
-    fd = $fopen(path, "r");
-    if (fd == 0) return 1'b0;
-    void'($fscanf(fd, "%d", count));
+    if ($fscanf(fd, "%d", count) != 1) return 1'b0;
     table_entries = '0;
     for (int e = 0; e < 2; e++) begin
       for (int k = 0; k < N_ANT; k++) begin
-        void'($fscanf(fd, "%d", word));
+        if ($fscanf(fd, "%d", word) != 1) return 1'b0;
         table_entries[e].stream[k].re = PH_W'(word);
-        void'($fscanf(fd, "%d", word));
+        if ($fscanf(fd, "%d", word) != 1) return 1'b0;
         table_entries[e].stream[k].im = PH_W'(word);
       end
       for (int a = 0; a < N_ANT; a++) begin
         for (int b = a + 1; b < N_ANT; b++) begin
-          void'($fscanf(fd, "%d", word));
+          if ($fscanf(fd, "%d", word) != 1) return 1'b0;
           table_entries[e].pair[pilot_pair(a, b)].re = PH_W'(word);
-          void'($fscanf(fd, "%d", word));
+          if ($fscanf(fd, "%d", word) != 1) return 1'b0;
           table_entries[e].pair[pilot_pair(a, b)].im = PH_W'(word);
         end
       end
     end
-    for (int n = 0; n < count && n < VECTORS_MAX; n++) begin
+    if (count <= 0 || count > VECTORS_MAX) return 1'b0;
+    for (int n = 0; n < count; n++) begin
       for (int w = 0; w < WORDS; w++) begin
-        if ($fscanf(fd, "%d", word) != 1) begin
-          $fclose(fd);
-          return 1'b0;
-        end
+        if ($fscanf(fd, "%d", word) != 1) return 1'b0;
         line[n][w] = word;
       end
     end
-    $fclose(fd);
-    return (count > 0) && (count <= VECTORS_MAX);
+    return 1'b1;
   endfunction
 
   function automatic r_slice_t slice_of(int n, int at);
@@ -175,7 +172,8 @@ module tb_layer_tap #(
         passed++;
       end else begin
         failed++;
-        $error("vector %0d pair %0d: turned slice differs from the model", n, p);
+        $error("section %0d vector %0d pair %0d: turned slice differs from the model", section, n,
+               p);
         for (int k = 0; k < p - 1; k++) begin
           $display("  entry %0d: seen (%0d, %0d), expected (%0d, %0d)", k + 1,
                    slice_out[p-1].off[k].re, slice_out[p-1].off[k].im, want.off[k].re,
@@ -210,7 +208,7 @@ module tb_layer_tap #(
         passed++;
       end else begin
         failed++;
-        $error("vector %0d pair %0d: tap record differs from the model", n, p);
+        $error("section %0d vector %0d pair %0d: tap record differs from the model", section, n, p);
         $display("  seen v=%0b last=%0b stream=%0d slot=%0b t=(%0d, %0d)", tap_out[p-1].valid,
                  tap_out[p-1].last, tap_out[p-1].stream, tap_out[p-1].slot, tap_out[p-1].t_re,
                  tap_out[p-1].t_im);
@@ -224,26 +222,39 @@ module tb_layer_tap #(
   initial begin
     string vecdir;
     string name;
+    string rest;
+    int fd;
     name = $sformatf("layer_tap_vectors_%0d.txt", N_ANT);
-    if (!$value$plusargs("vecdir=%s", vecdir) || !load({vecdir, "/", name})) begin
+    if (!$value$plusargs("vecdir=%s", vecdir)) $fatal(1, "no +vecdir for %s", name);
+    fd = $fopen({vecdir, "/", name}, "r");
+    if (fd == 0 || $fscanf(fd, "%d", sections) != 1 || sections <= 0) begin
       $fatal(1, "cannot read %s", name);
     end
     for (int p = 0; p < N_ANT; p++) slice_in[p] = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // One vector a clock: its look-ahead, then its store data, then the vector
-    for (int c = 0; c < count + TAP_OUT + 1; c++) begin
-      @(negedge clk);
-      if (c - SLICE_OUT >= 0 && c - SLICE_OUT < count) check_slices(c - SLICE_OUT);
-      if (c - TAP_OUT >= 0 && c - TAP_OUT < count) check_taps(c - TAP_OUT);
-      ahead = (c < count) ? ahead_of(c) : '0;
-      for (int p = 0; p < N_ANT; p++) begin
-        slice_in[p] = (c >= 1 && c - 1 < count) ? slice_of(c - 1, SLICE_AT + p * SLICE_WORDS) : '0;
+    // The table changes only between sections, with no vector in flight
+    for (section = 0; section < sections; section++) begin
+      if (!load(fd)) $fatal(1, "cannot read section %0d of %s", section, name);
+
+      // One vector a clock: its look-ahead, then its store data, then the vector
+      for (int c = 0; c < count + TAP_OUT + 1; c++) begin
+        @(negedge clk);
+        if (c - SLICE_OUT >= 0 && c - SLICE_OUT < count) check_slices(c - SLICE_OUT);
+        if (c - TAP_OUT >= 0 && c - TAP_OUT < count) check_taps(c - TAP_OUT);
+        ahead = (c < count) ? ahead_of(c) : '0;
+        for (int p = 0; p < N_ANT; p++) begin
+          slice_in[p] = (c >= 1 && c - 1 < count) ? slice_of(c - 1, SLICE_AT + p * SLICE_WORDS) :
+              '0;
+        end
+        in_valid = (c >= ROT_PILOT_LAT) && (c - ROT_PILOT_LAT < count);
+        in_sb = in_valid ? sb_of(c - ROT_PILOT_LAT) : '0;
       end
-      in_valid = (c >= ROT_PILOT_LAT) && (c - ROT_PILOT_LAT < count);
-      in_sb = in_valid ? sb_of(c - ROT_PILOT_LAT) : '0;
+      $display("section %0d: %0d vectors", section, count);
     end
+    if ($fscanf(fd, "%s", rest) == 1) $fatal(1, "%s holds more than %0d sections", name, sections);
+    $fclose(fd);
 
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
