@@ -248,8 +248,9 @@ Findings
        and the settling and capture range that the model finds: at g = 0 and a
        fixed order one more update per row from the bottom, so every phase is
        in force from symbol 2N.
-     - Model tests test_pilot (Tap, Settling). The RTL tests of constant
-       offsets and phase steps are not built yet.
+     - Model tests test_pilot (Tap, Settling), top_pilot_offsets and
+       top_small_pilot_offsets (every hard decision right from the settling
+       symbol), top_pilot_step, top_pilot_ramp, unit_layer_tap
    * - DR25
      - A 4x4 tone with order (2, 0, 3, 1) needs ``e^(j(Phi0 - Phi2))`` at
        pair 4 and the next tone another stream pair. Per-stream phasors alone
@@ -261,8 +262,9 @@ Findings
        one a clock, and each pair selects its entries' phasors by the tone's
        streams, one multiply an entry. The update latency is itemized at 93,
        248 and 539 clocks in the small, full and eight-stream builds.
-     - Model tests test_pilot (Phasors). The short-packet stall test and the
-       eight-stream throughput run with pilots are not built yet.
+     - Model tests test_pilot (Phasors), unit_pilot, top_pilot_short (the
+       admission stall against the budget), top_eight_pilot_rate_full and
+       top_pilot_rate_full (make long), pilot_own proof
    * - DR26
      - A build J job of 8,192 vectors with 0xFFFFFFFF at descriptor offset 44
        reads 2^35 bytes past its y buffer. The list 64, 0x00FFFFFF, 128, 192
@@ -273,16 +275,17 @@ Findings
        read past the count, and an entry is compared with the last entry
        taken, so later entries are still taken. A read error ends the list
        and sets LIST_ERR.
-     - Interface document only. The build J tests and the DMA proof of the
-       list merge are not built yet.
+     - topj_pilot_skip, topj_pilot_errors, topj_small_pilot, DMA unit bench
+       (pilot_list, pilot_illegal, pilot_err, pilot_pages), jobdma_list proof
+       (bounded, depth 17)
    * - DR27
      - With PILOT_GAIN 3 and a constant drift w per symbol the tracked error
        over 16 symbols averages 5w against 7.5w untracked, so half the BER of
        PILOT clear is not assured.
      - minor
      - The accuracy targets fix g = 0, the reset value of PILOT_GAIN.
-     - Model tests of the loop at every g (test_pilot, Loop). make accuracy
-       with pilots is not built yet.
+     - Model tests of the loop at every g (test_pilot, Loop), the pilot step
+       of make accuracy at g = 0
    * - DR28
      - PILOT set and no pilot marks. A CORDIC at angle 0 still turns by
        +-atan 2^-i at every step, and a Q1.15 phasor cannot hold 1, so z and R
@@ -292,8 +295,8 @@ Findings
        where angle 0 is exactly (16384, 0) and the rotation returns its
        operand.
      - Model tests test_pilot (Phasors, and PILOT set without marks bit-exact
-       with PILOT clear at 2, 4 and 8 antennas). The RTL test is not built
-       yet.
+       with PILOT clear at 2, 4 and 8 antennas), top_pilot_zero,
+       top_small_pilot_zero and top_eight_pilot_zero
    * - R1
      - The final PED holds ``N0 sum |s_j|^2 / E_j`` from the extension rows. Four
        16-QAM streams with nearly cancelling columns give an LLR of the wrong
