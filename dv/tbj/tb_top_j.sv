@@ -476,7 +476,8 @@ module tb_top_j #(
       test_jobs();
       "topj_prior_errors": test_prior_errors();
       "topj_prior_reset", "topj_small_prior_reset": test_prior_reset();
-      "topj_pilot", "topj_pilot_skip", "topj_pilot_errors", "topj_pilot_prior", "topj_small_pilot":
+      "topj_pilot", "topj_pilot_skip", "topj_pilot_errors", "topj_pilot_prior", "topj_small_pilot",
+      "topj_pilot_rate_full", "topj_pilot_prior_rate_full":
       test_pilot_jobs();
       "topj_pilot_reset": test_pilot_reset();
       default: $fatal(1, "unknown test %s", test_name);

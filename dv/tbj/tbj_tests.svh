@@ -560,7 +560,8 @@ task automatic test_pilot_jobs();
       check(list_page_splits > 0, $sformatf(
             "%0d list bursts end at a 4 KB boundary", list_page_splits));
     end
-    "topj_pilot_prior": check(with_priors > 0, "jobs with APRIORI and PILOT together");
+    "topj_pilot_prior", "topj_pilot_prior_rate_full":
+    check(with_priors > 0, "jobs with APRIORI and PILOT together");
     "topj_small_pilot":
     check(skipped > 0 && list_errors > 0 && illegal_count > 0,
           "jobs with PILOT_ERR, LIST_ERR and a count above the vectors");
