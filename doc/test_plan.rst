@@ -240,6 +240,7 @@ top_pilot_sched       random packets with tracking, marks, drift and resets
                       that cut tracked packets
 ===================== ==========================================================
 
+========================== =====================================================
 run                        target
 ========================== =====================================================
 top_pilot_rate_full        16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM
@@ -257,9 +258,6 @@ pilot step, make accuracy  4x4 64-QAM packets of the drift scenario, 1,024
                            runs is compared with the bit-true model
 ========================== =====================================================
 
-Build J's pilot list is not tested yet, so build J has no pilot throughput run
-(DR25 and DR27).
-=======
 Build J takes its marks from the pilot list in memory. ``gen_topj.py`` draws
 the pilots as above, writes them as a list after the y buffer and applies the
 list's rules before the model runs, so the records, the status word with
@@ -290,10 +288,20 @@ topj_small_pilot      build J at the small size, skipped entries, a list read
                       error, a count above ``V`` and APRIORI with PILOT
 ===================== ==========================================================
 
-make long runs the throughput loads with PILOT, and make accuracy the pilot
-tracking target through the RTL:
+make long runs the build J throughput loads with PILOT against the 200-clock
+memory with every ready high, as ``topj_rate_full`` does:
 
-========================== ==============================================
+========================== =====================================================
+run                        target
+========================== =====================================================
+topj_pilot_rate_full       16 jobs of 1,024 tones by 8 symbols, 4x4 256-QAM K=8,
+                           16 pilot tones a symbol in each job's list,
+                           PILOT_GAIN 0: records on at least 97% of clocks from
+                           the first read (make long)
+topj_pilot_prior_rate_full the same load with APRIORI: at least 97% of clocks
+                           from the first read (make long)
+========================== =====================================================
+
 Cover points
 ------------
 
