@@ -12,7 +12,10 @@
 # The QRD's CORDIC passes and CORDICs are units of their own, because the QRD
 # with them is too large for one proof. At four antennas its stages, the last
 # stage and their pass chains are units too, because the QRD's own logic
-# around the passes did not decide within an hour in one proof.
+# around the passes did not decide within an hour in one proof. In the small
+# build the phase multiplies of pilot tracking (the rotator's, each pair's R
+# rotation and pilot tap) and the pilot unit's parts are units, because the
+# layer stage with its R rotation did not decide within an hour in one proof.
 #
 # A leaf is a unit that holds one operator on at most 18 input bits, a squarer
 # or a product by constants, whose netlist the proof of the unit above did not
@@ -34,8 +37,9 @@ block_params_qrd2         = N_ANT 2
 
 qrd_units                 = ank_qrd ank_qrd_pass
 qrd_shared                = ank_cordic_vec ank_cordic_rot
-block_units_mimo_s_small  = ank_regs ank_ingest ank_col_scale $(qrd_units) ank_rstore ank_rotate ank_layer \
-                            ank_llr ank_out
+block_units_mimo_s_small  = ank_regs ank_ingest ank_col_scale $(qrd_units) ank_rstore ank_rotate \
+                            ank_rotate_phase ank_layer ank_layer_rrot ank_pilot_tap ank_llr ank_out \
+                            ank_pilot ank_pilot_acc ank_pilot_cordic ank_pilot_table
 block_units_qrd           = $(qrd_units) ank_qrd_stage ank_qrd_last ank_qrd_chain ank_qrd_square
 block_units_qrd2          = $(qrd_units)
 block_shared_mimo_s_small = $(qrd_shared)
