@@ -49,7 +49,7 @@ block_leaves_mimo_s_small = ank_col_scale
 block_leaves_qrd          = ank_qrd_square
 
 block_macros_mimo_s_small = fakeram7_128x64 fakeram7_256x32 fakeregfile_128x64
-block_macros_jobdma       = fakeregfile_128x64 fakeregfile_64x64
+block_macros_jobdma       = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 ifeq ($(block_top_$(BLOCK)),)
 $(error BLOCK must be one of mimo_s_small, qrd, qrd2 or jobdma)
