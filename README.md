@@ -198,62 +198,74 @@ database of make pnr.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit benches, top-level tests and model tests | all pass | 134 of 134 pass in the .ci/run of a clean clone with an empty HOME: the model tests (158 cases, the exact soft-in soft-out detector's among them), the unit benches and the top-level tests of build S at the full, small and eight-antenna sizes and of build J, 39 of them with priors; every build S LLR beat and every build J record and status word bit-exact with the model | make test |
-| CI run | about half an hour on 8 cores, at most 90 minutes on 2 | On 2 cores it passed in 4,417 s wall (74 minutes) and 144 CPU-minutes, from a clean clone with an empty HOME held to two of the machine's eight cores (taskset, nproc 2): by stage, lint 2.9, elab 0.2, mutants 7.1, formal 35.7, test 24.2 and coverage 73.8 CPU-minutes. On six of the machine's eight cores (taskset, nproc 6), from another clean clone of the same commit and beside the two-core run and one proof, it passed in 3,165 s wall and 160 CPU-minutes: by stage, lint 3.5, elab 0.2, mutants 8.9, formal 35.2, test 35.4 and coverage 76.5 CPU-minutes. Before the simulator's work cache, the faster solvers of three sorter proofs and -O1 on the top-level coverage benches, a clean run on 8 cores took 2,623 s and 212 CPU-minutes (test 45.3, formal 44.1, coverage 111.0). No quiet 8-core run of this commit was measured; its 144 to 160 CPU-minutes give about 20 to 25 minutes there | bash .ci/run |
-| throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,468 clocks from the first input beat), 24 clocks more than release 1.0's 133,444 because the sorting network lengthens the pipeline (DR23) | make long (top_rate_full) |
-| throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,468 clocks from the first input beat) | make long (top_prior_rate_full) |
-| throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a vector | 97.88% (131,072 records in 133,907 clocks from the first read), against 97.90% at release 1.0, the difference being the longer pipeline of DR23 | make long (topj_rate_full) |
-| throughput with APRIORI, build J, the same load with priors against the 200-clock memory | at least 97% | missed after two attempts: 96.80% (131,072 records in 135,406 clocks from the first read, 99.10% from the first record), from 94.01% before the H burst cap, see the known issues | make long (topj_prior_rate_full) |
-| throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.47% (131,072 vectors in 135,869 clocks from the first input beat) and 100.00% from the first LLR beat before the a priori input; not run again without priors on this commit | make long (top_eight_rate_full) |
-| throughput with APRIORI, eight-stream build, the same load with priors | at least 96% from the first input beat, at least 99.5% from the first LLR beat | 96.44% (131,072 vectors in 135,917 clocks from the first input beat) and 100.00% from the first LLR beat | make long (top_eight_prior_rate_full) |
+| unit benches, top-level tests and model tests | all pass | 175 of 175 pass in the .ci/run of a clean clone with an empty HOME: the model tests (the float and bit-true pilot trackers' among them), the unit benches and the top-level tests of build S at the full, small and eight-antenna sizes and of build J at the full and small sizes, with priors, with pilot tracking and with both; every build S LLR beat and PILOT_PHASE read and every build J record, status word and PILOT_PHASE read bit-exact with the model | make test |
+| CI run | about half an hour on 8 cores, at most 90 minutes on 2 | passed in 1,401 s wall and 120 CPU-minutes on 8 processors, from a clean clone with an empty HOME (CI=true), beside two layout runs and a synthesis run of this landing: by stage, lint 2.7, elab 0.3, mutants 6.0, formal 27.1, test 25.0 and coverage 59.0 CPU-minutes. No 2-core run of this commit was measured; at the a priori landing 144 CPU-minutes took 74 minutes on 2 cores | bash .ci/run |
+| throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,470 clocks from the first input beat), 2 clocks more than the a priori landing's 133,468 because the phase multiply lengthens the rotator by design (specification, Pipeline latency) | make long (top_rate_full) |
+| throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,468 clocks from the first input beat) on the RTL before pilot tracking | make long (top_prior_rate_full) |
+| throughput with PILOT, build S, the same load with 16 BPSK pilot tones a symbol, PILOT_GAIN 0 and a drift of up to 0.5 degrees a symbol | at least 97% | 98.20% (131,072 vectors in 133,470 clocks from the first input beat, 100.00% from the first LLR beat), the clocks of the load without pilots | make long (top_pilot_rate_full) |
+| throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a record | 97.88% (131,072 records in 133,909 clocks from the first read), against 97.90% at release 1.0 | make long (topj_rate_full) |
+| throughput with APRIORI, build J, the same load with priors | at least 97% | 97.54% (131,072 records in 134,377 clocks from the first read, 99.73% from the first record); 97.61% (134,278 clocks) before pilot tracking, and 96.80% at the a priori landing, before the prior reader waited for its job's H and the H cap fell to 3 bursts (seeds 2 and 3 of that RTL: 97.67% and 97.56%) | make long (topj_prior_rate_full) |
+| throughput with PILOT, build J, the same load with a pilot list of 16 BPSK tones a symbol | at least 97% | 97.82% (131,072 records in 133,996 clocks from the first read, 99.98% from the first record) | make long (topj_pilot_rate_full) |
+| throughput with PILOT and APRIORI, build J | at least 97% | 97.52% (131,072 records in 134,410 clocks from the first read, 99.74% from the first record) | make long (topj_pilot_prior_rate_full) |
+| throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.43% (131,072 vectors in 135,919 clocks from the first input beat) and 100.00% from the first LLR beat; 135,917 clocks before pilot tracking (whole make long run) and 135,869 before the a priori input | make long (top_eight_rate_full) |
+| throughput with APRIORI, eight-stream build | as above | 96.44% (131,072 vectors in 135,917 clocks) and 100.00% from the first LLR beat, on the RTL before pilot tracking | make long (top_eight_prior_rate_full) |
+| throughput with PILOT, eight-stream build | as above | 96.43% (131,072 vectors in 135,919 clocks) and 100.00% from the first LLR beat | make long (top_eight_pilot_rate_full) |
+| whole make long | every row passes | on the RTL before pilot tracking and before the H cap of 3: 30 passed, and the 31st, topj_prior_rate_full, failed as it was then listed (96.94%), in 1,413 s wall and 42.9 CPU-minutes at 3 jobs. The build J rows and the rate rows above were run again on later RTL as they say; the random long seeds were not run again after pilot tracking | make long |
 | QRD of 1,024 tones, full and small build | at most 2,200 clocks | 2,187 clocks (full) and 2,101 (small) from the first matrix into the QRD, plus 4 of ingest | make test (unit_qrd, unit_qrd_small) |
 | QRD of 1,024 tones, eight-stream build | at most 4,500 clocks | 4,447 clocks from the first matrix into the QRD, 4,454 from the first H beat | make test (unit_qrd_eight) |
-| BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0019 times: RTL BER 0.01111 against 0.01109 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.58 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER; make accuracy from a fresh clone with an empty HOME, 8 jobs beside other jobs, 2,420 s wall and 2,940 CPU-seconds | make accuracy |
+| BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0019 times: RTL BER 0.01111 against 0.01109 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.58 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER; make accuracy from a fresh clone with an empty HOME at the a priori landing, not run again since (packets without PILOT give the same LLRs bit for bit in every test) | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 4x4 | at least 99.5% | 99.999% of 4,788,118 bits, same run | make accuracy |
-| BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0073 times: RTL BER 0.01019 against 0.01011 over 204,800 vectors at 24.76 dB, equal to the bit-true model's BER, on the RTL of this landing; the eight-stream step of make accuracy run alone in a clone with an empty HOME, at the operating point that the search of the earlier fresh-clone run had found (SNR_EIGHT=24.76), 52 minutes and 69 CPU-minutes beside other jobs. Before the a priori input: 1.0062 at 24.79 dB | make accuracy |
-| LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.988% of 9,672,401 bits, same run (99.989% before the a priori input) | make accuracy |
+| BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0073 times: RTL BER 0.01019 against 0.01011 over 204,800 vectors at 24.76 dB, equal to the bit-true model's BER, at the a priori landing (SNR_EIGHT=24.76), not run again since | make accuracy |
+| LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.988% of 9,672,401 bits, same run | make accuracy |
 | the 4x4 targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
-| posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.58 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0021 times: RTL BER 0.001473 against 0.00147, equal to the bit-true model's, every LLR beat of the 8 simulations bit-exact with the model; from a fresh clone with an empty HOME, the step of make accuracy run with the Makefile's own command after the 4x4 step (1,389 s wall, 2,739 CPU-seconds) | make accuracy |
+| posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.58 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0021 times: RTL BER 0.001473 against 0.00147, equal to the bit-true model's, every LLR beat bit-exact with the model, at the a priori landing, not run again since | make accuracy |
 | extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | 100.000% of 4,884,409 bits | make accuracy |
-| float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.81 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.984% at K=4 and 100.000% at K=16 of 157,883 bits; extrinsic BER 0.004675 at K=4, at K=16 and exact; posterior BER 0.002606, 0.002437 and 0.002437; fresh clone, empty HOME | make accuracy |
-| line and branch coverage of rtl/ | 90% each | 99.9% of lines (2,888 of 2,892) and 92.9% of branches (51,437 of 55,365) as lcov counts Verilator's data, over 133 simulation tests of make test, the eight-antenna top-level tests among them, in the six-core CI run above, 19 exclusions with reasons, every required cover point reached; ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
-| proofs in CI | all decided and passing | 59 of 59 tasks pass in 1,695 s wall and 34.6 CPU-minutes in the six-core CI run above (6 at a time in make's job slots beside the other stages), the longest (merge_nodes node_16_16_16) in about 315 to 350 CPU-seconds of its 600: the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16) with its prior tasks, among them the place task (unbounded, k-induction of depth 8) that carries each prior's packet, tone and symbol from its framer to admission, the DMA ring-order proof (unbounded, k-induction of depth 4), the per-path sorting network, the prior delay lines, the prior reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
-| longer proofs | all decided and passing | the whole make formal-long from a fresh clone with an empty HOME, beside other jobs, ran to its end in 4,811 s wall and 281 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 2,435 CPU-seconds (3,566 s wall), and the four distinct-key sorter tasks at eight lanes stay undecided after their hour of CPU time each with the solver of that run, as listed in the known issues (the run reports them as known issues and exits 0). The K=8 task has since passed with Bitwuzla (see the known issues); no whole make formal-long has run with that solver | make formal-long |
-| planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas and 8 over the a priori input | each caught or proved equivalent, at most two waived | 49 rows: 43 caught by their tests, 5 proved equivalent (rows 7, 13, 44, 49 and 50) and 1 waived (row 33), in the CI run above | make mutants |
-| descriptor-ring protocol models | no error, no deadlock | 15 of 15 runs pass with the prior reader in the ring model: 9 configurations of the ring and retire models and 6 planted faults that each model must report | make model |
-| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this landing: 282,556 cells (+21.6% against 232,408 before the a priori input), 52% utilization, 0 DRC, 0 unrouted, setup WNS +69.3 ps and hold +41.4 ps at WC, +641.5 ps and +17.4 ps at BC, with the RAM macros placed by syn/pnr/macro_columns.tcl; make pnr from a fresh clone with an empty HOME, beside other jobs | make pnr |
-| layout, ank_qrd at four antennas | as above | met on the RTL of this landing: 796,289 cells (+2.2% against 778,823 before the a priori input, which adds the context's APRIORI bit), 53% utilization, 0 DRC, 0 unrouted, setup WNS +103.6 ps and hold +27.2 ps at WC, +628.6 ps and +15.4 ps at BC, from the netlist synthesized with the QRD's stages, chains, passes and CORDICs kept as units (858,887 cells before layout); the block's layout and gate steps of make pnr, run on their own from the same fresh clone with an empty HOME in 29 minutes, 7.9 GB | make pnr |
-| layout, ank_jobdma | as above | met on the RTL of this landing: 62,218 cells (+21.6% against 51,166 before the prior reader), 58% utilization, 0 DRC, 0 unrouted, setup WNS +77.8 ps and hold +18.4 ps at WC, +580.8 ps and +11.6 ps at BC; make pnr from a fresh clone with an empty HOME | make pnr |
-| routed netlists equal to the RTL | each proved | ank_jobdma proved in all three steps (its RTL against its netlist, flat against hierarchical, routed against flat). The small build: flat against hierarchical and routed against flat proved, and 62 of its 63 kept units proved equal to their RTL, with ank_ingest undecided (see the known issues). ank_qrd: flat against hierarchical and routed against flat proved, and 61 of its 62 kept units (stages, chains, passes and CORDICs) proved equal to their RTL, with stage 0 undecided after two attempts (see the known issues). From a fresh clone with an empty HOME, beside other jobs; the second attempt at stage 0 by make eq-only | make pnr |
-| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this landing: 3,628 checks bit-exact each, control outputs known in all 10,772 clocks after reset | make gatesim, make gatesim-routed |
-| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 12 ps to spare: 1,501,903 cells and 348,756 registers, +14.8% cells and +17.0% registers against the eight-stream landing's 1,307,737 and 298,014, with 11 more fakeregfile_128x64 for the prior delay lines (176 fakeram7_128x64, 40 fakeram7_256x32, 21 fakeregfile_128x64); the same figures again from a fresh clone with an empty HOME on eight threads beside other jobs (18 minutes, 6.6 GB) | make synth |
-| clock, slow corner, small build S | 384 MHz | met with 21 ps to spare: 218,968 cells and 51,772 registers, +23.9% cells and +35.8% registers against 176,728 and 38,113 before the a priori input (the prior delay lines are flops at this size, the sorting networks and the longer stage delays add the rest), with the same RAM macros (48, 16 and 4); the same figures again from a fresh clone with an empty HOME | make synth |
-| clock, slow corner, ank_qrd at four and at two antennas | 384 MHz | met with 22 ps (595,069 cells, 128,490 registers) and 28 ps (91,847 cells, 16,917 registers) to spare, from a fresh clone with an empty HOME; the earlier runs on the same RTL gave 17 ps (593,759 cells) and 48 ps (92,543 cells), and under the release's constraints and RTL 20 ps (591,016 cells) and 7 ps (88,405 cells) | make synth |
-| clock, slow corner, full build J and ank_jobdma | 384 MHz | met with 7 ps to spare: 1,543,820 cells and 358,956 registers, +14.4% cells against release 1.0's 1,349,191 (+8 ps then), with 176 fakeram7_128x64, 40 fakeram7_256x32, 45 fakeregfile_128x64 and 8 fakeregfile_64x64 (29 minutes, 6.2 GB). ank_jobdma alone met with 7 ps to spare (40,659 cells, 10,292 registers, 24 fakeregfile_128x64 and 8 fakeregfile_64x64; +4 ps at release 1.0). Every other unit of the list meets 2,604 ps, ank_prior_line with 847 ps to spare (18,570 cells, 11 fakeregfile_128x64). From a fresh clone with an empty HOME on eight threads beside other jobs | make synth |
-| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit, and every path between units fits by [syn/eight_boundaries.rst](syn/eight_boundaries.rst), which splits the period between the two units for the connections that the unit figures alone do not show to fit (every split run met, 0 to +50 ps). Units, with the figures before the a priori input in parentheses: ank_qrd 2,483,636 cells and 612,813 registers +8 ps (2,490,500, +12), ank_ingest 82,675 +9 (+17), ank_rotate 174,213 +5 (+5), ank_rstore 16,743 +529 (+547), ank_prior_line 22,439 +596 (new), ank_layer stages 1, 2, 15 and 16 at 39,136 +22, 109,759 +1, 155,612 +23 and 109,594 +8 cells (+1, +10, 0 and +3; stage 15 had 129,347 cells), ank_llr 182,614 +42 (+10), ank_out 5,980 +64 (+512), ank_regs 2,004 +111 (+101). From a fresh clone with an empty HOME; ank_qrd took 27 minutes and 9.9 GB | make synth-eight |
+| float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.81 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.984% at K=4 and 100.000% at K=16 of 157,883 bits; extrinsic BER 0.004675 at K=4, at K=16 and exact; posterior BER 0.002606, 0.002437 and 0.002437 | make accuracy |
+| BER with PILOT, 4x4 64-QAM i.i.d. Rayleigh, 13 packets of 1,024 tones by 16 symbols with 16 BPSK pilot tones a symbol (A = 1), each stream turning by its own step drawn in ±0.5 degrees a symbol, PILOT_GAIN 0, 25.64 dB, 209,664 data vectors (5,031,936 bits) through the RTL | at most 1.1 times the float K=8 model with the same tracker | 1.0003 times: RTL BER 1.252e-2 (63,016 errors) against 1.252e-2 (62,999), equal to the bit-true model's, every LLR beat of both runs bit-exact with the model; the pilot step of make accuracy with SNR=25.64 (the operating point of release 1.0, 1.052e-2 for the float model without drift), 868 s wall at 4 jobs, on the RTL before the LLR unit's retiming, which leaves every LLR unchanged | make accuracy |
+| LLR sign agreement with the float tracker where its LLR exceeds 2, same run | at least 99.5% | 99.998% of 4,895,411 bits | make accuracy |
+| the RTL's BER with PILOT against the same vectors with PILOT clear | at most half | 0.4349 (1.252e-2 against 2.879e-2) | make accuracy |
+| float tracker against the float model without drift, same packets (reported) | reported | 1.191 (1.252e-2 against 1.052e-2); tracker at g = 1, 2 and 3: 1.222e-2, 1.375e-2 and 1.711e-2 (accuracy.py --pilot --float-only) | make accuracy |
+| line and branch coverage of rtl/ | 90% each | 99.6% of lines (3,681 of 3,697) and 92.6% of branches (71,361 of 77,095) as lcov counts Verilator's data, over the simulation tests of make test in the CI run above, 19 exclusions with reasons, every required cover point reached (the pilot ones among them); ank_core, ank_layer_rrot, ank_mcu, ank_mcu_u, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
+| proofs in CI | all decided and passing | 62 of 62 tasks pass in 916 s wall and 27.1 CPU-minutes in the CI run above: among them pilot_own (table entries, accumulator slots, the admission rule and the update order from the rotator's admission to ank_pilot, unbounded by k-induction of depth 12 at two antennas, 76 CPU-seconds), the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16) with its prior tasks and now the pilot mark and codes of each y beat, the DMA ring-order proof on the retire unit's own gate (unbounded, k-induction of depth 4), the pilot list proof (bounded, depth 17), the per-path sorting network, the prior delay lines, the prior reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
+| longer proofs | all decided and passing | not run again on this RTL. At the a priori landing the whole make formal-long ran to its end in 4,811 s wall and 281 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 2,435 CPU-seconds, and the four distinct-key sorter tasks at eight lanes stay undecided after their hour of CPU time each with the solver of that run, as listed in the known issues. The K=8 task has since passed with Bitwuzla | make formal-long |
+| planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas, 8 over the a priori input, 1 on the retire gate and 8 over pilot tracking | each caught or proved equivalent, at most two waived | 58 rows: 52 caught by their tests, 5 proved equivalent (rows 7, 13, 44, 49 and 50) and 1 waived (row 33), in the CI run above. Row 51 (the prior reader's pointer in the retire gate) is caught by unit_jobdma, and rows 52 to 59 over pilot tracking (4 in control) by unit_layer_tap, unit_rotate_pilot and unit_pilot | make mutants |
+| descriptor-ring protocol models | no error, no deadlock | 17 of 17 runs pass with the prior and pilot list readers in the ring model: the configurations of the ring and retire models and 7 planted faults that each model must report, the longest (ring_y_errors) in 206 s | make model |
+| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this commit: 327,326 cells (+15.8% against 282,556 at the a priori landing; pilot tracking adds 15.0%), 52% utilization, 0 DRC, 0 unrouted, setup WNS +55.6 ps and hold +29.8 ps at WC, +607.0 ps and +11.2 ps at BC, with the RAM macros placed by syn/pnr/macro_columns.tcl. On the RTL of the a priori closure alone: 284,534 cells, WC +154.4/+43.1 ps, BC +638.0/+17.5 ps | make pnr |
+| layout, ank_qrd at four antennas | as above | met on the RTL of this commit: 795,090 cells (-0.2% against 796,289 at the a priori landing; pilot tracking adds only context bits here), 52% utilization, 0 DRC, 0 unrouted, setup WNS +122.1 ps and hold +29.8 ps at WC, +720.9 ps and +16.1 ps at BC, layout in 56 minutes and 7.7 GB on one thread beside other jobs. On the RTL of the a priori closure alone: 795,855 cells, WC +12.8/+25.6 ps, BC +657.1/+15.1 ps | make pnr |
+| layout, ank_jobdma | as above | met on the RTL of this commit, with the pilot list reader and its 32x46 register-file macros: 72,090 cells (+15.9% against 62,218 at the a priori landing), 57% utilization, 0 DRC, 0 unrouted, setup WNS +184.9 ps and hold +9.8 ps at WC, +646.0 ps and +19.8 ps at BC, layout in 229 s. On the RTL of the a priori closure alone (prior reader's hold, H cap of 3): 61,533 cells, WC +185.3/+29.0 ps, BC +641.6/+12.5 ps | make pnr |
+| routed netlists equal to the RTL | each proved | ank_qrd and ank_jobdma proved in all three steps on the RTL of this commit (ank_qrd 74 of 74 units with its 12 squarer leaves checked on every input value, ank_jobdma as one unit). The small build: flat against hierarchical and routed against flat proved, and 78 of its 80 kept units proved equal to their RTL (its 8 column-scale leaves on every input value), with the pilot tap and the R rotation of pair 2 undecided after an hour each (see the known issues), so make pnr fails for it. On the RTL of the a priori closure alone make pnr passed for the small build and ank_qrd with every unit proved (71 of 71 and 74 of 74), the column scale and the squarer being leaves since then, and for ank_jobdma | make pnr |
+| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this commit: 3,637 checks bit-exact each, control outputs known in all 10,813 clocks after reset | make gatesim, make gatesim-routed |
+| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 6 ps to spare: 1,579,277 cells and 373,218 registers, +5.2% cells and +7.0% registers against the a priori landing's 1,501,903 and 348,756 (pilot tracking adds 4.9%, the rest of this landing 0.2%); on the RTL of the a priori closure alone, before pilot tracking, 1,505,303 cells and +3 ps | make synth |
+| clock, slow corner, small build S | 384 MHz | met with 52 ps to spare: 242,929 cells and 57,098 registers, +10.9% cells against 218,968 (+21 ps) before pilot tracking, with the same RAM macros | make synth |
+| clock, slow corner, full build J and ank_jobdma | 384 MHz | build J met with 0 ps to spare: 1,635,926 cells and 385,085 registers, +6.0% cells against the a priori landing's 1,543,820 (+7 ps then), and 1,549,604 cells +25 ps on the RTL of the a priori closure alone. ank_jobdma alone met with 22 ps to spare: 48,030 cells and 12,080 registers with the pilot list reader, against 40,659 (+7 ps) at the a priori landing and 40,690 (+60 ps) with the prior reader's hold and the H cap of 3 | make synth |
+| clock, slow corner, the other units of make synth | 384 MHz | every unit met: ank_qrd at four and two antennas +50 ps (595,108 cells) and +37 ps (92,042), ank_rotate +13 ps (64,532 cells against 49,775 before pilot tracking), ank_layer stage 7 +9 ps (133,131 against 119,546), ank_pilot +4 ps (20,357 cells, 3,909 registers), ank_llr +76 ps (94,887 cells, after the retiming of its stage 5 difference and stage 3 product), ank_ingest +9, ank_regs +179, ank_mcu stages 1, 2 and 7 +4, +16 and +40, ank_sorter +21, ank_paths +916, ank_rstore +558, ank_prior_line +847, ank_out +443 | make synth |
+| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit. With pilot tracking: ank_rotate 204,589 cells +2 ps (174,213 before), ank_layer stages 1, 2, 15 and 16 at 40,869 +6, 110,516 +20, 192,100 +0 and 110,564 +12 (39,136, 109,759, 155,612 and 109,594 before), ank_pilot 54,461 +0, ank_llr 179,862 +59 (182,614 +42 before), ank_ingest 82,442 +13, ank_rstore 16,756 +526, ank_prior_line 22,439 +596, ank_out 6,000 +496, ank_regs 2,546 +187; ank_qrd at eight antennas 2,489,636 cells and 612,817 registers +23 ps (2,483,636, +8 before). The paths between units were checked by syn/eight_boundaries.rst before pilot tracking; ank_pilot registers the tap records on entry and holds its phasor table in registers, but no split run covers its connections to the rotator and the layer stages | make synth-eight |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| build J with priors misses its throughput target (make long, topj_prior_rate_full: 96.80% against 97%, best of two attempts) | first, address priority alone left H about a third of the read data while the next job's H streamed, because the memory returns the due bursts of every ID in turn, and records fell to 83 to 90% of clocks at each job change (94.01%). The H reader is now capped at 4 bursts in flight while an APRIORI job's y streams and H works on a later job, which removed the loss at job changes (99.10% from the first record). What remains is start-up: the y and prior readers take all 16 read slots before job 0's H, which delays the first QRD by about one memory round trip (3,140 clocks from the first read to the first record against 2,842 without priors), about 280 clocks more than 97% allows. Holding the prior reader until H has reached its job is the likely fix, not built. The test stays in make long and in dv/known_issues.txt |
-| the DMA's ring proof takes the retire gate from its own harness | removing the prior reader's pointer from the retire unit's gate was not caught by the ring proof, which models that gate in its harness; the DMA bench's prior_skip test covers the case, but a fault that opens the gate for one clock is not found by any check |
-| the ring model sets APRIORI on every other job | software in the Murphi ring model may not choose APRIORI freely, to keep each run under five minutes |
-| six eight-antenna tests with priors run only under make long (top_eight_prior_mixed, top_eight_prior_stall, top_eight_prior_alternate, top_eight_prior_late, top_eight_prior_proto_both and top_eight_prior_reset_mid) | each eight-antenna top-level run is a large simulation, which would take CI further past its budget; their corners run in CI at the full and small sizes |
-| the small build's and ank_qrd's routed netlists are not proved equal to their RTL as a whole (make pnr fails) | the unit-by-unit step leaves ank_ingest of the small build undecided after two attempts: 130 compare points of the first clock open, every bit of the H normalization's product register (s2_prod_r), first after an hour of wall time (479 CPU-seconds), then at its 1.5 GB memory share after 1,179 CPU-seconds. In ank_qrd, stage 0 (ank_qrd_stage with STAGE=0, 14,860 cells) stayed undecided in two attempts: first after 1,214 CPU-seconds with 78 compare points open, every bit of its squarer register (square_r), then with the synthesis stages of the module alone as hints after 7,193 s wall and 8,553 CPU-seconds (2.3 GB) with 39 points open, of which the report names eight, square_r[1] bits 15 to 17 and 19 to 23 (make eq-only EQ_BLOCK=qrd EQ_ONLY=ank_qrd_stage@STAGE=0 EQ_WALL_S=7200 repeats it). Both open sets are the squarer's product bits, where the netlist's adder tree and the RTL's multiplication do not match structurally. The other 61 units of ank_qrd and the flat and routed steps of both blocks are proved |
+| the small build's routed netlist is not proved equal to its RTL as a whole (make pnr fails for it) | in the unit-by-unit step the pilot tap (ank_pilot_tap) and the R rotation (ank_layer_rrot) of pair 2 stayed undecided after an hour each, 35 and 32 compare points open, the bits of their products of a 16-bit entry by a phasor or pilot constant, where the netlist's adder tree and the RTL's Booth digit sums do not meet structurally. It was the second attempt: in the first, the whole layer stage with these units inside stayed undecided (1,281 points open after an hour); making the phase multiplies, the tap and the pilot unit's parts units of their own let the layer stage and the other 76 units prove. Their products have 32 input bits, too many for the leaf check on every input value. The flat and routed steps and both gate-level runs pass, and ank_qrd and ank_jobdma are proved whole |
+| six eight-antenna tests with priors and six with pilot tracking run only under make long (top_eight_prior_mixed, top_eight_prior_stall, top_eight_prior_alternate, top_eight_prior_late, top_eight_prior_proto_both, top_eight_prior_reset_mid top_eight_pilot_short, top_eight_pilot_mixed, top_eight_pilot_step, top_eight_pilot_proto, top_eight_pilot_reset and top_eight_pilot_regs) | each eight-antenna top-level run is a large simulation, which would take CI further past its budget; their corners run in CI at the full and small sizes, and top_eight_pilot_zero and top_eight_pilot_offsets run in CI |
+| six files are below 90% branch coverage: ank_core, ank_layer_rrot, ank_mcu, ank_mcu_u, ank_qrd_pass and ank_ram_sp | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); in ank_layer_rrot the saturation of the R rotation is reached only in the instances of the unit_layer_tap benches, never in a top-level bench, because entries that the QRD writes cannot saturate; the others are the KMAX of 8 or less in kmode_limit, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
+| slack on an ideal clock before buffering is negative on the full-size tops and most units (make synth) | on the full tops it is -529 ps (build S) and -465 ps (build J), from registers that drive a large fan-out with no buffer before buffering is added; the worst unit is ank_prior_line at eight antennas (-1,679 ps), where one inverter drives 55 pins of its slot registers. The synthesis estimate with buffering meets every one of them, and the routed small build and ank_qrd meet their copies of these paths; the full-size tops are not laid out |
+| build J's job records carry no per-vector tuser flags | a record is exactly the 32 LLR bytes of a vector, so the flags of a job's vectors are ORed into its status word (EXTR, PILOT and the error flags); the host tells pilot records from its own pilot list |
+| the ring model gives APRIORI to every other job and pilot lists only to jobs without priors | software in the Murphi ring model may not choose APRIORI and PILOT freely, to keep each run under five minutes (the longest, ring_y_errors, takes 206 s). The model has the list reader's pointers, its reads and read errors, but neither the entries of a list nor the read priority; the list's marks are covered by the jobdma_list proof and the read priority by the proof of the AXI port |
+| the pilot list proof (dv/formal/jobdma_list) is bounded at depth 17 | each step costs about 2.5 times the one before (step 18 took 6 minutes); its covers are reached at steps 10 and 11 and a planted off-by-one fault is caught, and the DMA bench's list tests run the same properties as assertions |
+| the pilot ownership proof (dv/formal/pilot_own) runs at KMAX = 4 and takes the layers' phasor read one clock late | K=16 vectors, whose two halves share one table entry, are checked only by the same properties as assertions in simulation (top_pilot_mixed and the random cases), and the proof counts an entry in use until its vector enters the last pair's first stage, one clock after the real read |
+| the H burst cap of 3 beside an APRIORI job's y is measured only at 8 symbols a packet | at 5 symbols a packet with priors, the shortest packets with which build J runs at full rate, the next job's H may only just finish inside a job's 5,120 clocks; no make long run covers that load |
+| the LLR unit's timing margin moves with small changes | ank_llr met with 76 ps (94,887 cells) after its stage 5 difference became a carry-select subtraction and its stage 3 product two short products, but close variants of the same change ranged from -111 to +76 ps, because the stage 3 product and the stage 6 scaling are near-critical too. Build J met with 0 ps to spare on the RTL of this commit (make synth) |
+| the random long seeds and the 4x4, 8x8 and a priori accuracy steps were not run again after pilot tracking | packets without PILOT give the same LLRs bit for bit as before in every test of make test, and the throughput rows of make long were run again; the whole make long ran on the RTL before pilot tracking and the H cap of 3, and these accuracy steps at the a priori landing |
+| the short-symbol stall check skips boundaries across a packet change whose QRD had not ended | top_pilot_short checks the admission of tracked symbol G+2 against the update budget only where the next packet's QRD had already ended, 4 boundaries a run; every output of those packets is still bit-exact |
+| after a soft reset that cuts a tracked packet, PILOT_PHASE is checked against a set of allowed values | the updates in flight at the soft reset may or may not have written their estimate, so top_pilot_reset and top_pilot_sched accept either value there |
 | the eight-stream top is synthesized unit by unit, not in one piece | ank_qrd alone at eight antennas needs 10 GB and took 27 minutes, and runs of it were killed by the out-of-memory killer at 10 GB beside other jobs; the whole top would need about 20 GB free. The paths between units are checked from the units' estimates and, where those do not show a fit, by splitting the period between the two units (syn/eight_boundaries.rst); layer stages 3 to 14 take the figures of the synthesized stages of their parity, and stage 3 was synthesized in the splits |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
-| six files are below 90% branch coverage: ank_core, ank_mcu, ank_mcu_u, ank_pkg, ank_qrd_pass and ank_ram_sp | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); the others are the KMAX of 8 or less in kmode_limit, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | the whole-sorter proof on distinct keys at eight lanes for K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | with Yices its four tasks gave no verdict after an hour of CPU time each in a whole make formal-long run. With Bitwuzla, which the file now names, the K=8 task passed at depth 16 in 1,822 CPU-seconds, run alone with sby; the K=16 task had no verdict at its last step after an hour and a half of CPU time, and the mixed and wide tasks none at step 14 after an hour and a half of wall time beside other jobs, when they were stopped. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
 | the four-antenna ownership proof runs only under make formal-long | it takes 35 to 41 CPU-minutes (2,105, 2,471 and 2,435 CPU-seconds in three runs), and make formal proves it at two antennas. With an hour of wall time a task it was once stopped undecided on a loaded machine, so make formal-long now gives each task an hour of CPU time and at most three hours of wall time |
 | the proofs carry a prior from its framer to admission and through the delay lines, not through the rotator | the place task of the vector order proof follows each prior's packet, tone and symbol to admission, and prior_line proves the delay lines from the rotator's writes to every reader. The rotator's permutation of the prior bytes into detection order and its split by the packet's standard are checked only in simulation (the rotate unit bench and every top-level test bit-exact with the model) |
-| the per-path sorting network's concurrent check (sortnet/sortnet_check.sv) runs only in the sorting-network and layer benches at two and four antennas | at eight antennas and in the top-level benches only the layer's own assertion on the network (a_net_order) runs, which checks the order of its outputs but not that they are a permutation of its inputs; a lost or repeated branch there would show only as LLRs unlike the model's |
-| build J's soft-reset test with priors retries its first access after the reset | topj_prior_reset checks the access in the first clock after a block reset, but after a soft reset it writes ENABLE until the block takes it, so a soft reset that ends a few clocks late would not be found there; the DMA bench and the jobdma_soft proof bound the soft reset's end |
 | a counterexample of sorter/sorter_mix.sby ends as an error of the trace conversion, not as a failure with a trace | the solver finds the planted fault, but the witness conversion that follows stops with an error, with the old solver as with the new one; make formal counts the task as failed, so the fault is still reported, without a trace to read |
 | the DMA's ring-order proof takes RING_SIZE as written only while the ring is idle | RING_SIZE writes during a drain are covered by the DMA testbench |
 | the equivalence proof of mutant 13 ends near its 600 s limit on a loaded machine | it passed in 596 s wall (101 s CPU) when rerun alone beside other jobs; on a quiet machine it takes under two minutes |
-| slack on an ideal clock before buffering is negative on the full-size tops and most units (make synth) | on the full tops (build S -587 ps, build J -554 ps) the path runs from a q16 register of a QRD pass to the squarer register of its stage, where one inverter drives a large fan-out with no buffer; the worst unit is ank_prior_line at eight antennas (-1,679 ps), where one inverter drives 55 pins of its slot registers. The synthesis estimate with buffering meets every one of them, and the routed small build and ank_qrd meet their copies of the path; the full-size tops are not laid out |
-| build J's job records carry no per-vector tuser flags | a record is exactly the 32 LLR bytes of a vector, so the flags of a job's vectors are ORed into its status word |
 | a PROTO_ERR interrupt and count appear one clock after the faulty beat | the per-clock count is registered in ingest before it reaches the register file; the interface states the timing |
 | mutant 33 (the DMA's read-data valid reset value) is waived | its reset value is never sampled because the DMA's readers leave reset a clock later; the equivalence flow here cannot prove a difference across reset |
 | the accuracy search's operating point depends on the job count | the float model's search splits its vectors over the jobs with a seed for each, so JOBS=3 put the 4x4 point at 25.71 dB, the default of 8 jobs at 25.58 dB and release 1.0's run at 25.64 dB; every run meets the targets, and the RTL's BER equals the bit-true model's in each |
