@@ -57,8 +57,8 @@ port               dir   width  function
 ``i_llr_tready``   in    1      LLR stream ready
 ``o_llr_tdata``    out   64 W   LLR beat, one vector
 ``o_llr_tkeep``    out   8 W    bytes that hold LLRs
-``o_llr_tuser``    out   32     pilot [28], flags [27:22], symbol [21:10],
-                                 tone [9:0]
+``o_llr_tuser``    out   32     K code [30:29], pilot [28], flags [27:22],
+                                 symbol [21:10], tone [9:0]
 ``o_llr_tlast``    out   1      last vector of the packet
 ``o_irq``          out   1      interrupt, level, active high
 ================== ===== ====== ===================================================
@@ -169,7 +169,8 @@ address   name               access reset        content
 ========= ================== ====== ============ ============================================
 0x000     ID                 RO     0x414E4B01   identification
 0x004     BUILD              RO     build        [3:0] antennas (2, 4 or 8), [5:4] largest QAM code,
-                                                 [12:8] largest K, [16] build J
+                                                 [12:8] largest K, [16] build J,
+                                                 [17] per-tone K
 0x008     CTRL               RW     0            [0] SOFT_RESET, self-clearing
 0x00C     STATUS             RO     see below    state
 0x010     INT_STATUS         W1C    0            interrupt events
@@ -192,6 +193,9 @@ address   name               access reset        content
 0x058     CNT_PROTO_ERR      RC     0            protocol errors
 0x05C     CNT_REFUSED        RC     0            refused commits
 0x060     CNT_STALL          RC     0            cycles with LLR valid and not ready
+0x068     CNT_K4             RC     0            LLR beats of AUTO packets at K=4
+0x06C     CNT_K16            RC     0            LLR beats of AUTO packets at K=16
+0x070     CFG_KSEL           RW     0x00102840   [6:0] T16, [14:8] T4, [22:16] SHARE16
 ========= ================== ====== ============ ============================================
 
 Bit 3 of CFG_MODE and the CFG_QAM fields of streams 4 to 7 exist in the
@@ -210,7 +214,7 @@ eight        0x007F033F                  0x33333333            0x22222222
 An access is decoded and read in its setup clock, and a write takes effect
 in its access clock. An address that is not a multiple of 4 completes with
 ``o_pslverr``. RO registers ignore writes. COMMIT reads as zero. K codes are 0 for K=4, 1
-for K=8 and 2 for K=16. QAM codes are 0 for QPSK to 3 for 256-QAM. The LLR
+for K=8, 2 for K=16 and 3 for AUTO, a K per tone (Per-tone K). QAM codes are 0 for QPSK to 3 for 256-QAM. The LLR
 standard is 0 for IEEE 802.11 and 1 for 3GPP TS 38.211. APRIORI set makes
 the packet take one prior beat per vector and return extrinsic LLRs. It is
 legal in every build.
@@ -293,13 +297,14 @@ CNT_LLR_CLIP and CNT_ZSAT, although its list arrives over two clocks.
 Commit
 ------
 
-A write to COMMIT copies CFG_MODE, CFG_QAM, CFG_N0, CFG_SIZE and
-CFG_RANK_THRESH into one context and pushes it into the context queue of two
+A write to COMMIT copies CFG_MODE, CFG_QAM, CFG_N0, CFG_SIZE,
+CFG_RANK_THRESH and CFG_KSEL into one context and pushes it into the context queue of two
 entries. The commit is refused, and STATUS.COMMIT_RESULT, INT_STATUS bit 2 and
 CNT_REFUSED record it, when
 
 * a field is illegal: N of 0 or above the build's antennas (so 9 to 15 in the
-  eight-antenna build), a K code of 3 or above the build's largest K, a QAM
+  eight-antenna build), a fixed K code above the build's largest K, in a packet with K code 3
+  (AUTO) a CFG_KSEL field above 64 (Per-tone K), a QAM
   code of an active stream above the build's largest constellation, or a clip
   level of 0;
 * the queue holds two contexts at the start of the clock;
@@ -420,10 +425,12 @@ offset bytes  field             content
 8      8      Y_ADDR            y buffer address
 16     8      LLR_ADDR          LLR buffer address
 24     4      MODE              as CFG_MODE of build S, bit 3 ignored
-28     4      QAM               as CFG_QAM, bits 31:16 ignored
+28     4      QAM               as CFG_QAM, bits 31:16 ignored but for the
+                                T16 and T4 of an AUTO job (Per-tone K)
 32     4      N0                as CFG_N0
 36     4      SIZE              as CFG_SIZE
-40     4      RANK_THRESH       as CFG_RANK_THRESH
+40     4      RANK_THRESH       as CFG_RANK_THRESH, bits 31:16 ignored but
+                                for the SHARE16 of an AUTO job
 44     4      -                 ignored
 48     8      STATUS            written by the block when the job retires
 56     8      PRIOR_ADDR        prior buffer address, used when MODE bit 9
@@ -867,3 +874,78 @@ bits   field        meaning
 14     PILOT        OR of the vectors' pilot flags (LLR tuser bit 28)
 15     PILOT_ERR    a pilot list entry was skipped
 ====== ============ ===========================================================
+
+Per-tone K
+==========
+
+This section gives the settings, registers and output fields of per-tone K,
+which the detector specification describes. With K code 3 (AUTO) in CFG_MODE,
+or in a build J descriptor's MODE, each tone of the packet takes K=4, 8 or 16
+from the code that the QRD gives its channel.
+
+Settings
+--------
+
+CFG_KSEL holds the three settings of an AUTO packet and is committed with the
+other settings registers:
+
+====== ============ ====== ===================================================
+bits   field        reset  meaning
+====== ============ ====== ===================================================
+6:0    T16          64     tones with a code below the cut get K=16, and the
+                           cut is at most T16
+14:8   T4           40     tones with a code of T4 or more get K=4, unless
+                           they get K=16
+22:16  SHARE16      16     at most ``floor(tones * SHARE16 / 64)`` tones of
+                           the packet get K=16
+====== ============ ====== ===================================================
+
+Each field reads back as written, and bits 7, 15 and 23 to 31 read as zero.
+The writable bits are 0x007F7F7F in every build. The fields are checked, and
+used, only in a packet with K code 3: a commit with K code 3 is refused as
+illegal (COMMIT_RESULT 1) when T16, T4 or SHARE16 is above 64. In a packet
+with a fixed K they are ignored, so a fixed-K commit behaves exactly as
+before whatever CFG_KSEL holds. K code 3 is legal in every build, and the
+small build detects every tone of an AUTO packet at K=4, its largest K.
+
+With a fixed K every output, counter and status of a packet is the same as
+before per-tone K existed. T16 = 0 gives no K=16 and T4 = 64 no K=4, so an
+AUTO packet with these values gives the LLRs of the same packet at K=8, with
+only the LLR tuser's K code added.
+
+Output and counters
+-------------------
+
+An LLR beat of an AUTO packet carries the K code of its vector (0 for K=4,
+1 for K=8, 2 for K=16, after the build's limit) in ``o_llr_tuser`` bits
+30:29. In every other packet the field is zero. A K=16 vector still leaves as
+one beat.
+
+CNT_K4 and CNT_K16 count the LLR beats of AUTO packets with K code 0 and 2.
+They follow the counter rules of Counters, with the event reaching the
+register file in clock ``c + 1`` for a beat accepted in clock ``c``, as for
+CNT_VECTORS. In build J the beat is the core's vector toward the DMA's write
+buffer, as for CNT_VECTORS there.
+
+BUILD bit 17 reads 1 in every build.
+
+Build J
+-------
+
+A descriptor holds the settings in bits that were ignored before per-tone K:
+
+====== ====== ================= ================================================
+offset bits   field             content
+====== ====== ================= ================================================
+28     22:16  T16               as CFG_KSEL T16, used when MODE's K code is 3
+28     30:24  T4                as CFG_KSEL T4, used when MODE's K code is 3
+40     22:16  SHARE16           as CFG_KSEL SHARE16, used when MODE's K code
+                                is 3
+====== ====== ================= ================================================
+
+The other bits of these words stay ignored. A job with K code 3 and T16, T4
+or SHARE16 above 64 is illegal: it reads and writes no buffer and retires in
+its turn with STATUS.ILLEGAL set. In a job with a fixed K these bits are
+ignored as before. Records carry no tuser, so the K of each vector is not
+written to memory. An H read error zero-fills the tone's H, which gives the
+tone code 63, so a tone with a failed read never takes a K=16 place.

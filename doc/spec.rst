@@ -1129,6 +1129,168 @@ rule of Table entries and ownership. STATUS.IDLE also waits for a running
 update, so PILOT_PHASE read once IDLE is set holds the estimates of every
 tracked symbol detected so far.
 
+Per-tone K
+----------
+
+With K code 3 (AUTO) every tone of a packet takes its own K from its channel.
+The QRD gives each tone a 6-bit code for the post-detection SINR of its
+weakest layer, counts the codes of the packet, and at the end of the packet
+finds the cut below which a tone gets K=16. The rotator reads the code of
+each vector ahead of its admission and decides K=4, 8 or 16 from the code,
+the cut and T4. Every unit after the rotator takes K from the vector's
+sideband, as it did before. A packet with a fixed K is detected exactly as
+before, and its tones still get codes, which nothing reads.
+
+Settings
+~~~~~~~~
+
+Three packet settings come with the context. Each is a 7-bit value from 0 to
+64, and a value above 64 makes an AUTO packet's settings illegal:
+
+============ ========================================================
+setting      meaning
+============ ========================================================
+``T16``      codes below the cut, and the cut at most ``T16``, get K=16
+``T4``       codes from ``T4`` up get K=4, unless they get K=16
+``SHARE16``  largest share of the packet's tones at K=16, in 64ths
+============ ========================================================
+
+The derivation unit adds two terms per context, with the noise terms of
+Packet settings:
+
+* ``LIMIT = floor(tones * SHARE16 / 64)``, 11 bits (0 to 1,024), where
+  ``tones`` is the packet's tone count;
+* ``L_N0 = lg4(SQRT_N0)``, 6 bits, with ``lg4`` as below. With ``N0reg = 0``
+  it is ``lg4(1) = 0``, the value of the smallest nonzero ``N0reg``, so tones
+  of a zero-forcing packet are still ranked by ``R_min 2^(-e_t)``.
+
+The reset values of ``T16`` and ``T4`` in build S are 64 and 40, chosen by the
+study of the bit-true model on seeds of its own (dv/model/kauto_study.py), and
+``SHARE16`` resets to 16, a quarter of the tones.
+
+Tone code
+~~~~~~~~~
+
+``lg4(x)`` is ``floor(4 log2 x)`` of a 16-bit unsigned ``x`` taken from its
+leading one and the next eight bits. With ``b = floor(log2 x)`` and the
+9-bit mantissa ``M = floor(x * 2^(8 - b))`` (256 to 511, zeros shifted in
+below bit 0)::
+
+   lg4(x) = 4 b + [M >= 305] + [M >= 363] + [M >= 431]      for x >= 1
+   lg4(0) = 0
+
+The constants are ``ceil(256 * 2^(k/4))`` for ``k`` = 1, 2 and 3, so
+``lg4(x) = floor(4 log2 x)`` wherever ``x`` has at most nine significant
+bits. The value lies from 0 to 63.
+
+``R_min`` is the least ``R_mm`` over the rows ``m < N`` of the tone's R
+(the 16-bit diagonal of Stages, non-negative). The code of the tone is::
+
+   c_t = clamp(lg4(R_min) - 4 e_t - L_N0 + KCODE_OFF, 0, 63)
+
+with ``KCODE_OFF = 24``. In quarter octaves of amplitude this is
+``4 log2(R_min / (2^e_t sqrt(N0)))`` plus 16, so a weakest layer at an SINR of
+0 dB gets code 16 and one code step is about 1.5 dB. The intermediate value
+lies from -159 to 103 and needs 9 signed bits. Two cases replace the formula,
+in this order:
+
+* a tone whose matrix from ingest is zero in every entry (H all zero in the
+  active columns, as after padding for an early H tlast or the zero fill of
+  a build J read error) gets code 63, so it never takes a K=16 place from a
+  real tone;
+* a tone with its rank flag set gets code 0.
+
+No correction is made at eight antennas. That build's ``R_min`` is half the
+four-antenna value and its ``e_t`` one less, so ``lg4(R_min) - 4 e_t`` is the
+same for the same channel (DR31).
+
+Cut
+~~~
+
+The QRD keeps, per bank, the cumulative counts ``P(c)`` for ``c`` = 1 to 64,
+the number of the packet's tones so far whose code is below ``c``
+(``P(0) = 0``). They are the prefix sums of the packet's histogram of codes,
+kept as such so that the cut needs only a comparison after the last code.
+The counts of a bank are cleared when the bank is claimed, and each tone's
+code is added to the counts of the bank bit that travels with its matrix, so
+two packets in the QRD at once never mix (DR29). After the packet's last code::
+
+   CUT = min(T16, max { c in 0..64 : P(c) <= LIMIT })
+
+Because ``P`` never falls, the set is ``0`` to some ``m``, and ``m`` is the
+number of ``c`` from 1 to 64 with ``P(c) <= LIMIT``. CUT is 7 bits (0 to 64)
+and is held in the bank's context. The bank turns READY only in the clock
+after CUT is known. With CUT at most ``T16``, and with every code below CUT
+counted in ``P(CUT)``, at most LIMIT tones of a packet get K=16, and where
+tones tie at the cut the whole code is left out.
+
+Selection
+~~~~~~~~~
+
+A vector of an AUTO packet takes the K of its tone::
+
+   K = 16   when c_t < CUT
+   K = 4    when c_t >= T4 (and not above)
+   K = 8    otherwise
+
+then limited to the build's largest K as a fixed K would be (``kmode_limit``),
+so the small build detects every AUTO tone at K=4. ``T16 = 0`` gives no K=16
+and ``T4 = 64`` no K=4 (DR30). A packet of ``T`` tones and ``S`` symbols with
+``F`` tones at K=16 takes ``(T + F) S`` admission slots.
+
+QRD latency
+~~~~~~~~~~~
+
+The code of a tone needs its last ``R_mm``, so the code, the counts and the
+cut follow the last store write of the packet. The steps below are added to
+the latency of Latency and end in the clock in which the bank turns READY:
+
+=============================== =============== =============== ===============
+step                            ``N_ANT = 4``   ``N_ANT = 2``   ``N_ANT = 8``
+=============================== =============== =============== ===============
+least ``R_mm`` and ``lg4``      1               1               1
+code                            1               1               1
+cumulative counts               1               1               1
+comparison with LIMIT           1               1               1
+count and minimum with ``T16``  1               1               1
+bank READY with CUT             1               1               1
+total added                     6               6               6
+QRD latency with the cut        151             65              365
+=============================== =============== =============== ===============
+
+So 1,024 tones complete by clock 2,198 at four antennas (2,112 at two) and
+4,460 at eight, within the 2,200 and 4,500 of the QRD speed targets, in AUTO
+packets and in every other packet, because every packet gets its codes and
+cut. The rotator does not wait for the cut of a fixed-K packet.
+
+Code array and admission
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The store holds per bank a code array of 1,024 6-bit codes, written by the
+QRD and read by the rotator alone. The store's rule becomes: the QRD writes
+only a FILLING bank, and the readers read only a READY or ACTIVE bank, the
+rotator's code look-ahead only the bank that the next vector will take
+(DR34).
+
+The rotator must know a vector's K in the clock in which it admits it,
+because a K=16 vector takes the next slot too, and no RAM read data may reach
+y's ready or the pacing in that clock. y arrives in order within a packet, so
+while it admits one vector the rotator reads the code of the next vector in
+sequence and holds it: tone ``t + 1``, tone 0 after a symbol's last tone, or
+tone 0 of the other bank after the packet's last vector, read once that bank
+is READY. A held code belongs to exactly one (bank, tone), and the rotator
+compares it with the bank's CUT and ``T4`` at admission. The first vector of
+an AUTO packet can therefore be admitted at the earliest 2 clocks after its
+bank turns READY, against 1 clock for a fixed-K packet, whose admission
+timing is unchanged.
+
+The vector's K enters the sideband, with an AUTO flag. The LLR tuser carries
+the K code (0, 1 or 2) at bits 30:29 in AUTO packets and zero in the others
+(DR33), and the output FIFO entry grows by these two bits (320 bits in the
+full build, 104 in the small build, 608 at eight antennas, in the same
+register files). CNT_K4 and CNT_K16 count the LLR beats of AUTO packets at
+K=4 and at K=16, as CNT_VECTORS counts every beat.
+
 Pipeline and flow control
 -------------------------
 

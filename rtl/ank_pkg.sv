@@ -139,6 +139,19 @@ package ank_pkg;
   localparam int unsigned PILOT_PAIRS_MAX = ANT_MAX * (ANT_MAX - 1) / 2;
   localparam int unsigned PILOT_CNT_W = 3;
   localparam int unsigned ROT_PILOT_LAT = 2;
+
+  // Per-tone K: tone codes, thresholds and shares. T16, T4, SHARE16 and CUT
+  // run from 0 to 64, so they are held in 7 bits wherever they are compared.
+  localparam int unsigned KCODE_W = 6;
+  localparam int unsigned KSEL_W = 7;
+  localparam int unsigned KSEL_MAX = 64;
+  localparam int unsigned KLIMIT_W = TONE_W + 1;
+  localparam int unsigned KCODE_OFF = 24;
+  localparam logic [KCODE_W-1:0] KCODE_ZERO_H = 6'd63;
+  localparam logic [KSEL_W-1:0] KSEL_T16_RESET = 7'd64;
+  localparam logic [KSEL_W-1:0] KSEL_T4_RESET = 7'd40;
+  localparam logic [KSEL_W-1:0] KSEL_SHARE16_RESET = 7'd16;
+  localparam int unsigned O_TUSER_K = 29;
   localparam int unsigned PILOT_TAP_LAT = 6;
   localparam logic [PQ_W-1:0] PQ[2][4] = '{
       '{12'd362, 12'd810, 12'd1659, 12'd3338},
@@ -155,7 +168,8 @@ package ank_pkg;
   typedef enum logic [1:0] {
     KMODE_4  = 2'd0,
     KMODE_8  = 2'd1,
-    KMODE_16 = 2'd2
+    KMODE_16 = 2'd2,
+    KMODE_AUTO = 2'd3
   } kmode_e;
 
   typedef enum logic [1:0] {
@@ -195,6 +209,9 @@ package ank_pkg;
     logic                pilot;
     logic                pilot_amp;
     logic [PILOT_GAIN_W-1:0] pilot_gain;
+    logic [KSEL_W-1:0]   t16;
+    logic [KSEL_W-1:0]   t4;
+    logic [KSEL_W-1:0]   share16;
   } ctx_t;
 
   // Settings with the noise terms derived by ingest
@@ -204,6 +221,11 @@ package ank_pkg;
     logic [INV_MANT_W-1:0]   inv_mant;
     logic signed [EXP_W-1:0] inv_exp;
     logic                    n0_zero;
+    // Per-tone K: L_N0 and LIMIT from the derivation, CUT from the QRD at
+    // the end of the packet (zero until then)
+    logic [KCODE_W-1:0]      l_n0;
+    logic [KLIMIT_W-1:0]     limit;
+    logic [KSEL_W-1:0]       cut;
   } ctx_der_t;
 
   // Normalized extended matrix of one tone, ingest to QRD
@@ -405,6 +427,7 @@ package ank_pkg;
     logic                   last;
     logic [STREAMS_W-1:0]             nstreams;
     kmode_e                 kmode;
+    logic                   kauto;
     qam_e [ANT_MAX-1:0]     row_qam;
     meta_t                  meta;
     logic                   zsat;
@@ -471,6 +494,7 @@ package ank_pkg;
     llr_std_e            llr_std;
     logic                extr;
     logic                pilot;
+    logic [1:0]          kfield;
     vec_flags_t          flags;
   } llr_sb_t;
 
@@ -488,6 +512,8 @@ package ank_pkg;
     logic [PROTO_ERR_W-1:0] proto_err;
     logic                   ctx_taken;
     logic                   stall_cycle;
+    logic                   auto_k4;
+    logic                   auto_k16;
   } events_t;
 
   // Branch counts per list rank: K=4, K=8, and the second K=16 half
