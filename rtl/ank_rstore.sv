@@ -5,7 +5,9 @@
 // state (FREE, FILLING, READY, ACTIVE) keeps the writer and the readers on
 // different banks, so a RAM never sees a read and a write in one clock. Every
 // read returns its data in the clock after the request. RAM words are sized
-// from N_ANT alone, so the meta word is packed from meta_t at its RAM.
+// from N_ANT alone, so the meta word is packed from meta_t at its RAM. The
+// per-tone K codes are packed four to a word, and a word is written once its
+// fourth code arrives or, for the packet's last word, when the bank turns READY.
 module ank_rstore
   import ank_pkg::*;
 #(
@@ -45,6 +47,13 @@ module ank_rstore
     input  store_rd_t [ANT_MAX-1:0] i_r_rd,
     output r_slice_t  [ANT_MAX-1:0] o_r_rdata,
 
+    // Per-tone K codes, written by the QRD and read ahead by the rotator
+    input  store_wr_t               i_code_wr,
+    input  logic      [KCODE_W-1:0] i_code_wdata,
+    input  logic      [ KSEL_W-1:0] i_done_cut,
+    input  store_rd_t               i_code_rd,
+    output logic      [KCODE_W-1:0] o_code_rdata,
+
     output bank_state_e [1:0] o_bank_state,
     output ctx_der_t    [1:0] o_bank_ctx
 );
@@ -58,6 +67,13 @@ module ank_rstore
   localparam int unsigned PERM_W = meta_perm_bits(N_ANT);
   localparam int unsigned META_WORD_W = meta_w(N_ANT);
   localparam int unsigned META_TAIL_W = EXP_W + 1;
+
+  // Code words of four tones
+  localparam int unsigned CODES_PER_WORD = 4;
+  localparam int unsigned CODE_SEL_W = $clog2(CODES_PER_WORD);
+  localparam int unsigned CODE_WORDS = TONES_MAX / CODES_PER_WORD;
+  localparam int unsigned CODE_ADDR_W = $clog2(CODE_WORDS);
+  localparam int unsigned CODE_WORD_W = CODES_PER_WORD * KCODE_W;
 
   // Streams of the build's context; the fields above are zero in a smaller build
   localparam int unsigned NSTREAMS_W = $clog2(META_ENTRIES + 1);
@@ -125,6 +141,9 @@ module ank_rstore
       for (int b = 0; b < BANKS; b++) begin
         if (i_claim && (i_claim_bank == 1'(b)) && (state_r[b] == BANK_FREE)) begin
           ctx_r[b] <= ctx_cut(i_claim_ctx);
+        end
+        if (i_done && (i_done_bank == 1'(b)) && (state_r[b] == BANK_FILLING)) begin
+          ctx_r[b].cut <= i_done_cut;
         end
       end
     end
@@ -240,6 +259,111 @@ module ank_rstore
     end
   end
 
+  // Code words. Each bank gathers the first three codes of a word and writes
+  // the word with its fourth code. A packet whose tone count is no multiple of
+  // four leaves a part word, which is written in the done clock, while the
+  // bank is still FILLING.
+  logic [BANKS-1:0] code_wr_hit;
+  logic [BANKS-1:0] code_rd_hit;
+  logic [BANKS-1:0] code_full;
+  logic [BANKS-1:0] code_flush;
+  logic [BANKS-1:0][CODES_PER_WORD-2:0][KCODE_W-1:0] code_gather_r;
+  logic [BANKS-1:0][CODE_ADDR_W-1:0] code_gather_addr_r;
+  logic [BANKS-1:0] code_part_r;
+  logic [CODE_SEL_W-1:0] code_slot;
+  logic [CODE_ADDR_W-1:0] code_addr;
+
+  assign code_slot = CODE_SEL_W'(i_code_wr.tone);
+  assign code_addr = CODE_ADDR_W'(i_code_wr.tone >> CODE_SEL_W);
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      code_wr_hit[b] = i_code_wr.we && (i_code_wr.bank == 1'(b)) && write_open[b];
+      code_full[b]   = code_wr_hit[b] && (code_slot == CODE_SEL_W'(CODES_PER_WORD - 1));
+      code_flush[b]  = i_done && (i_done_bank == 1'(b)) && write_open[b] && code_part_r[b];
+      code_rd_hit[b] = i_code_rd.re && (i_code_rd.bank == 1'(b));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_part_r <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (code_wr_hit[b]) begin
+          code_part_r[b] <= !code_full[b];
+        end else if (code_flush[b]) begin
+          code_part_r[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int slot = 0; slot < CODES_PER_WORD - 1; slot++) begin
+        if (code_wr_hit[b] && (code_slot == CODE_SEL_W'(slot))) begin
+          code_gather_r[b][slot] <= i_code_wdata;
+        end
+      end
+      if (code_wr_hit[b] && !code_full[b]) begin
+        code_gather_addr_r[b] <= code_addr;
+      end
+    end
+  end
+
+  logic [BANKS-1:0][CODE_WORD_W-1:0] code_rdata_bank;
+  logic code_bank_r;
+  logic [CODE_SEL_W-1:0] code_sel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_bank_r <= 1'b0;
+      code_sel_r  <= '0;
+    end else if (i_code_rd.re) begin
+      code_bank_r <= i_code_rd.bank;
+      code_sel_r  <= CODE_SEL_W'(i_code_rd.tone);
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_code
+    logic [CODE_WORD_W-1:0] wdata;
+    logic [CODE_ADDR_W-1:0] addr;
+
+    assign wdata = {i_code_wdata, code_gather_r[b]};
+
+    always_comb begin
+      if (code_full[b]) begin
+        addr = code_addr;
+      end else if (code_flush[b]) begin
+        addr = code_gather_addr_r[b];
+      end else begin
+        addr = CODE_ADDR_W'(i_code_rd.tone >> CODE_SEL_W);
+      end
+    end
+
+    ank_ram_sp #(
+        .DEPTH(CODE_WORDS),
+        .WIDTH(CODE_WORD_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (code_full[b] || code_flush[b] || code_rd_hit[b]),
+        .i_we   (code_full[b] || code_flush[b]),
+        .i_addr (addr),
+        .i_wdata(wdata),
+        .o_rdata(code_rdata_bank[b])
+    );
+  end
+
+  always_comb begin
+    o_code_rdata = '0;
+    for (int slot = 0; slot < CODES_PER_WORD; slot++) begin
+      if (code_sel_r == CODE_SEL_W'(slot)) begin
+        o_code_rdata = code_rdata_bank[code_bank_r][slot*KCODE_W+:KCODE_W];
+      end
+    end
+  end
+
   // Read data by the bank of the request
   always_comb begin
     o_qh_rdata = '0;
@@ -344,6 +468,53 @@ module ank_rstore
                     (i_take_bank == i_qh_rd.bank)))
   else $error("ank_rstore: Q^H read of bank %0d in state %0d", i_qh_rd.bank, state_r[i_qh_rd.bank]);
 
+  // Codes: the QRD writes only a FILLING bank, and the rotator's look-ahead
+  // reads a READY bank or the ACTIVE bank that its packet took last, never an
+  // earlier packet's bank that is still ACTIVE in the layers
+  logic last_take_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_take_r <= 1'b0;
+    end else if (i_take) begin
+      last_take_r <= i_take_bank;
+    end
+  end
+
+  a_code_write_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_code_wr.we |-> (state_r[i_code_wr.bank] == BANK_FILLING))
+  else
+    $error(
+        "ank_rstore: code write to bank %0d in state %0d", i_code_wr.bank, state_r[i_code_wr.bank]
+    );
+
+  a_code_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_code_rd.re |-> (state_r[i_code_rd.bank] == BANK_READY) ||
+                     ((state_r[i_code_rd.bank] == BANK_ACTIVE) && (last_take_r == i_code_rd.bank)))
+  else
+    $error(
+        "ank_rstore: code read of bank %0d in state %0d", i_code_rd.bank, state_r[i_code_rd.bank]
+    );
+
+  a_cut_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> (i_done_cut <= KSEL_W'(KSEL_MAX)))
+  else $error("ank_rstore: cut %0d above %0d", i_done_cut, KSEL_MAX);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_code_check
+    a_code_one_access :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((code_full[b] || code_flush[b]) && code_rd_hit[b]))
+    else $error("ank_rstore: code word of bank %0d read and written in one clock", b);
+
+    // The part word waits for done, and no code of its bank comes with done
+    a_code_flush_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_done && (i_done_bank == 1'(b)) && i_code_wr.we && (i_code_wr.bank == 1'(b))))
+    else $error("ank_rstore: code of bank %0d written in its done clock", b);
+  end
+
   // Never a read and a write of one RAM in one clock
   for (genvar b = 0; b < BANKS; b++) begin : g_ram_check
     for (genvar i = 0; i < ANT_MAX; i++) begin : g_slot
@@ -387,6 +558,7 @@ module ank_rstore
 
     always_comb begin
       write_request = i_meta_wr.we && (i_meta_wr.bank == 1'(b));
+      write_request |= i_code_wr.we && (i_code_wr.bank == 1'(b));
       for (int i = 0; i < ANT_MAX; i++) begin
         write_request |= i_qh_wr[i].we && (i_qh_wr[i].bank == 1'(b));
         write_request |= i_r_wr[i].we && (i_r_wr[i].bank == 1'(b));

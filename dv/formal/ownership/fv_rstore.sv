@@ -29,6 +29,10 @@ module fv_rstore
     input meta_t                                i_meta_wdata,
     input store_rd_t                            i_qh_rd,
     input store_rd_t [ANT_MAX-1:0]              i_r_rd,
+    input store_wr_t                            i_code_wr,
+    input logic      [KCODE_W-1:0]              i_code_wdata,
+    input logic      [ KSEL_W-1:0]              i_done_cut,
+    input store_rd_t                            i_code_rd,
 
     input logic              i_watch_bank,
     input logic [TONE_W-1:0] i_watch_tone
@@ -41,6 +45,7 @@ module fv_rstore
   cplx16_t     [ANT_MAX-1:0][ANT_MAX-1:0] qh_rdata;
   meta_t                                  meta_rdata;
   r_slice_t    [ANT_MAX-1:0]              r_rdata;
+  logic        [KCODE_W-1:0]              code_rdata;
   bank_state_e [  BANKS-1:0]              state;
   ctx_der_t    [  BANKS-1:0]              bank_ctx;
 
@@ -69,6 +74,11 @@ module fv_rstore
       .o_meta_rdata  (meta_rdata),
       .i_r_rd        (i_r_rd),
       .o_r_rdata     (r_rdata),
+      .i_code_wr     (i_code_wr),
+      .i_code_wdata  (i_code_wdata),
+      .i_done_cut    (i_done_cut),
+      .i_code_rd     (i_code_rd),
+      .o_code_rdata  (code_rdata),
       .o_bank_state  (state),
       .o_bank_ctx    (bank_ctx)
   );
@@ -101,6 +111,11 @@ module fv_rstore
       assume ((state[i_qh_rd.bank] == BANK_ACTIVE) ||
               ((state[i_qh_rd.bank] == BANK_READY) && i_take && (i_take_bank == i_qh_rd.bank)));
     end
+
+    // The code look-ahead reads a READY or ACTIVE bank
+    if (i_code_rd.re) begin
+      assume ((state[i_code_rd.bank] == BANK_READY) || (state[i_code_rd.bank] == BANK_ACTIVE));
+    end
   end
 
   // Reduced store: two tones per bank, as the stand-in RAMs hold
@@ -112,6 +127,8 @@ module fv_rstore
     end
     assume (32'(i_meta_wr.tone) < TONES);
     assume (32'(i_qh_rd.tone) < TONES);
+    assume (32'(i_code_wr.tone) < TONES);
+    assume (32'(i_code_rd.tone) < TONES);
     assume (32'(i_watch_tone) < TONES);
   end
 
@@ -190,6 +207,19 @@ module fv_rstore
             assert (!r_read);
           end
         end
+      end
+    end
+
+    logic code_write;
+    logic code_read;
+
+    assign code_write = u_dut.g_code[b].u_ram.i_en && u_dut.g_code[b].u_ram.i_we;
+    assign code_read  = i_code_rd.re && (i_code_rd.bank == 1'(b));
+
+    always_comb begin
+      if (started_r && code_write) begin
+        assert (state[b] == BANK_FILLING);
+        assert (!code_read);
       end
     end
 
@@ -296,10 +326,43 @@ module fv_rstore
     end
   end
 
+  // Watched code: a read returns the last code written for the tone in the
+  // bank's present fill. The QRD sends no code of a bank in its done clock.
+  always_comb begin
+    if (i_done && i_code_wr.we) begin
+      assume (i_code_wr.bank != i_done_bank);
+    end
+  end
+
+  logic [KCODE_W-1:0] code_shadow_r;
+  logic               code_known_r = 1'b0;
+  logic [KCODE_W-1:0] code_expect_r;
+  logic               code_check_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_claim && (i_claim_bank == watch_bank_r)) begin
+      code_known_r <= 1'b0;
+    end else if (i_code_wr.we && watched(i_code_wr.bank, i_code_wr.tone) && watch_filling) begin
+      code_shadow_r <= i_code_wdata;
+      code_known_r  <= 1'b1;
+    end
+    code_check_r <= started_r && i_rst_n && i_code_rd.re && watched(
+        i_code_rd.bank, i_code_rd.tone
+    ) && code_known_r;
+    code_expect_r <= code_shadow_r;
+  end
+
+  always_comb begin
+    if (code_check_r) begin
+      assert (code_rdata == code_expect_r);
+    end
+  end
+
   // Reachability of the cases above
   always_comb begin
     if (started_r && i_rst_n) begin
       cover (meta_check_r);
+      cover (code_check_r);
       cover (g_watch[0].qh_check_r && g_watch[1].r_check_r);
       cover (i_qh_wr[0].we && (state[i_qh_wr[0].bank] == BANK_ACTIVE));
       cover (checking_r && rst_n_prev_r && (state_prev_r[0] == BANK_ACTIVE) &&

@@ -47,6 +47,11 @@ module tb_rstore #(
   r_slice_t [ANT_MAX-1:0] r_rdata;
   bank_state_e [1:0] bank_state;
   ctx_der_t [1:0] bank_ctx;
+  store_wr_t code_wr;
+  logic [KCODE_W-1:0] code_wdata;
+  logic [KSEL_W-1:0] done_cut;
+  store_rd_t code_rd;
+  logic [KCODE_W-1:0] code_rdata;
 
   ank_rstore #(
       .N_ANT(N_ANT)
@@ -73,6 +78,11 @@ module tb_rstore #(
       .o_meta_rdata  (meta_rdata),
       .i_r_rd        (r_rd),
       .o_r_rdata     (r_rdata),
+      .i_code_wr     (code_wr),
+      .i_code_wdata  (code_wdata),
+      .i_done_cut    (done_cut),
+      .i_code_rd     (code_rd),
+      .o_code_rdata  (code_rdata),
       .o_bank_state  (bank_state),
       .o_bank_ctx    (bank_ctx)
   );
@@ -96,6 +106,12 @@ module tb_rstore #(
   cplx16_t [ANT_MAX-1:0] shadow_qh[BANKS][TONES_MAX][ANT_MAX];
   r_slice_t shadow_r[BANKS][TONES_MAX][ANT_MAX];
   meta_t shadow_meta[BANKS][TONES_MAX];
+
+  // Codes arrive in tone order from tone 0 of each packet, so a bank holds
+  // the codes of its tones below code_count
+  logic [KCODE_W-1:0] shadow_code[BANKS][TONES_MAX];
+  int code_count[BANKS];
+  logic last_take;
 
   // Slice p + 1 keeps R_mm and p off-diagonal entries; the rest reads as zero
   function automatic r_slice_t slice_kept(input r_slice_t value, input int p);
@@ -140,7 +156,12 @@ module tb_rstore #(
   int every_slice_reads = 0;
   int releases = 0;
   int reads_checked = 0;
+  int codes_checked = 0;
+  int code_reads_ready = 0;
+  int part_words = 0;
 
+  logic pending_code;
+  logic [KCODE_W-1:0] expected_code;
   logic pending_qh;
   cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] expected_qh;
   meta_t expected_meta;
@@ -154,9 +175,28 @@ module tb_rstore #(
         model_state[b] = BANK_FREE;
         model_ctx[b]   = '0;
       end
-      pending_qh = 1'b0;
-      pending_r  = '0;
+      pending_qh   = 1'b0;
+      pending_r    = '0;
+      pending_code = 1'b0;
+      last_take    = 1'b0;
     end else begin
+      if (pending_code) begin
+        check(code_rdata == expected_code, $sformatf(
+              "code read data %0d, expected %0d", code_rdata, expected_code));
+        codes_checked++;
+      end
+      pending_code = code_rd.re;
+      if (code_rd.re) begin
+        check(int'(code_rd.tone) < code_count[code_rd.bank], "bench reads a code never written");
+        expected_code = shadow_code[code_rd.bank][code_rd.tone];
+        if (model_state[code_rd.bank] == BANK_READY) code_reads_ready++;
+      end
+      if (code_wr.we) begin
+        check(int'(code_wr.tone) == code_count[code_wr.bank], "bench writes codes out of order");
+        shadow_code[code_wr.bank][code_wr.tone] = code_wdata;
+        code_count[code_wr.bank] = int'(code_wr.tone) + 1;
+      end
+
       // Read data of the previous clock's requests
       if (pending_qh) begin
         check(qh_rdata == expected_qh, "Q^H read data");
@@ -227,12 +267,16 @@ module tb_rstore #(
       if (claim && (model_state[claim_bank] == BANK_FREE)) begin
         model_state[claim_bank] = BANK_FILLING;
         model_ctx[claim_bank]   = ctx_kept(claim_ctx);
+        code_count[claim_bank]  = 0;
       end
       if (done && (model_state[done_bank] == BANK_FILLING)) begin
-        model_state[done_bank] = BANK_READY;
+        model_state[done_bank]   = BANK_READY;
+        model_ctx[done_bank].cut = done_cut;
+        if (code_count[done_bank] % 4 != 0) part_words++;
       end
       if (take && (model_state[take_bank] == BANK_READY)) begin
         model_state[take_bank] = BANK_ACTIVE;
+        last_take = take_bank;
       end
       if (release_valid && (model_state[release_bank] == BANK_ACTIVE)) begin
         model_state[release_bank] = BANK_FREE;
@@ -393,6 +437,26 @@ module tb_rstore #(
     meta_wr       = '0;
     qh_rd         = '0;
     r_rd          = '0;
+    code_wr       = '0;
+    code_rd       = '0;
+  endtask
+
+  // Next code of a FILLING bank, in tone order
+  int code_next[BANKS];
+
+  task automatic write_code(input logic bank);
+    if (code_next[bank] < TONES_MAX) begin
+      code_wr    = '{we: 1'b1, bank: bank, tone: TONE_W'(code_next[bank])};
+      code_wdata = KCODE_W'($urandom);
+      code_next[bank]++;
+    end
+  endtask
+
+  // A read of a tone whose code the bank holds
+  task automatic read_code(input logic bank);
+    if (code_next[bank] > 0) begin
+      code_rd = '{re: 1'b1, bank: bank, tone: TONE_W'($urandom_range(code_next[bank] - 1))};
+    end
   endtask
 
   function automatic cplx16_t [ANT_MAX-1:0] random_row();
@@ -434,9 +498,10 @@ module tb_rstore #(
         case (bank_state[bank])
           BANK_FREE: begin
             if (!claim && ($urandom_range(99) < 10)) begin
-              claim      = 1'b1;
-              claim_bank = bank;
-              claim_ctx  = ctx_der_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+              claim           = 1'b1;
+              claim_bank      = bank;
+              claim_ctx       = ctx_der_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+              code_next[bank] = 0;
             end
           end
           BANK_FILLING: begin
@@ -457,9 +522,15 @@ module tb_rstore #(
             if (!done && ($urandom_range(99) < 4)) begin
               done      = 1'b1;
               done_bank = bank;
+              done_cut  = KSEL_W'($urandom_range(KSEL_MAX));
+            end else if (!code_wr.we && ($urandom_range(99) < 50)) begin
+              write_code(bank);
             end
           end
           BANK_READY: begin
+            if (!code_rd.re && ($urandom_range(99) < 50)) begin
+              read_code(bank);
+            end
             if (!take && ($urandom_range(99) < 10)) begin
               take      = 1'b1;
               take_bank = bank;
@@ -469,6 +540,9 @@ module tb_rstore #(
             end
           end
           default: begin
+            if (!code_rd.re && (bank == last_take) && ($urandom_range(99) < 50)) begin
+              read_code(bank);
+            end
             if (!qh_rd.re && ($urandom_range(99) < 60)) begin
               qh_rd = '{re: 1'b1, bank: bank, tone: TONE_W'($urandom)};
             end
@@ -500,16 +574,19 @@ module tb_rstore #(
 
   task automatic fill_bank(input logic bank, input int tones);
     step();
-    claim      = 1'b1;
-    claim_bank = bank;
-    claim_ctx  = ctx_der_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    claim           = 1'b1;
+    claim_bank      = bank;
+    claim_ctx       = ctx_der_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    code_next[bank] = 0;
     for (int t = 0; t < tones; t++) begin
       step();
       write_all(bank, t);
+      write_code(bank);
     end
     step();
     done      = 1'b1;
     done_bank = bank;
+    done_cut  = KSEL_W'($urandom_range(KSEL_MAX));
   endtask
 
   // Read every tone in a shuffled order, Q^H with the take in the first clock
@@ -524,7 +601,8 @@ module tb_rstore #(
         take      = 1'b1;
         take_bank = bank;
       end
-      qh_rd = '{re: 1'b1, bank: bank, tone: TONE_W'(order[t])};
+      qh_rd   = '{re: 1'b1, bank: bank, tone: TONE_W'(order[t])};
+      code_rd = '{re: 1'b1, bank: bank, tone: TONE_W'(order[(t+1)%tones])};
       if (t > 0) begin
         for (int p = 0; p < ANT_W; p++) begin
           r_rd[p] = '{re: 1'b1, bank: bank, tone: TONE_W'(order[(t+p)%tones])};
@@ -599,16 +677,21 @@ module tb_rstore #(
     rst_n = 1'b1;
     mode  = MODE_SCRIPT;
     idle_inputs();
-    claim      = 1'b1;
-    claim_bank = 1'b1;
-    claim_ctx  = ctx_der_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    claim        = 1'b1;
+    claim_bank   = 1'b1;
+    claim_ctx    = ctx_der_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    code_next[1] = 0;
     wait_clock();
     check(bank_state[1] == BANK_FILLING, "claim in the first clock after reset");
-    step();
-    write_all(1'b1, 5);
+    for (int t = 0; t < 8; t++) begin
+      step();
+      write_all(1'b1, t);
+      write_code(1'b1);
+    end
     step();
     done      = 1'b1;
     done_bank = 1'b1;
+    done_cut  = KSEL_W'(KSEL_MAX);
     read_bank(1'b1, 8);
     release_now(1'b1);
     mode = MODE_RANDOM;
@@ -661,9 +744,14 @@ module tb_rstore #(
     check(both_active > 0, "never both banks ACTIVE");
     check(every_slice_reads > 0, "never every slice read in one clock");
     check(releases > 10, $sformatf("only %0d releases", releases));
+    check(codes_checked > 2 * TONES_MAX, $sformatf("only %0d code reads", codes_checked));
+    check(code_reads_ready > 0, "no code read of a READY bank");
+    check(part_words > 0, "no packet ending in a part word");
     check(wrapper_reads > 1000, $sformatf("only %0d wrapper reads", wrapper_reads));
     $display("reads checked %0d, releases %0d, writes beside reads %0d", reads_checked, releases,
              write_beside_read);
+    $display("codes checked %0d, of READY banks %0d, part words %0d", codes_checked,
+             code_reads_ready, part_words);
     $display("antennas %0d", N_ANT);
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
