@@ -9,6 +9,11 @@
 // which we take apart into I and Q priors by the packet's standard and permute
 // into detection order with the tone's permutation, alongside z.
 //
+// A vector of an AUTO packet takes its K from its tone's code, which we read
+// from the store ahead of admission in vector order and queue, so that no RAM
+// data reaches ready or the pacing. Fixed-K packets are passed over by the
+// code reads and are admitted as they would be without them.
+//
 // Every vector then passes the phase multiply, which turns a vector of a
 // PILOT packet by the phasor entry of its tracked symbol's parity and leaves
 // the others as they are, so every vector takes the same latency. We count
@@ -40,6 +45,10 @@ module ank_rotate
     output store_rd_t                            o_qh_rd,
     input  cplx16_t   [ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
     input  meta_t                                i_meta_rdata,
+
+    // Code reads, data the clock after
+    output store_rd_t               o_code_rd,
+    input  logic      [KCODE_W-1:0] i_code_rdata,
 
     input logic i_credit_return,
 
@@ -171,6 +180,10 @@ module ank_rotate
     return v;
   endfunction
 
+  // Codes read and not yet used: those queued and the one on the read data
+  localparam int unsigned CODES_AHEAD = 3;
+  localparam int unsigned AHEAD_W = $clog2(CODES_AHEAD + 1);
+
   // Admission
   logic                       bank_r;
   logic                       hold_r;
@@ -180,7 +193,10 @@ module ank_rotate
   logic                       prior_ok;
   logic                       entry_ok;
   logic                       admit;
+  logic                       code_ok;
+  logic                       kauto;
   kmode_e                     kmode;
+  kmode_e                     kmode_auto;
 
   // Tracked symbols since reset, modulo 2^PILOT_CNT_W
   logic     [PILOT_CNT_W-1:0] tracked_r;
@@ -194,11 +210,110 @@ module ank_rotate
   ctx_der_t                   ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Code look-ahead. The pointer walks the vectors of the packets in order and
+  // reads the code of each vector of an AUTO packet while fewer than
+  // CODES_AHEAD codes are read and unused. At a packet's first vector it waits
+  // for the bank to be READY, which only the next packet can make it, and then
+  // reads or, in a fixed-K packet, passes to the other bank at once.
+  logic                       look_bank_r;
+  logic     [     TONE_W-1:0] look_tone_r;
+  logic     [   SYMBOL_W-1:0] look_symbol_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_der_t                   look_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       look_start;
+  logic                       look_ready;
+  logic                       look_auto;
+  logic                       look_read;
+  logic                       look_pass;
+  logic                       look_tone_last;
+  logic                       look_symbol_last;
+  logic                       code_back_r;
+  logic     [    AHEAD_W-1:0] codes_r;
+  logic     [    AHEAD_W-1:0] codes_used;
+  logic                       code_pop;
+
+  assign look_ctx = i_bank_ctx[look_bank_r];
+  assign look_start = (look_tone_r == '0) && (look_symbol_r == '0);
+  assign look_ready = !look_start || (i_bank_state[look_bank_r] == BANK_READY);
+  assign look_auto = look_ctx.cfg.kmode == KMODE_AUTO;
+  assign look_tone_last = look_tone_r == look_ctx.cfg.tones_m1;
+  assign look_symbol_last = look_symbol_r == look_ctx.cfg.symbols_m1;
+  assign codes_used = codes_r + AHEAD_W'(code_back_r);
+  assign look_read = i_rst_n && look_ready && look_auto && (codes_used < AHEAD_W'(CODES_AHEAD));
+  assign look_pass = look_start && look_ready && !look_auto;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_bank_r   <= 1'b0;
+      look_tone_r   <= '0;
+      look_symbol_r <= '0;
+    end else if (look_pass) begin
+      look_bank_r <= !look_bank_r;
+    end else if (look_read) begin
+      if (!look_tone_last) begin
+        look_tone_r <= look_tone_r + 1'b1;
+      end else begin
+        look_tone_r <= '0;
+        if (!look_symbol_last) begin
+          look_symbol_r <= look_symbol_r + 1'b1;
+        end else begin
+          look_symbol_r <= '0;
+          look_bank_r   <= !look_bank_r;
+        end
+      end
+    end
+  end
+
+  assign o_code_rd.re   = look_read;
+  assign o_code_rd.bank = look_bank_r;
+  assign o_code_rd.tone = look_tone_r;
+
+  // Code queue, head at entry 0. The read data enters it the clock after the
+  // read, and an admitted AUTO vector takes the head.
+  logic [CODES_AHEAD-1:0][KCODE_W-1:0] code_queue_r;
+
+  assign code_pop = admit && kauto;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_back_r <= 1'b0;
+      codes_r     <= '0;
+    end else begin
+      code_back_r <= look_read;
+      codes_r     <= codes_r + AHEAD_W'(code_back_r) - AHEAD_W'(code_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < CODES_AHEAD; e++) begin
+      if (code_back_r && (32'(codes_r) - 32'(code_pop) == e)) begin
+        code_queue_r[e] <= i_code_rdata;
+      end else if (code_pop && (e < CODES_AHEAD - 1)) begin
+        code_queue_r[e] <= code_queue_r[e+1];
+      end
+    end
+  end
+
+  // K of an AUTO vector from its code, the bank's cut and T4
+  always_comb begin
+    if ({1'b0, code_queue_r[0]} < ctx.cut) begin
+      kmode_auto = KMODE_16;
+    end else if ({1'b0, code_queue_r[0]} >= ctx.cfg.t4) begin
+      kmode_auto = KMODE_4;
+    end else begin
+      kmode_auto = KMODE_8;
+    end
+  end
+
   assign ctx = i_bank_ctx[bank_r];
-  assign kmode = kmode_limit(ctx.cfg.kmode, KMAX);
+  assign kauto = ctx.cfg.kmode == KMODE_AUTO;
+  assign kmode = kmode_limit(kauto ? kmode_auto : ctx.cfg.kmode, KMAX);
+  assign code_ok = !kauto || (codes_r != '0);
   assign bank_ok = hold_r || (i_bank_state[bank_r] == BANK_READY);
   assign prior_ok = !i_y.apriori || i_p_valid;
-  assign o_y_ready = i_rst_n && bank_ok && prior_ok && entry_ok && (credits_r != '0) && !pace_r;
+  assign o_y_ready = i_rst_n && bank_ok && prior_ok && entry_ok && code_ok &&
+                     (credits_r != '0) && !pace_r;
   assign admit = i_y_valid && o_y_ready;
   assign o_p_ready = i_y_valid && i_y.apriori && o_y_ready;
 
@@ -279,6 +394,7 @@ module ank_rotate
       sb1_r.last      <= i_y.last;
       sb1_r.nstreams  <= STREAMS_W'(ctx.cfg.nstreams[NSTREAMS_W-1:0]);
       sb1_r.kmode     <= kmode;
+      sb1_r.kauto     <= kauto;
       sb1_r.perr      <= i_y.perr || (i_y.apriori && i_p.perr);
       sb1_r.apriori   <= i_y.apriori;
       sb1_r.llr_std   <= ctx.cfg.llr_std;
@@ -818,6 +934,74 @@ module ank_rotate
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> (ahead_seen_r[ROT_PILOT_LAT-1] == ahead_out))
   else $error("ank_rotate: look-ahead of tone %0d does not match its vector", o_sb.tone);
+
+  // Every queued code carries the vector it was read for, and an admitted
+  // AUTO vector takes the code of its own bank and tone
+  typedef struct packed {
+    logic              bank;
+    logic [TONE_W-1:0] tone;
+  } code_tag_t;
+
+  code_tag_t                   code_back_tag_r;
+  code_tag_t [CODES_AHEAD-1:0] code_tag_r;
+  code_tag_t                   admit_tag;
+
+  assign admit_tag = '{bank: bank_r, tone: i_y.tone};
+
+  always_ff @(posedge i_clk) begin
+    code_back_tag_r <= '{bank: o_code_rd.bank, tone: o_code_rd.tone};
+    for (int e = 0; e < CODES_AHEAD; e++) begin
+      if (code_back_r && (32'(codes_r) - 32'(code_pop) == e)) begin
+        code_tag_r[e] <= code_back_tag_r;
+      end else if (code_pop && (e < CODES_AHEAD - 1)) begin
+        code_tag_r[e] <= code_tag_r[e+1];
+      end
+    end
+  end
+
+  a_code_of_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (admit && kauto) |-> (code_tag_r[0] == admit_tag))
+  else
+    $error(
+        "ank_rotate: vector of bank %0d tone %0d admitted with the code of bank %0d tone %0d",
+        bank_r,
+        i_y.tone,
+        code_tag_r[0].bank,
+        code_tag_r[0].tone
+    );
+
+  // A code read finds a READY bank, or the ACTIVE bank of the packet being
+  // admitted
+  a_code_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_code_rd.re |-> (i_bank_state[o_code_rd.bank] == BANK_READY) ||
+                     ((i_bank_state[o_code_rd.bank] == BANK_ACTIVE) && (o_code_rd.bank == bank_r)))
+  else
+    $error(
+        "ank_rotate: code read of bank %0d in state %0d",
+        o_code_rd.bank,
+        i_bank_state[o_code_rd.bank]
+    );
+
+  a_codes_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    code_back_r |-> (codes_r < AHEAD_W'(CODES_AHEAD)))
+  else $error("ank_rotate: code read back into a full queue");
+
+  a_code_pop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) code_pop |-> (codes_r != '0))
+  else $error("ank_rotate: AUTO vector admitted without a code");
+
+  a_kmode_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    admit |-> (kmode inside {KMODE_4, KMODE_8, KMODE_16}))
+  else $error("ank_rotate: vector admitted with K code %0d", kmode);
+
+  a_k16_paced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (admit && (kmode == KMODE_16)) |=> !admit)
+  else $error("ank_rotate: vector admitted in the clock after a K=16 vector");
 
   a_k16_halves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,6 +24,7 @@ module fv_pilot_own
     input ctx_der_t [            1:0]              i_bank_ctx,
     input cplx16_t  [    ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
     input meta_t                                   i_meta_rdata,
+    input logic [KCODE_W-1:0]                      i_code_rdata,
     input logic                                    i_credit_return
 );
 
@@ -67,6 +68,8 @@ module fv_pilot_own
   pilot_entry_t [1:0]       table_entries;
   count_t                   updates;
 
+  store_rd_t code_rd;
+
   ank_rotate #(
       .N_ANT  (N_ANT),
       .QAM_MAX(QAM_MAX),
@@ -87,6 +90,8 @@ module fv_pilot_own
       .o_qh_rd        (qh_rd),
       .i_qh_rdata     (i_qh_rdata),
       .i_meta_rdata   (i_meta_rdata),
+      .o_code_rd      (code_rd),
+      .i_code_rdata   (i_code_rdata),
       .i_credit_return(i_credit_return),
       .i_pilot_table  (table_entries),
       .i_pilot_updates(updates),

@@ -40,6 +40,7 @@ module fv_pipeline_order
     input ctx_der_t     [            1:0]              i_bank_ctx,
     input cplx16_t      [    ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
     input meta_t                                       i_meta_rdata,
+    input logic [KCODE_W-1:0]                          i_code_rdata,
     input logic                                        i_credit_return,
     input r_slice_t     [    ANT_MAX-1:0]              i_r_rdata,
     input list_t        [      2*N_ANT:0]              i_list,
@@ -165,6 +166,8 @@ module fv_pipeline_order
   vec_ahead_t [LAYERS:0]    chain_ahead;
   pilot_tap_t [LAYERS-1:0]  layer_tap;
 
+  store_rd_t code_rd;
+
   ank_rotate #(
       .N_ANT  (N_ANT),
       .QAM_MAX(QAM_MAX),
@@ -185,6 +188,8 @@ module fv_pipeline_order
       .o_qh_rd        (qh_rd),
       .i_qh_rdata     (i_qh_rdata),
       .i_meta_rdata   (i_meta_rdata),
+      .o_code_rd      (code_rd),
+      .i_code_rdata   (i_code_rdata),
       .i_credit_return(i_credit_return),
       .i_pilot_table  (i_pilot_table),
       .i_pilot_updates(i_pilot_updates),

@@ -18,6 +18,7 @@ module fv_rotate_credit
     input ctx_der_t     [            1:0]              i_bank_ctx,
     input cplx16_t      [    ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
     input meta_t                                       i_meta_rdata,
+    input logic         [    KCODE_W-1:0]              i_code_rdata,
     input logic                                        i_credit_return,
     input pilot_entry_t [            1:0]              i_pilot_table,
     input logic         [PILOT_CNT_W-1:0]              i_pilot_updates
@@ -41,6 +42,8 @@ module fv_rotate_credit
 
   vec_ahead_t rotate_ahead;
 
+  store_rd_t  code_rd;
+
   ank_rotate #(
       .N_ANT(N_ANT)
   ) u_dut (
@@ -59,6 +62,8 @@ module fv_rotate_credit
       .o_qh_rd        (qh_rd),
       .i_qh_rdata     (i_qh_rdata),
       .i_meta_rdata   (i_meta_rdata),
+      .o_code_rd      (code_rd),
+      .i_code_rdata   (i_code_rdata),
       .i_credit_return(i_credit_return),
       .i_pilot_table  (i_pilot_table),
       .i_pilot_updates(i_pilot_updates),

@@ -1,6 +1,8 @@
 // Rotator testbench, with the real store and models of the QRD, ingest and output FIFO
 module tb_rotate #(
-    parameter int N_ANT = 4
+    parameter int N_ANT = 4,
+    parameter int QAM_MAX = 3,
+    parameter int KMAX = 16
 );
   import ank_pkg::*;
 
@@ -45,6 +47,11 @@ module tb_rotate #(
   r_slice_t [ANT_MAX-1:0] r_rdata;
   bank_state_e [1:0] bank_state;
   ctx_der_t [1:0] bank_ctx;
+  store_wr_t code_wr;
+  logic [KCODE_W-1:0] code_wdata;
+  logic [KSEL_W-1:0] done_cut;
+  store_rd_t code_rd;
+  logic [KCODE_W-1:0] code_rdata;
 
   // Rotator ports
   logic y_valid;
@@ -97,12 +104,19 @@ module tb_rotate #(
       .o_meta_rdata  (meta_rdata),
       .i_r_rd        (r_rd),
       .o_r_rdata     (r_rdata),
+      .i_code_wr     (code_wr),
+      .i_code_wdata  (code_wdata),
+      .i_done_cut    (done_cut),
+      .i_code_rd     (code_rd),
+      .o_code_rdata  (code_rdata),
       .o_bank_state  (bank_state),
       .o_bank_ctx    (bank_ctx)
   );
 
   ank_rotate #(
-      .N_ANT(N_ANT)
+      .N_ANT  (N_ANT),
+      .QAM_MAX(QAM_MAX),
+      .KMAX   (KMAX)
   ) u_rotate (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -119,6 +133,8 @@ module tb_rotate #(
       .o_qh_rd        (qh_rd),
       .i_qh_rdata     (qh_rdata),
       .i_meta_rdata   (meta_rdata),
+      .o_code_rd      (code_rd),
+      .i_code_rdata   (code_rdata),
       .i_credit_return(credit_return),
       .i_pilot_table  (pilot_table),
       .i_pilot_updates('0),
@@ -151,9 +167,11 @@ module tb_rotate #(
     int       symbols;
     logic     bank;
     ctx_der_t ctx;
+    int       cut;
   } packet_t;
 
   packet_t packets[PKT_MAX];
+  logic [KCODE_W-1:0] packet_code[PKT_MAX][TONE_MAX];
   cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] packet_qh[PKT_MAX][TONE_MAX];
   meta_t packet_meta[PKT_MAX][TONE_MAX];
   longint packet_target[PKT_MAX][TONE_MAX][ANT_MAX];
@@ -218,9 +236,43 @@ module tb_rotate #(
   int   ready_pct = 100;
   int   fifo_latency = 20;
   int   stall_until = 0;
+  int   stall_end = 0;
   int   data_mode = 0;
   int   phase_number = 0;
   logic restart = 1'b0;
+
+  // Per-tone K: the last tone of each AUTO packet added gets K=16 when set
+  bit   force_last_k16 = 1'b0;
+
+  // A cut or T4 of 0 or 64 now and then, else anything from 0 to 64
+  function automatic int random_threshold();
+    case ($urandom_range(
+        5
+    ))
+      0: return 0;
+      1: return KSEL_MAX;
+      default: return $urandom_range(KSEL_MAX);
+    endcase
+  endfunction
+
+  // Codes often on the cut and T4 or next to them
+  function automatic logic [KCODE_W-1:0] random_code(input int cut, input int t4);
+    int code;
+    case ($urandom_range(
+        6
+    ))
+      0: code = cut - 1;
+      1: code = cut;
+      2: code = cut + 1;
+      3: code = t4 - 1;
+      4: code = t4;
+      5: code = t4 + 1;
+      default: code = $urandom_range(63);
+    endcase
+    if (code < 0) code = 0;
+    if (code > 63) code = 63;
+    return KCODE_W'(code);
+  endfunction
 
   function automatic logic signed [IQ_W-1:0] random_value(input int mode);
     int bits;
@@ -307,16 +359,30 @@ module tb_rotate #(
   // Fill packet n with random settings and store contents
   task automatic make_packet(input int n, input int tones, input int symbols, input int kcode);
     int perm[];
-    perm                        = new[ANT_W];
-    packets[n].tones            = tones;
-    packets[n].symbols          = symbols;
-    packets[n].bank             = bank_base ^ 1'(n);
-    packets[n].ctx              = ctx_der_t'({$urandom, $urandom, $urandom, $urandom});
+    perm = new[ANT_W];
+    packets[n].tones = tones;
+    packets[n].symbols = symbols;
+    packets[n].bank = bank_base ^ 1'(n);
+    packets[n].ctx = ctx_der_t'({$urandom, $urandom, $urandom, $urandom});
     packets[n].ctx.cfg.nstreams = STREAMS_W'($urandom_range(N_ANT, 1));
-    packets[n].ctx.cfg.kmode    = kmode_e'(kcode);
-    packets[n].ctx.cfg.apriori  = (apriori_pick < 0) ? ($urandom_range(3) != 0) : 1'(apriori_pick);
-    packets[n].ctx.cfg.pilot    = 1'b0;
+    packets[n].ctx.cfg.kmode = kmode_e'(kcode);
+    packets[n].ctx.cfg.apriori = (apriori_pick < 0) ? ($urandom_range(3) != 0) : 1'(apriori_pick);
+    packets[n].ctx.cfg.pilot = 1'b0;
+    packets[n].ctx.cfg.tones_m1 = TONE_W'(tones - 1);
+    packets[n].ctx.cfg.symbols_m1 = SYMBOL_W'(symbols - 1);
+    packets[n].ctx.cfg.t4 = KSEL_W'(random_threshold());
+    packets[n].cut = random_threshold();
     set_noise(packets[n].ctx, random_n0());
+
+    // Every packet gets codes and a cut, which only an AUTO packet reads. The
+    // context's cut from the queue is replaced at done.
+    for (int t = 0; t < tones; t++) begin
+      packet_code[n][t] = random_code(packets[n].cut, int'(packets[n].ctx.cfg.t4));
+    end
+    if (force_last_k16 && (kcode == int'(KMODE_AUTO))) begin
+      if (packets[n].cut == 0) packets[n].cut = 1;
+      packet_code[n][tones-1] = KCODE_W'($urandom_range(packets[n].cut - 1));
+    end
 
     // The four words above leave the constellations of streams 5 to 7 at zero
     if (N_ANT > 4) begin
@@ -363,12 +429,14 @@ module tb_rotate #(
   qrd_state_e qrd_state;
   int qrd_packet;
   int qrd_tone;
+  int bank_packet[2];
 
   always @(posedge clk) begin
     claim   <= 1'b0;
     done    <= 1'b0;
     qh_wr   <= '0;
     meta_wr <= '0;
+    code_wr <= '0;
     if (!rst_n || restart) begin
       qrd_state  <= QRD_IDLE;
       qrd_packet <= 0;
@@ -377,11 +445,12 @@ module tb_rotate #(
         QRD_IDLE: begin
           if ((qrd_packet < packet_count) &&
               (bank_state[packets[qrd_packet].bank] == BANK_FREE)) begin
-            claim      <= 1'b1;
-            claim_bank <= packets[qrd_packet].bank;
-            claim_ctx  <= packets[qrd_packet].ctx;
-            qrd_tone   <= 0;
-            qrd_state  <= QRD_WRITE;
+            claim                                 <= 1'b1;
+            claim_bank                            <= packets[qrd_packet].bank;
+            claim_ctx                             <= packets[qrd_packet].ctx;
+            bank_packet[packets[qrd_packet].bank] <= qrd_packet;
+            qrd_tone                              <= 0;
+            qrd_state                             <= QRD_WRITE;
           end
         end
         QRD_WRITE: begin
@@ -395,6 +464,10 @@ module tb_rotate #(
           meta_wr.bank <= packets[qrd_packet].bank;
           meta_wr.tone <= TONE_W'(qrd_tone);
           meta_wdata   <= packet_meta[qrd_packet][qrd_tone];
+          code_wr.we   <= 1'b1;
+          code_wr.bank <= packets[qrd_packet].bank;
+          code_wr.tone <= TONE_W'(qrd_tone);
+          code_wdata   <= packet_code[qrd_packet][qrd_tone];
           qrd_tone     <= qrd_tone + 1;
           if (qrd_tone == packets[qrd_packet].tones - 1) begin
             qrd_state <= QRD_DONE;
@@ -403,6 +476,7 @@ module tb_rotate #(
         default: begin
           done       <= 1'b1;
           done_bank  <= packets[qrd_packet].bank;
+          done_cut   <= KSEL_W'(packets[qrd_packet].cut);
           qrd_packet <= qrd_packet + 1;
           qrd_state  <= QRD_IDLE;
         end
@@ -434,7 +508,7 @@ module tb_rotate #(
     nstreams = int'(packets[n].ctx.cfg.nstreams);
     if (!packets[n].ctx.cfg.apriori) return;
     for (int s = 0; s < nstreams; s++) begin
-      q = int'(packets[n].ctx.cfg.qam[s]) + 1;
+      q = int'(build_qam(packets[n].ctx.cfg.qam[s])) + 1;
       for (int b = 0; b < q; b++) begin
         if (packets[n].ctx.cfg.llr_std == LLR_STD_80211) begin
           streams.llr_i[s][b] = beat.bytes[s][b];
@@ -450,6 +524,37 @@ module tb_rotate #(
       rows[pair-1].i = streams.llr_i[j];
       rows[pair-1].q = streams.llr_q[j];
     end
+  endfunction
+
+  // K of a vector by the specification's selection: K=16 below the cut, else
+  // K=4 from T4 up, else K=8, then the build's largest K
+  function automatic kmode_e auto_k(input int n, input int tone);
+    int code;
+    kmode_e k;
+    code = int'(packet_code[n][tone]);
+    if (code < packets[n].cut) begin
+      k = KMODE_16;
+    end else if (code >= int'(packets[n].ctx.cfg.t4)) begin
+      k = KMODE_4;
+    end else begin
+      k = KMODE_8;
+    end
+    if (KMAX <= 4) begin
+      k = KMODE_4;
+    end
+    return k;
+  endfunction
+
+  function automatic bit is_auto(input int n);
+    return packets[n].ctx.cfg.kmode == KMODE_AUTO;
+  endfunction
+
+  function automatic kmode_e vector_k(input int n, input int tone);
+    return is_auto(n) ? auto_k(n, tone) : packets[n].ctx.cfg.kmode;
+  endfunction
+
+  function automatic qam_e build_qam(input qam_e qam);
+    return (int'(qam) > QAM_MAX) ? qam_e'(QAM_MAX) : qam;
   endfunction
 
   expect_t expected[$];
@@ -478,14 +583,15 @@ module tb_rotate #(
     sb.last      = last;
     sb.perr      = perr;
     sb.nstreams  = packets[n].ctx.cfg.nstreams;
-    sb.kmode     = packets[n].ctx.cfg.kmode;
+    sb.kmode     = vector_k(n, tone);
+    sb.kauto     = is_auto(n);
     sb.meta      = meta;
     sb.apriori   = packets[n].ctx.cfg.apriori;
     sb.llr_std   = packets[n].ctx.cfg.llr_std;
     sb.pen_mant  = sb.apriori ? PEN_MANT_W'(noise_mant(packets[n].ctx)) : '0;
     sb.pen_shift = PEN_SHIFT_W'(PEN_BASE - int'(packets[n].ctx.inv_exp) - 2 * int'(meta.e_t));
     for (int m = 0; m < N_ANT; m++) begin
-      sb.row_qam[m] = packets[n].ctx.cfg.qam[meta.perm[m]];
+      sb.row_qam[m] = build_qam(packets[n].ctx.cfg.qam[meta.perm[m]]);
     end
     shift = QONE_LOG2 - int'(meta.e_t);
     for (int i = 0; i < N_ANT; i++) begin
@@ -538,17 +644,43 @@ module tb_rotate #(
   int   admitted_k8_run;
   int   admitted_k8_run_peak;
 
+  // Code look-ahead by the specification: codes are read in vector order, one
+  // a clock, with at most CODES_AHEAD read and not yet used. A packet's first
+  // code is read in a clock in which its bank is READY, a fixed-K packet is
+  // passed over in such a clock, and a code is usable two clocks after its read.
+  localparam int CODES_AHEAD = 3;
+  localparam int CODE_READ_LAT = 2;
+  int look_packet;
+  int look_index;
+  int code_usable[$];
+  int code_read_packet;
+  int code_read_tone;
+  logic code_read_check;
+  int ready_since[2];
+  int auto_k_seen[3];
+  int auto_vectors;
+  int code_at_cut;
+  int code_at_t4;
+  int auto_first_earliest;
+  int k16_last_then_first;
+  int auto_after_fixed;
+  int fixed_after_auto;
+  int codes_checked;
+  int last_admit_cycle;
+  int last_admit_packet;
+  bit last_admit_k16_last;
+
   // Prior source: one beat per vector of the APRIORI packets, in order, with
   // random bytes everywhere, ignored ones included
-  int   prior_packet;
-  int   prior_index;
-  int   prior_tag_packet;
-  int   prior_tag_index;
-  int   priors_taken;
-  int   apriori_admitted;
-  int   prior_waits;
-  int   perr_from_prior;
-  int   perr_ignored;
+  int prior_packet;
+  int prior_index;
+  int prior_tag_packet;
+  int prior_tag_index;
+  int priors_taken;
+  int apriori_admitted;
+  int prior_waits;
+  int perr_from_prior;
+  int perr_ignored;
 
   // A packet's first prior often waits while ordinary vectors pass, so it
   // carries perr more often, which those vectors must ignore
@@ -615,18 +747,65 @@ module tb_rotate #(
       model_pace      <= 1'b0;
       outstanding     <= 0;
       admitted_k8_run <= 0;
+      look_packet     <= 0;
+      look_index      <= 0;
+      code_usable.delete();
       expected.delete();
     end else if (restart) begin
       restart       <= 1'b0;
       ingest_packet <= 0;
       ingest_index  <= 0;
-      prior_packet  <= 0;
-      prior_index   <= 0;
+      look_packet   <= 0;
+      look_index    <= 0;
+      check(code_usable.size() == 0, "codes left over at the end of a phase");
+      code_usable.delete();
+      prior_packet <= 0;
+      prior_index  <= 0;
     end else begin
+      // Expected code read
+      begin
+        int ln;
+        bit read_expected;
+        read_expected = 1'b0;
+        ln = look_packet;
+        if ((ln < packet_count) &&
+            ((look_index != 0) || (bank_state[packets[ln].bank] == BANK_READY))) begin
+          if (!is_auto(ln)) begin
+            look_packet <= ln + 1;
+          end else if (code_usable.size() < CODES_AHEAD) begin
+            read_expected = 1'b1;
+            check(
+                code_rd.re && (code_rd.bank == packets[ln].bank) &&
+                  (int'(code_rd.tone) == look_index % packets[ln].tones),
+                $sformatf(
+                "code read of bank %0d tone %0d, expected %0b of bank %0d tone %0d",
+                code_rd.bank,
+                code_rd.tone,
+                code_rd.re,
+                packets[ln].bank,
+                look_index % packets[ln].tones
+                ));
+            code_usable.push_back(cycle + CODE_READ_LAT);
+            if (look_index + 1 == packets[ln].tones * packets[ln].symbols) begin
+              look_packet <= ln + 1;
+              look_index  <= 0;
+            end else begin
+              look_index <= look_index + 1;
+            end
+          end
+        end
+        if (!read_expected) begin
+          check(!code_rd.re, $sformatf(
+                "code read of bank %0d tone %0d out of turn", code_rd.bank, code_rd.tone));
+        end
+      end
+
       // Expected admission
       ready_expected = (outstanding < CREDITS) && !model_pace &&
                        (model_hold || (bank_state[model_bank] == BANK_READY)) &&
-                       (!y.apriori || p_valid);
+                       (!y.apriori || p_valid) &&
+                       ((bank_ctx[model_bank].cfg.kmode != KMODE_AUTO) ||
+                        ((code_usable.size() > 0) && (code_usable[0] <= cycle)));
       check(y_ready == ready_expected, $sformatf(
             "ready %0b, expected %0b (outstanding %0d, hold %0b, bank %0d state %0d)",
             y_ready,
@@ -657,7 +836,39 @@ module tb_rotate #(
         check(take == !model_hold, "take pulse on the packet's first vector only");
         if (!model_hold) begin
           check(bank_state[model_bank] == BANK_READY, "first vector takes a READY bank");
+          if (is_auto(n)) begin
+            check(cycle >= ready_since[model_bank] + CODE_READ_LAT, $sformatf(
+                  "AUTO packet's first vector %0d clocks after its bank turned READY",
+                  cycle - ready_since[model_bank]
+                  ));
+            if (cycle == ready_since[model_bank] + CODE_READ_LAT) begin
+              auto_first_earliest <= auto_first_earliest + 1;
+            end
+          end
+          if ((n > 0) && (is_auto(n) != is_auto(n - 1))) begin
+            if (is_auto(n)) auto_after_fixed <= auto_after_fixed + 1;
+            else fixed_after_auto <= fixed_after_auto + 1;
+          end
+          if (last_admit_k16_last && (last_admit_packet == n - 1) &&
+              (cycle == last_admit_cycle + 2)) begin
+            k16_last_then_first <= k16_last_then_first + 1;
+          end
         end
+        if (is_auto(n)) begin
+          kmode_e k;
+          k = auto_k(n, int'(y.tone));
+          check(code_usable.size() > 0, "AUTO vector admitted without a code read");
+          void'(code_usable.pop_front());
+          auto_vectors <= auto_vectors + 1;
+          auto_k_seen[int'(k)] <= auto_k_seen[int'(k)] + 1;
+          if (int'(packet_code[n][int'(y.tone)]) == packets[n].cut) code_at_cut <= code_at_cut + 1;
+          if (int'(packet_code[n][int'(y.tone)]) == int'(packets[n].ctx.cfg.t4)) begin
+            code_at_t4 <= code_at_t4 + 1;
+          end
+        end
+        last_admit_cycle    <= cycle;
+        last_admit_packet   <= n;
+        last_admit_k16_last <= y.last && (vector_k(n, int'(y.tone)) == KMODE_16);
         begin
           expect_t e;
           e.cycle  = cycle;
@@ -682,8 +893,8 @@ module tb_rotate #(
         if (y.last) begin
           model_bank <= !model_bank;
         end
-        model_pace <= (packets[n].ctx.cfg.kmode == KMODE_16);
-        if (packets[n].ctx.cfg.kmode != KMODE_16) begin
+        model_pace <= (vector_k(n, int'(y.tone)) == KMODE_16);
+        if (vector_k(n, int'(y.tone)) != KMODE_16) begin
           admitted_k8_run <= admitted_k8_run + 1;
           if (admitted_k8_run + 1 > admitted_k8_run_peak) begin
             admitted_k8_run_peak <= admitted_k8_run + 1;
@@ -747,6 +958,44 @@ module tb_rotate #(
           end
         end
       end
+    end
+  end
+
+  // Code reads return the code that the QRD model wrote for the bank's packet,
+  // and a bank's first READY clock is kept for the AUTO admission timing
+  logic [KCODE_W-1:0] code_expected;
+  bank_state_e [1:0] bank_state_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_read_check <= 1'b0;
+      bank_state_prev <= {2{BANK_FREE}};
+    end else begin
+      if (code_read_check) begin
+        check(code_rdata == code_expected, $sformatf(
+              "code of packet %0d tone %0d read as %0d, written as %0d",
+              code_read_packet,
+              code_read_tone,
+              code_rdata,
+              code_expected
+              ));
+        codes_checked <= codes_checked + 1;
+      end
+      code_read_check <= code_rd.re;
+      if (code_rd.re) begin
+        check((bank_state[code_rd.bank] == BANK_READY) || (bank_state[code_rd.bank] == BANK_ACTIVE),
+              $sformatf("code read of bank %0d in state %0d", code_rd.bank, bank_state[code_rd.bank]
+              ));
+        code_read_packet <= bank_packet[code_rd.bank];
+        code_read_tone   <= int'(code_rd.tone);
+        code_expected    <= packet_code[bank_packet[code_rd.bank]][int'(code_rd.tone)];
+      end
+      for (int b = 0; b < 2; b++) begin
+        if ((bank_state[b] == BANK_READY) && (bank_state_prev[b] != BANK_READY)) begin
+          ready_since[b] <= cycle;
+        end
+      end
+      bank_state_prev <= bank_state;
     end
   end
 
@@ -867,7 +1116,7 @@ module tb_rotate #(
       end
 
       // FIFO exit returns a credit
-      if ((count > 0) && (cycle >= stall_until) && ($urandom_range(99) < ready_pct)) begin
+      if ((count > 0) && (cycle >= stall_end) && ($urandom_range(99) < ready_pct)) begin
         count--;
         credit_return <= 1'b1;
       end
@@ -885,11 +1134,12 @@ module tb_rotate #(
   task automatic run_phase(input string name, input int reset_after);
     int start;
     phase_number++;
-    $display("phase %0d: %s, %0d packets", phase_number, name, packet_count);
+    $display("phase %0d: %s, %0d packets, cycle %0d", phase_number, name, packet_count, cycle);
     restart = 1'b1;
     @(posedge clk);
     start = cycle;
-    stall_until = stall_until + cycle;
+    // The output stalls for stall_until clocks from the phase's start
+    stall_end = stall_until + cycle;
     while (!phase_over()) begin
       @(posedge clk);
       if ((reset_after > 0) && (cycle - start == reset_after)) begin
@@ -933,6 +1183,16 @@ module tb_rotate #(
     prior_waits = 0;
     perr_from_prior = 0;
     perr_ignored = 0;
+    auto_k_seen = '{0, 0, 0};
+    auto_vectors = 0;
+    code_at_cut = 0;
+    code_at_t4 = 0;
+    auto_first_earliest = 0;
+    k16_last_then_first = 0;
+    auto_after_fixed = 0;
+    fixed_after_auto = 0;
+    codes_checked = 0;
+    last_admit_k16_last = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -1000,9 +1260,44 @@ module tb_rotate #(
     check(outstanding_peak == CREDITS, $sformatf(
           "outstanding peak %0d, expected %0d", outstanding_peak, CREDITS));
 
-    // Full-scale values at the extreme exponents
+    // Per-tone K: AUTO packets at full rate, codes on and about the cut and T4
+    valid_pct = 100;
     ready_pct = 100;
-    data_mode = 1;
+    for (int p = 0; p < 8; p++) begin
+      add_packet($urandom_range(24, 1), $urandom_range(4, 1), KMODE_AUTO);
+    end
+    run_phase("AUTO packets at full rate", 0);
+
+    // AUTO and fixed-K packets alternating, each AUTO packet ending on a K=16
+    // tone that the next packet's first vector follows at once
+    force_last_k16 = 1'b1;
+    for (int p = 0; p < 10; p++) begin
+      add_packet($urandom_range(9, 1), $urandom_range(2, 1),
+                 (p % 2 == 0) ? int'(KMODE_AUTO) : $urandom_range(2));
+    end
+    run_phase("AUTO and fixed K alternating", 0);
+    for (int p = 0; p < 6; p++) begin
+      add_packet($urandom_range(6, 1), $urandom_range(2, 1), KMODE_AUTO);
+    end
+    run_phase("AUTO packets back to back, each ending at K=16", 0);
+    force_last_k16 = 1'b0;
+
+    // AUTO with gaps on both sides and the output stalled in mid-packet
+    valid_pct = 70;
+    ready_pct = 40;
+    stall_until = 300;
+    for (int p = 0; p < 6; p++) begin
+      add_packet($urandom_range(40, 1), $urandom_range(3, 1), ($urandom_range(2
+                 ) == 0) ? $urandom_range(2) : int'(KMODE_AUTO));
+    end
+    run_phase("AUTO with gaps and stalls", 0);
+    stall_until = 0;
+    valid_pct   = 100;
+    ready_pct   = 100;
+
+    // Full-scale values at the extreme exponents
+    ready_pct   = 100;
+    data_mode   = 1;
     add_packet(32, 3, 1);
     add_packet(32, 2, 0);
     run_phase("saturation", 0);
@@ -1030,12 +1325,13 @@ module tb_rotate #(
     ready_pct = 70;
     add_packet(40, 4, 1);
     add_packet(20, 2, 2);
-    add_packet(30, 3, 1);
+    add_packet(30, 3, KMODE_AUTO);
     run_phase("reset in mid-traffic", 150);
     packet_count = 0;
-    add_packet(10, 3, 2);
+    add_packet(10, 3, KMODE_AUTO);
     add_packet(12, 2, 1);
     add_packet(8, 2, 0);
+    add_packet(9, 2, KMODE_AUTO);
     run_phase("traffic from the first clock after reset", 0);
 
     // Coverage of the corners
@@ -1052,11 +1348,26 @@ module tb_rotate #(
           "%0d priors taken for %0d APRIORI vectors admitted", priors_taken, apriori_admitted));
     check(perr_from_prior > 0, "no perr from a prior beat alone");
     check(perr_ignored > 0, "no ordinary vector passed a waiting prior with perr");
+    check(auto_k_seen[0] > 0, "no AUTO vector at K=4");
+    if (KMAX >= 16) begin
+      check((auto_k_seen[1] > 0) && (auto_k_seen[2] > 0), "no AUTO vector at K=8 or at K=16");
+      check(k16_last_then_first > 0, "no K=16 last vector followed at once by a first vector");
+    end else begin
+      check((auto_k_seen[1] == 0) && (auto_k_seen[2] == 0), "AUTO vector above the build's K");
+    end
+    check(code_at_cut > 0, "no AUTO vector with its code at the cut");
+    check(code_at_t4 > 0, "no AUTO vector with its code at T4");
+    check(auto_first_earliest > 0, "no AUTO packet admitted as early as its code allows");
+    check((auto_after_fixed > 0) && (fixed_after_auto > 0),
+          "AUTO and fixed-K packets not alternated");
+    check(codes_checked > 0, "no code read checked");
     check(admitted_k8_run_peak >= 32, $sformatf(
           "longest run of back-to-back admissions %0d", admitted_k8_run_peak));
     $display("vectors checked %0d, K=16 vectors %0d, credit peak %0d, DR8 waits %0d",
              vectors_checked, k16_checked, outstanding_peak, first_waits_on_active);
     $display("APRIORI vectors %0d, waits for a prior %0d", apriori_checked, prior_waits);
+    $display("AUTO vectors %0d at K=4 %0d, K=8 %0d, K=16 %0d, codes read %0d", auto_vectors,
+             auto_k_seen[0], auto_k_seen[1], auto_k_seen[2], codes_checked);
     $display("antennas %0d", N_ANT);
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -33,6 +33,11 @@ module tb_rotate_pilot #(
   store_rd_t qh_rd;
   cplx16_t [ANT_MAX-1:0][ANT_MAX-1:0] qh_rdata;
   meta_t meta_rdata;
+  store_rd_t code_rd;
+  logic [KCODE_W-1:0] code_rdata;
+
+  // Fixed-K packets only, whose codes the rotator never reads
+  assign code_rdata = '0;
   logic credit_return;
   pilot_entry_t [1:0] pilot_table;
   logic [PILOT_CNT_W-1:0] pilot_updates;
@@ -65,6 +70,8 @@ module tb_rotate_pilot #(
       .o_qh_rd        (qh_rd),
       .i_qh_rdata     (qh_rdata),
       .i_meta_rdata   (meta_rdata),
+      .o_code_rd      (code_rd),
+      .i_code_rdata   (code_rdata),
       .i_credit_return(credit_return),
       .i_pilot_table  (pilot_table),
       .i_pilot_updates(pilot_updates),
