@@ -1017,7 +1017,9 @@ than that.
 When updates do not queue, a symbol of ``T`` vectors at ``c`` clocks a vector
 (1, or 2 at K=16) stalls the admission of symbol ``G + 2`` by
 ``max(0, PILOT_UPD_LAT - c (T + 1))`` clocks, with the input always valid and
-credits free. A full-build packet at K=8 stalls at its symbol boundaries from
+credits free. In an AUTO packet ``c (T + 1)`` becomes the slots of symbol
+``G + 1`` (``T`` plus its tones at K=16) plus 1, or plus 2 when the last
+vector of ``G`` is at K=16. A full-build packet at K=8 stalls at its symbol boundaries from
 246 tones a symbol down, and a 1,024-tone symbol never stalls, even at eight
 antennas. The stall test expects the first vector of ``G + 2`` admitted no
 later than ``PILOT_UPD_LAT`` clocks after ``G``'s last, and the ownership
@@ -1267,22 +1269,50 @@ Code array and admission
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The store holds per bank a code array of 1,024 6-bit codes, written by the
-QRD and read by the rotator alone. The store's rule becomes: the QRD writes
-only a FILLING bank, and the readers read only a READY or ACTIVE bank, the
-rotator's code look-ahead only the bank that the next vector will take
-(DR34).
+QRD and read by the rotator alone. Four codes of consecutive tones share a
+24-bit word, so a bank's array is one RAM of 256 words (a 256x32 macro). The
+QRD sends the codes in tone order, and the store gathers them and writes a
+word when its fourth code arrives. A packet whose tone count is no multiple
+of four ends in a part word, which is written in the done clock, while the
+bank is still FILLING. The store's rule becomes: the QRD writes only a
+FILLING bank, and the readers read only a READY or ACTIVE bank, the rotator's
+code look-ahead only the bank that the next vector will take (DR34). A code
+read of an ACTIVE bank is therefore always of the packet being admitted, never
+of an earlier packet whose vectors are still in the layers.
 
 The rotator must know a vector's K in the clock in which it admits it,
 because a K=16 vector takes the next slot too, and no RAM read data may reach
 y's ready or the pacing in that clock. y arrives in order within a packet, so
-while it admits one vector the rotator reads the code of the next vector in
-sequence and holds it: tone ``t + 1``, tone 0 after a symbol's last tone, or
-tone 0 of the other bank after the packet's last vector, read once that bank
-is READY. A held code belongs to exactly one (bank, tone), and the rotator
-compares it with the bank's CUT and ``T4`` at admission. The first vector of
-an AUTO packet can therefore be admitted at the earliest 2 clocks after its
-bank turns READY, against 1 clock for a fixed-K packet, whose admission
-timing is unchanged.
+the rotator reads the codes ahead of admission in vector order: tone ``t + 1``
+after tone ``t``, tone 0 after a symbol's last tone, and tone 0 of the other
+bank after the packet's last vector, read once that bank is READY. The rules
+of the look-ahead are:
+
+* at most one code is read a clock, and at most three are read and not yet
+  used, the one in flight included;
+* a packet's first code is read at the earliest in the first clock in which
+  its bank is READY;
+* a fixed-K packet is passed over in the first clock in which its bank is
+  READY, and none of its codes is read;
+* a code read in clock ``c`` is registered in the rotator and can admit its
+  vector from clock ``c + 2``.
+
+A held code belongs to exactly one (bank, tone), and the rotator compares it
+with the bank's CUT and ``T4`` at admission. Once a packet's first code is
+read, admission at one vector a clock never waits for a code.
+
+The first vector of a fixed-K packet can be admitted in the first clock in
+which its bank is READY (the clock after the QRD's done), as before. The
+first vector of an AUTO packet can be admitted 2 clocks later at the
+earliest, in the third clock of READY, when the rotator waits for the bank.
+When the bank is READY at least 2 clocks before the first vector could
+otherwise be admitted, its codes are already held and no clock is lost. In an
+APRIORI packet the vector also waits for its prior, and in a PILOT packet
+the first vector of a symbol for its entry (Pilot phase tracking). These
+waits are independent of the code, and the look-ahead goes on reading while
+a vector waits for either. The pilot unit and the prior delay lines follow
+each vector's own half flag, so K may change from vector to vector within a
+packet.
 
 The vector's K enters the sideband, with an AUTO flag. The LLR tuser carries
 the K code (0, 1 or 2) at bits 30:29 in AUTO packets and zero in the others
