@@ -8,6 +8,7 @@ rtl/ank_ram_1r1w_macro.sv
 rtl/ank_ram_1r1w.sv
 rtl/ank_regs.sv
 rtl/ank_ctx_queue.sv
+rtl/ank_lg4.sv
 rtl/ank_noise_derive.sv
 rtl/ank_frame.sv
 rtl/ank_col_scale.sv

@@ -36,6 +36,8 @@ module ank_ctx_queue
   logic        [INV_MANT_W-1:0] inv_mant;
   logic signed [     EXP_W-1:0] inv_exp;
   logic                         n0_zero;
+  logic        [   KCODE_W-1:0] l_n0;
+  logic        [  KLIMIT_W-1:0] limit;
   logic        [     PTR_W-1:0] next_slot;
 
   assign next_slot = PTR_W'(head_r + PTR_W'(derived_r));
@@ -46,12 +48,16 @@ module ank_ctx_queue
       .i_rst_n   (i_rst_n),
       .i_start   (derive_start),
       .i_n0      (entry_r[next_slot].cfg.n0),
+      .i_tones_m1(entry_r[next_slot].cfg.tones_m1),
+      .i_share16 (entry_r[next_slot].cfg.share16),
       .o_busy    (derive_busy),
       .o_done    (derive_done),
       .o_sqrt_n0 (sqrt_n0),
       .o_inv_mant(inv_mant),
       .o_inv_exp (inv_exp),
-      .o_n0_zero (n0_zero)
+      .o_n0_zero (n0_zero),
+      .o_l_n0    (l_n0),
+      .o_limit   (limit)
   );
 
   // Queue pointers
@@ -88,12 +94,15 @@ module ank_ctx_queue
     end else begin
       if (push) begin
         entry_r[tail].cfg <= i_ctx;
+        entry_r[tail].cut <= '0;
       end
       if (derive_done) begin
         entry_r[derive_slot_r].sqrt_n0  <= sqrt_n0;
         entry_r[derive_slot_r].inv_mant <= inv_mant;
         entry_r[derive_slot_r].inv_exp  <= inv_exp;
         entry_r[derive_slot_r].n0_zero  <= n0_zero;
+        entry_r[derive_slot_r].l_n0     <= l_n0;
+        entry_r[derive_slot_r].limit    <= limit;
       end
     end
   end

@@ -3,8 +3,10 @@
 // A start latches N0. We find the leading one in the first clock and normalize
 // the mantissa in the second, then retire one bit of the square root and one
 // bit of the quotient (2^31 - 1) / mantissa per clock for 16 clocks, both by
-// restoring compare and subtract. The results hold from the done pulse until
-// the next start.
+// restoring compare and subtract. Per-tone K takes LIMIT, the product of the
+// tone count and SHARE16 over 64, in the first clock and L_N0, the lg4 of the
+// root, from the result. The results hold from the done pulse until the next
+// start.
 module ank_noise_derive
   import ank_pkg::*;
 (
@@ -12,12 +14,16 @@ module ank_noise_derive
     input  logic                         i_rst_n,
     input  logic                         i_start,
     input  logic        [      N0_W-1:0] i_n0,
+    input  logic        [    TONE_W-1:0] i_tones_m1,
+    input  logic        [    KSEL_W-1:0] i_share16,
     output logic                         o_busy,
     output logic                         o_done,
     output logic        [ SQRT_N0_W-1:0] o_sqrt_n0,
     output logic        [INV_MANT_W-1:0] o_inv_mant,
     output logic signed [     EXP_W-1:0] o_inv_exp,
-    output logic                         o_n0_zero
+    output logic                         o_n0_zero,
+    output logic        [   KCODE_W-1:0] o_l_n0,
+    output logic        [  KLIMIT_W-1:0] o_limit
 );
 
   localparam int unsigned LZ_W = $clog2(N0_W);
@@ -30,6 +36,8 @@ module ank_noise_derive
   localparam int signed MANT_TOP = 15;
   localparam logic [INV_MANT_W-1:0] ZERO_MANT = '1;
   localparam logic signed [EXP_W-1:0] ZERO_EXP = -6'sd16;
+  localparam int unsigned SHARE_FRAC = 6;
+  localparam int unsigned SHARE_PROD_W = KLIMIT_W + KSEL_W - 1;
 
   // The dividend 2^31 - 1 starts the remainder at its top 15 ones, and
   // every step shifts in one more.
@@ -53,6 +61,9 @@ module ank_noise_derive
   logic        [INV_MANT_W-1:0] quot_r;
   logic signed [     EXP_W-1:0] inv_exp_r;
   logic                         done_r;
+  logic        [  KLIMIT_W-1:0] tones_r;
+  logic        [    KSEL_W-1:0] share16_r;
+  logic        [  KLIMIT_W-1:0] limit_r;
 
   // Leading one
   function automatic logic [LZ_W-1:0] leading_one(input logic [N0_W-1:0] value);
@@ -62,6 +73,15 @@ module ank_noise_derive
         leading_one = LZ_W'(i);
       end
     end
+  endfunction
+
+  // tones times SHARE16, with a SHARE16 above 64 taken as 64. Such a value is
+  // legal only in a fixed-K packet, whose cut nothing reads.
+  function automatic logic [SHARE_PROD_W-1:0] share_product(input logic [KLIMIT_W-1:0] tones,
+                                                            input logic [KSEL_W-1:0] share);
+    logic [KSEL_W-1:0] whole;
+    whole = (share > KSEL_W'(KSEL_MAX)) ? KSEL_W'(KSEL_MAX) : share;
+    return SHARE_PROD_W'(tones) * SHARE_PROD_W'(whole);
   endfunction
 
   // One restoring step of each recurrence
@@ -94,17 +114,23 @@ module ank_noise_derive
       quot_r <= '0;
       inv_exp_r <= '0;
       done_r <= 1'b0;
+      tones_r <= '0;
+      share16_r <= '0;
+      limit_r <= '0;
     end else begin
       done_r <= 1'b0;
       unique case (state_r)
         ST_IDLE: begin
           if (i_start) begin
             n0_r <= i_n0;
+            tones_r <= KLIMIT_W'(i_tones_m1) + 1'b1;
+            share16_r <= i_share16;
             state_r <= ST_LEAD;
           end
         end
         ST_LEAD: begin
           lead_r  <= leading_one(n0_r);
+          limit_r <= KLIMIT_W'(share_product(tones_r, share16_r) >> SHARE_FRAC);
           state_r <= ST_NORM;
         end
         ST_NORM: begin
@@ -147,10 +173,21 @@ module ank_noise_derive
   assign o_inv_mant = n0_zero ? ZERO_MANT : quot_r;
   assign o_inv_exp = n0_zero ? ZERO_EXP : inv_exp_r;
   assign o_n0_zero = n0_zero;
+  assign o_limit = limit_r;
+
+  // L_N0 is lg4(0) = 0 with N0 = 0, as with the smallest nonzero N0
+  ank_lg4 u_lg4 (
+      .i_value(root_r),
+      .o_lg4  (o_l_n0)
+  );
 
 `ifndef SYNTHESIS
   a_no_start_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> !i_start);
+
+  a_limit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> o_limit <= tones_r)
+  else $error("LIMIT %0d above the %0d tones", o_limit, tones_r);
 
   a_mantissa_normalized :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

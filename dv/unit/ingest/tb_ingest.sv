@@ -153,6 +153,29 @@ module tb_ingest #(
     return d;
   endfunction
 
+  // Reference L_N0 and LIMIT of per-tone K. lg4 takes the leading one and
+  // the next eight bits against 256 2^(k/4), rounded up.
+  function automatic int ref_lg4(input int unsigned x);
+    int b;
+    int unsigned mant;
+    int q;
+    if (x == 0) return 0;
+    b = 0;
+    while ((x >> (b + 1)) != 0) b++;
+    mant = (b <= 8) ? (x << (8 - b)) : (x >> (b - 8));
+    q = 0;
+    if (mant >= 305) q++;
+    if (mant >= 363) q++;
+    if (mant >= 431) q++;
+    return 4 * b + q;
+  endfunction
+
+  function automatic int ref_limit(input ctx_t c);
+    int share;
+    share = (int'(c.share16) > 64) ? 64 : int'(c.share16);
+    return ((int'(c.tones_m1) + 1) * share) / 64;
+  endfunction
+
   // Reference scaling and tone exponent
   function automatic longint ref_rnd(input longint v, input int n);
     if (n <= 0) begin
@@ -341,6 +364,16 @@ module tb_ingest #(
     c.pilot = 1'($urandom_range(0, 1));
     c.pilot_amp = 1'($urandom_range(0, 1));
     c.pilot_gain = 2'($urandom_range(0, 3));
+    // Per-tone K settings, with values above 64 that only a fixed-K packet
+    // may carry
+    c.t16 = KSEL_W'($urandom_range(0, 127));
+    c.t4 = KSEL_W'($urandom_range(0, 127));
+    unique case ($urandom_range(0, 3))
+      0: c.share16 = '0;
+      1: c.share16 = KSEL_W'(KSEL_MAX);
+      2: c.share16 = KSEL_W'($urandom_range(65, 127));
+      default: c.share16 = KSEL_W'($urandom_range(1, 63));
+    endcase
     return c;
   endfunction
 
@@ -743,6 +776,9 @@ module tb_ingest #(
 
   // Scoreboards
   int qrd_seen = 0;
+  // Per-tone K cases seen: SHARE16 0, 64 and above, N0 0, a long root, 1,024 tones
+  bit [5:0] k_cases = '0;
+  localparam logic [KSEL_W-1:0] k_shares[2] = '{7'd64, 7'd100};
   int y_seen = 0;
   int p_seen = 0;
 
@@ -804,6 +840,29 @@ module tb_ingest #(
               e.d.inv_exp,
               e.d.n0_zero
               ));
+          check(
+              int'(qrd.ctx.l_n0) == ref_lg4(e.d.sqrt_n0) && int'(qrd.ctx.limit) == ref_limit(e.cfg) &&
+                qrd.ctx.cut == '0,
+              $sformatf(
+              "matrix %0d: L_N0 %0d LIMIT %0d CUT %0d, expected %0d %0d 0 (SQRT_N0 %0d, %0d tones, SHARE16 %0d)",
+              qrd_seen,
+              qrd.ctx.l_n0,
+              qrd.ctx.limit,
+              qrd.ctx.cut,
+              ref_lg4(e.d.sqrt_n0),
+              ref_limit(e.cfg),
+              e.d.sqrt_n0,
+              int'(e.cfg.tones_m1) + 1,
+              e.cfg.share16
+              ));
+          if (e.first) begin
+            if (e.cfg.share16 == '0) k_cases[0] = 1'b1;
+            if (e.cfg.share16 == KSEL_W'(KSEL_MAX)) k_cases[1] = 1'b1;
+            if (e.cfg.share16 > KSEL_W'(KSEL_MAX)) k_cases[2] = 1'b1;
+            if (e.cfg.n0 == '0) k_cases[3] = 1'b1;
+            if (e.d.sqrt_n0 > 511 && (e.d.sqrt_n0 & 1) != 0) k_cases[4] = 1'b1;
+            if (e.cfg.tones_m1 == 10'(TONES_MAX - 1)) k_cases[5] = 1'b1;
+          end
         end
       end
       if (yv_valid && yv_ready) begin
@@ -947,6 +1006,17 @@ module tb_ingest #(
       };
       foreach (n0s[i]) build_packet(rand_ctx(1, 1, n0s[i]), FR_CLEAN, FR_CLEAN, 0);
       wait_drained(5000, "noise terms");
+    end
+
+    // LIMIT of the largest packet, SHARE16 at 64 and above it
+    begin
+      ctx_t c;
+      foreach (k_shares[i]) begin
+        c = rand_ctx(TONES_MAX, 1, rand_n0());
+        c.share16 = k_shares[i];
+        build_packet(c, FR_CLEAN, FR_CLEAN, 0);
+      end
+      wait_drained(12000, "LIMIT of the largest packet");
     end
 
     // Tones of the bit-true model: per packet the tone count, stream count,
@@ -1217,6 +1287,7 @@ module tb_ingest #(
         waited++;
       end
       check(waited <= DERIVE_LIMIT, $sformatf("late context derived in %0d clocks", waited));
+      $display("late context: H taken %0d clocks after the commit, limit %0d", waited, DERIVE_LIMIT);
       check(waited > 1, "H did not take the context before its derivation");
       wait_drained(2000, "late commit");
     end
@@ -1388,6 +1459,7 @@ module tb_ingest #(
 
     repeat (10) @(posedge clk);
     check(!busy, "idle at the end");
+    check(&k_cases, $sformatf("per-tone K cases %b, not all seen", k_cases));
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
   end

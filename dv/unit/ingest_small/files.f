@@ -1,4 +1,5 @@
 rtl/ank_pkg.sv
+rtl/ank_lg4.sv
 rtl/ank_noise_derive.sv
 rtl/ank_ctx_queue.sv
 rtl/ank_frame.sv
