@@ -24,6 +24,8 @@ rtl/ank_qrd_chain.sv
 rtl/ank_qrd_square.sv
 rtl/ank_qrd_stage.sv
 rtl/ank_qrd_last.sv
+rtl/ank_qrd_kcode.sv
+rtl/ank_qrd_kcut.sv
 rtl/ank_qrd.sv
 rtl/ank_rstore.sv
 rtl/ank_rotate_phase.sv

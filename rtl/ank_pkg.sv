@@ -260,7 +260,8 @@ package ank_pkg;
     cplx16_t [ANT_MAX-2:0][ANT_MAX-1:0] rrow;
   } qrd_sb_t;
 
-  // Per-matrix tag through the QRD stages, the same for every antenna count
+  // Per-matrix tag through the QRD stages, the same for every antenna count.
+  // zero_h marks a matrix that came from ingest zero in its active columns.
   typedef struct packed {
     logic [TONE_W-1:0]       tone;
     logic                    bank;
@@ -268,6 +269,7 @@ package ank_pkg;
     logic signed [EXP_W-1:0] e_t;
     logic [STREAMS_W-1:0]              nstreams;
     logic [15:0]             rank_thresh;
+    logic                    zero_h;
   } qrd_tag_t;
 
   // Received vector, ingest to rotator; apriori marks a vector that waits for its prior

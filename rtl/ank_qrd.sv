@@ -6,7 +6,9 @@
 // rows wait beside the array until the last stage and go out with the meta
 // word, because slice p holds row N - p and every slice must be written at the
 // same latency whatever the stream count. Store rows and slices from N_ANT up
-// are driven with zero and never written.
+// are driven with zero and never written. Every tone also gets the code of
+// per-tone K from its R diagonal, and the bank turns READY only once the
+// packet's cut is known (ank_qrd_kcode, ank_qrd_kcut).
 module ank_qrd
   import ank_pkg::*;
 #(
@@ -27,8 +29,11 @@ module ank_qrd
     output r_slice_t    [ANT_MAX-1:0]              o_r_wdata,
     output store_wr_t                              o_meta_wr,
     output meta_t                                  o_meta_wdata,
+    output store_wr_t                              o_code_wr,
+    output logic        [     KCODE_W-1:0]         o_code_wdata,
     output logic                                   o_done,
     output logic                                   o_done_bank,
+    output logic        [      KSEL_W-1:0]         o_done_cut,
     output logic                                   o_ev_rank_def,
     output logic                                   o_busy
 );
@@ -135,6 +140,7 @@ module ank_qrd
       tag_in_r.e_t         <= i_mat.e_t;
       tag_in_r.nstreams    <= STREAMS_W'(i_mat.ctx.cfg.nstreams[NSTREAMS_BITS-1:0]);
       tag_in_r.rank_thresh <= i_mat.ctx.cfg.rank_thresh;
+      tag_in_r.zero_h      <= 1'b0;
     end
   end
 
@@ -191,9 +197,22 @@ module ank_qrd
   cplx_w_t [N_ANT-1:0][COLS-1:0] word_head_next;
   logic [WORD_IDX_W-1:0] slot_head;
 
+  // Matrix zero in every active column
+  qrd_tag_t tag_head_nxt;
+
+  always_comb begin
+    tag_head_nxt = tag_in_r;
+    tag_head_nxt.zero_h = 1'b1;
+    for (int r = 0; r < N_ANT; r++) begin
+      for (int c = 0; c < N_ANT; c++) begin
+        if (STREAMS_W'(c) < tag_in_r.nstreams && h_r[r][c] != '0) tag_head_nxt.zero_h = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (acc_r[1]) begin
-      tag_head_r  <= tag_in_r;
+      tag_head_r  <= tag_head_nxt;
       ext_head_r  <= ext_r;
       norm_head_r <= norm_nxt;
       for (int r = 0; r < N_ANT; r++) begin
@@ -488,28 +507,67 @@ module ank_qrd
     assign o_ev_rank_def = last_valid && rank_def;
   end
 
-  // Packet done and busy
-  logic done_r;
-  logic done_bank_r;
+  // Tone code
+  logic [N_ANT-1:0][IQ_W-1:0] rmm;
+  logic code_last;
+  logic code_busy;
+
+  always_comb begin
+    for (int m = 0; m < N_ANT; m++) begin
+      rmm[m] = rrow[m][m].re;
+    end
+  end
+
+  ank_qrd_kcode #(
+      .N_ANT(N_ANT)
+  ) u_kcode (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_claim     (claim_r),
+      .i_claim_bank(claim_bank_r),
+      .i_claim_l_n0(claim_ctx_r.l_n0),
+      .i_valid     (last_valid),
+      .i_rmm       (rmm),
+      .i_tag       (last_tag),
+      .i_rank_def  (rank_def),
+      .o_code_wr   (o_code_wr),
+      .o_code_wdata(o_code_wdata),
+      .o_code_last (code_last),
+      .o_busy      (code_busy)
+  );
+
+  // Counts and cut, then the packet's done
+  logic cut_busy;
+
+  ank_qrd_kcut u_kcut (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_claim      (claim_r),
+      .i_claim_bank (claim_bank_r),
+      .i_claim_limit(claim_ctx_r.limit),
+      .i_claim_t16  (claim_ctx_r.cfg.t16),
+      .i_code_valid (o_code_wr.we),
+      .i_code_bank  (o_code_wr.bank),
+      .i_code       (o_code_wdata),
+      .i_code_last  (code_last),
+      .o_done       (o_done),
+      .o_done_bank  (o_done_bank),
+      .o_done_cut   (o_done_cut),
+      .o_busy       (cut_busy)
+  );
+
+  // Matrices in flight and busy
   logic [INFLIGHT_W-1:0] inflight_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r      <= 1'b0;
-      done_bank_r <= 1'b0;
-      inflight_r  <= '0;
+      inflight_r <= '0;
     end else begin
-      done_r <= last_valid && last_tag.last;
-      if (last_valid) begin
-        done_bank_r <= last_tag.bank;
-      end
       inflight_r <= inflight_r + INFLIGHT_W'(accept) - INFLIGHT_W'(last_valid);
     end
   end
 
-  assign o_done      = done_r;
-  assign o_done_bank = done_bank_r;
-  assign o_busy      = (inflight_r != '0) || done_r;
+  assign o_busy = (inflight_r != '0) || code_busy || cut_busy;
 
 `ifndef SYNTHESIS
   // Banks this unit has claimed and not yet handed over
@@ -576,6 +634,11 @@ module ank_qrd
     assert property (@(posedge i_clk) disable iff (!i_rst_n) r_we[i] |-> inflight_r != '0)
     else $error("R slice %0d written with no matrix in flight", i + 1);
   end
+
+  a_code_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_code_wr.we |-> claimed_r[o_code_wr.bank] && i_bank_state[o_code_wr.bank] == BANK_FILLING)
+  else $error("code written to bank %0d, which is not claimed", o_code_wr.bank);
 
   a_meta_claimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
