@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the QRD bench's input matrices and the model's expected store writes."""
+"""Writes the QRD bench's input matrices, the model's expected store writes and the expected tone codes and cuts."""
 
 import argparse
 import sys
@@ -8,6 +8,9 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import kref  # noqa: E402
 
 from ankmodel.ingest import derive, ingest_tone  # noqa: E402
 from ankmodel.qrd import qrd_tone  # noqa: E402
@@ -24,6 +27,7 @@ SEEDS = {
     "reset": 1104,
     "speed": 1105,
     "pacing": 1106,
+    "kcut": 1107,
 }
 
 # Random packets per antenna count: stream count, tones and constellations.
@@ -51,6 +55,9 @@ class Packet:
         self.gap_max = 3
         self.reset_after = 0
         self.reset_wait = 0
+        self.t16 = 64
+        self.t4 = 40
+        self.share16 = 16
 
 
 def pad(values, shape):
@@ -149,6 +156,91 @@ def directed(rng, n_ant):
     return tones
 
 
+def packet_codes(pkt, n_ant):
+    """Reference codes of a packet's tones."""
+    l_n0 = kref.lg4(derive(pkt.n0reg)[0])
+    codes = []
+    for tone in pkt.tones:
+        res = decompose(tone, pkt.nstreams, pkt.rank_thresh, n_ant)
+        a_re, a_im = np.asarray(tone[0]), np.asarray(tone[1])
+        zero_h = not (np.any(a_re[:, :pkt.nstreams]) or np.any(a_im[:, :pkt.nstreams]))
+        rmm = [int(res.slices[p][0]) for p in range(pkt.nstreams)]
+        codes.append(kref.tone_code(rmm, int(tone[3]), l_n0, zero_h, res.rank_def))
+    return codes
+
+
+def kcut_packets(n_ant, qam_list, bank):
+    """Packets for the codes and the cut, on banks alternating from bank."""
+    rng = np.random.default_rng(SEEDS["kcut"])
+    packets = []
+
+    def new(name, nstreams, n0reg, rank_thresh=0):
+        nonlocal bank
+        pkt = Packet(name, nstreams, qam_list([2] * nstreams), n0reg, rank_thresh, bank)
+        bank ^= 1
+        packets.append(pkt)
+        return pkt
+
+    # Tones zero in their active columns among random ones, at full and at
+    # fewer streams
+    for nstreams in (n_ant, 1):
+        pkt = new(f"zero_h_n{nstreams}", nstreams, noise_for_snr(15.0))
+        zero = np.zeros((ANT_MAX, ANT_MAX), dtype=np.int64)
+        for t in range(6):
+            if t in (1, 4):
+                pkt.tones.append(from_ports(pkt, zero, zero, n_ant))
+            else:
+                add_random(pkt, rng, 1, n_ant)
+
+    # Weak singular channels without noise or rank threshold, whose codes fall
+    # below 0 before the clamp
+    pkt = new("code_floor", n_ant, 0)
+    for _ in range(4):
+        h_re, h_im = rayleigh(rng, n_ant, n_ant)
+        h_re[:, 1] = h_re[:, 0]
+        h_im[:, 1] = h_im[:, 0]
+        pkt.tones.append(from_ports(pkt, h_re // 600, h_im // 600, n_ant))
+
+    # Ties at the cut: one channel four times among others. With LIMIT one
+    # short of the tied codes the whole code stays out, with LIMIT equal to
+    # them it comes in.
+    base = Packet("tie", n_ant, qam_list([2] * n_ant), noise_for_snr(12.0), 0, 0)
+    add_random(base, rng, 8, n_ant)
+    codes = packet_codes(base, n_ant)
+    middle = sorted(range(8), key=lambda t: codes[t])[3]
+    tones = base.tones + [base.tones[middle]] * 3
+    tied = codes[middle]
+    below = sum(c < tied for c in codes)
+    group = sum(c == tied for c in codes) + 3
+    for name, target in (("tie_split", below + group - 1), ("tie_whole", below + group)):
+        pkt = new(name, n_ant, base.n0reg)
+        pkt.tones = list(tones)
+        pkt.share16 = -(-target * 64 // len(tones))
+        if kref.limit(len(tones), pkt.share16) != target:
+            raise SystemExit(f"{name}: no SHARE16 gives LIMIT {target}")
+
+    # SHARE16 and T16 at 0 and at 64
+    for name, share16, t16 in (("share_0", 0, 64), ("share_64", 64, 64), ("t16_0", 64, 0),
+                               ("t16_mid", 64, 20), ("share_over", 100, 64)):
+        pkt = new(name, n_ant, noise_for_snr(rng.uniform(5.0, 30.0)))
+        pkt.share16 = share16
+        pkt.t16 = t16
+        add_random(pkt, rng, 10, n_ant)
+
+    # Two packets in the QRD at once: a one-tone packet frees its bank while
+    # the long packet after it is in the array, and the third packet, right
+    # behind the long one, claims that bank
+    pkt = new("dr29_one", n_ant, noise_for_snr(20.0))
+    pkt.release = 4
+    add_random(pkt, rng, 1, n_ant)
+    for name, count in (("dr29_long", 100), ("dr29_next", 24)):
+        pkt = new(name, n_ant, noise_for_snr(20.0))
+        pkt.gap_max = 0
+        pkt.share16 = 24
+        add_random(pkt, rng, count, n_ant)
+    return packets
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, type=Path)
@@ -212,6 +304,10 @@ def main(argv=None):
     packets.append(pkt)
     bank ^= 1
 
+    extra = kcut_packets(n_ant, qam_list, bank)
+    packets += extra
+    bank ^= len(extra) % 2
+
     # Reset in mid-packet with tones in every part of the array. The rest of
     # this packet is never sent, and the next one starts on bank 0 in the
     # first clock after the reset.
@@ -235,6 +331,7 @@ def main(argv=None):
 
     not_identity = 0
     rank_flags = 0
+    code_cases = {"floor": 0, "top": 0, "zero_h": 0, "rank": 0, "cut_64": 0, "cut_0": 0}
     rng = np.random.default_rng(SEEDS["pacing"])
     with open(args.out / "packets.txt", "w") as pf, \
             open(args.out / "matrices.txt", "w") as mf, \
@@ -243,10 +340,16 @@ def main(argv=None):
         for pkt in packets:
             sqrt_n0, inv_mant, inv_exp, n0_zero = derive(pkt.n0reg)
             qam_word = sum(q << (2 * j) for j, q in enumerate(pkt.qam))
+            codes = packet_codes(pkt, n_ant)
+            limit = kref.limit(len(pkt.tones), pkt.share16)
+            cut = kref.cut(codes, limit, pkt.t16)
+            code_cases["cut_64"] += cut == 64
+            code_cases["cut_0"] += cut == 0
             pf.write(f"{first_index} {len(pkt.tones)} {pkt.bank} {pkt.release} {pkt.refusal} "
                      f"{pkt.speed} {pkt.nstreams} {qam_word} {pkt.n0reg} {sqrt_n0} {inv_mant} "
                      f"{inv_exp} {int(n0_zero)} {pkt.rank_thresh} {len(pkt.tones) - 1} "
-                     f"{pkt.reset_after} {pkt.reset_wait}\n")
+                     f"{pkt.reset_after} {pkt.reset_wait} {pkt.t16} {pkt.t4} {pkt.share16} "
+                     f"{kref.lg4(sqrt_n0)} {limit} {cut}\n")
             for t, tone in enumerate(pkt.tones):
                 a_re, a_im, x, e_t = tone
                 a_re = pad(a_re, (ANT_MAX, ANT_MAX))
@@ -285,7 +388,13 @@ def main(argv=None):
                         values += [int(off_re[k]), int(off_im[k])]
                 values += [int(p) for p in pad(res.perm, (ANT_MAX,))]
                 values.append(int(res.rank_def))
+                values.append(codes[t])
                 ef.write(" ".join(str(v) for v in values) + "\n")
+                zero_h = not (np.any(a_re[:, :pkt.nstreams]) or np.any(a_im[:, :pkt.nstreams]))
+                code_cases["floor"] += codes[t] == 0 and not res.rank_def
+                code_cases["top"] += codes[t] == 63 and not zero_h
+                code_cases["zero_h"] += zero_h and not res.rank_def
+                code_cases["rank"] += bool(res.rank_def)
             first_index += len(pkt.tones)
 
     # The directed tones must be what they claim to be
@@ -299,9 +408,13 @@ def main(argv=None):
     if not_identity < 100:
         raise SystemExit(f"only {not_identity} tones with a pivot order other than the identity")
 
+    missing = [name for name, count in code_cases.items() if count == 0]
+    if missing:
+        raise SystemExit(f"no tone or packet for the code cases {missing}")
+
     total = sum(len(p.tones) for p in packets)
     print(f"{n_ant} antennas: {len(packets)} packets, {total} tones, {not_identity} with a "
-          f"non-identity order, {rank_flags} rank-deficient")
+          f"non-identity order, {rank_flags} rank-deficient, code cases {code_cases}")
 
 
 if __name__ == "__main__":

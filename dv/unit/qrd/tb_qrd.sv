@@ -1,4 +1,5 @@
-// Unit testbench of ank_qrd against the bit-true model's store writes
+// Unit testbench of ank_qrd against the bit-true model's store writes and
+// the reference codes and cuts of per-tone K
 
 module tb_qrd
   import ank_pkg::*;
@@ -12,8 +13,15 @@ module tb_qrd
   localparam int unsigned INGEST_LATENCY = 4;
   localparam int unsigned SPEC_LATENCY = 8 + 8 * N_ANT * (1 + $clog2(N_ANT + 1)) + 3 * (N_ANT - 1);
   localparam int unsigned LATENCY_MAX = SPEC_LATENCY - INGEST_LATENCY;
+  // Steps of per-tone K after the last store write: least R_mm, lg4 and
+  // code, cumulative counts, comparison with LIMIT, count and minimum with T16
+  localparam int unsigned CODE_STEPS = 2;
+  localparam int unsigned READY_STEPS = CODE_STEPS + 3;
+  // 1,024 tones READY within 2,200 clocks of the first H beat, which comes
+  // the tone's other H beat and ingest's clocks before the first matrix
   localparam int unsigned SPEED_TONES = 1024;
-  localparam int unsigned SPEED_MAX = 2196;
+  localparam int unsigned SPEED_LIMIT = 2200;
+  localparam int unsigned SPEED_MAX = SPEED_LIMIT - (h_beats(N_ANT) - 1) - INGEST_LATENCY;
 
   // The vector files hold four antennas. The records are as wide as the store
   // ports, so every entry that the monitor compares lies inside them, and the
@@ -38,6 +46,12 @@ module tb_qrd
     int tones_m1;
     int reset_after;
     int reset_wait;
+    int t16;
+    int t4;
+    int share16;
+    int l_n0;
+    int limit;
+    int cut;
   } packet_t;
 
   typedef struct {
@@ -55,6 +69,7 @@ module tb_qrd
     int off[ANT_MAX][ANT_MAX-1][2];
     int perm[ANT_MAX];
     int rank_def;
+    int code;
   } expect_t;
 
   logic clk = 1'b0;
@@ -72,8 +87,11 @@ module tb_qrd
   r_slice_t [ANT_MAX-1:0] r_wdata;
   store_wr_t meta_wr;
   meta_t meta_wdata;
+  store_wr_t code_wr;
+  logic [KCODE_W-1:0] code_wdata;
   logic done;
   logic done_bank;
+  logic [KSEL_W-1:0] done_cut;
   logic ev_rank_def;
   logic busy;
 
@@ -110,8 +128,11 @@ module tb_qrd
       .o_r_wdata    (r_wdata),
       .o_meta_wr    (meta_wr),
       .o_meta_wdata (meta_wdata),
+      .o_code_wr    (code_wr),
+      .o_code_wdata (code_wdata),
       .o_done       (done),
       .o_done_bank  (done_bank),
+      .o_done_cut   (done_cut),
       .o_ev_rank_def(ev_rank_def),
       .o_busy       (busy)
   );
@@ -140,7 +161,7 @@ module tb_qrd
     )) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           pkt.first,
           pkt.count,
           pkt.bank,
@@ -157,9 +178,15 @@ module tb_qrd
           pkt.rank_thresh,
           pkt.tones_m1,
           pkt.reset_after,
-          pkt.reset_wait
+          pkt.reset_wait,
+          pkt.t16,
+          pkt.t4,
+          pkt.share16,
+          pkt.l_n0,
+          pkt.limit,
+          pkt.cut
       );
-      if (code == 17) packets.push_back(pkt);
+      if (code == 23) packets.push_back(pkt);
     end
     $fclose(fd);
 
@@ -208,6 +235,7 @@ module tb_qrd
         code = $fscanf(fd, "%d", exp_rec.perm[m]);
       end
       code = $fscanf(fd, "%d", exp_rec.rank_def);
+      code = $fscanf(fd, "%d", exp_rec.code);
       expected.push_back(exp_rec);
     end
     $fclose(fd);
@@ -224,17 +252,22 @@ module tb_qrd
     ctx = '0;
     ctx.cfg.nstreams = STREAMS_W'(packets[p].nstreams);
     ctx.cfg.qam = $bits(ctx.cfg.qam)'(packets[p].qam_word);
-    ctx.cfg.kmode = kmode_e'(p % 3);
+    ctx.cfg.kmode = kmode_e'(p % 4);
     ctx.cfg.n0 = 32'(packets[p].n0);
     ctx.cfg.tones_m1 = 10'(packets[p].tones_m1);
     ctx.cfg.symbols_m1 = 12'(p * 7 + 1);
     ctx.cfg.llr_std = llr_std_e'(p % 2);
     ctx.cfg.clip = 7'(20 + p);
     ctx.cfg.rank_thresh = 16'(packets[p].rank_thresh);
+    ctx.cfg.t16 = KSEL_W'(packets[p].t16);
+    ctx.cfg.t4 = KSEL_W'(packets[p].t4);
+    ctx.cfg.share16 = KSEL_W'(packets[p].share16);
     ctx.sqrt_n0 = 16'(packets[p].sqrt_n0);
     ctx.inv_mant = 16'(packets[p].inv_mant);
     ctx.inv_exp = 6'(packets[p].inv_exp);
     ctx.n0_zero = packets[p].n0_zero[0];
+    ctx.l_n0 = KCODE_W'(packets[p].l_n0);
+    ctx.limit = KLIMIT_W'(packets[p].limit);
     return ctx;
   endfunction
 
@@ -261,8 +294,14 @@ module tb_qrd
     return m;
   endfunction
 
-  // Driver
+  // Driver, with the clock of each matrix's last store write, the codes
+  // written and the speed packet's READY
   int unsigned accept_at[];
+  int unsigned write_at[];
+  int unsigned codes_done = 0;
+  int unsigned cuts_checked = 0;
+  int unsigned overlap_claims = 0;
+  int unsigned speed_last = 0;
   int unsigned accept_index = 0;
   int unsigned matrices_done = 0;
   int unsigned packets_done = 0;
@@ -281,6 +320,7 @@ module tb_qrd
     end
     foreach (packets[p]) packet_ctx.push_back(make_ctx(p));
     accept_at = new[matrices.size()];
+    write_at  = new[matrices.size()];
 
     rst_n = 1'b0;
     in_valid = 1'b0;
@@ -362,6 +402,8 @@ module tb_qrd
           p = matrices[accept_index-1].packet;
           check(claim_bank == packets[p].bank[0] && claim_ctx == packet_ctx[p], $sformatf(
                 "packet %0d: claim bank %0d or context differs", p, claim_bank));
+          // The packet before still has codes to come in the other bank
+          if (p > 0 && codes_done < packets[p-1].first + packets[p-1].count) overlap_claims++;
         end
         bank_state[claim_bank] <= BANK_FILLING;
         claims++;
@@ -375,10 +417,27 @@ module tb_qrd
         end else begin
           check(
               bank_state[done_bank] == BANK_FILLING && done_bank == packets[p].bank[0] &&
-                matrices_done == packets[p].first + packets[p].count,
-              $sformatf("packet %0d: done for bank %0d after %0d tones", p, done_bank, matrices_done
-              ));
+                matrices_done >= packets[p].first + packets[p].count &&
+                codes_done >= packets[p].first + packets[p].count,
+              $sformatf("packet %0d: done for bank %0d after %0d tones and %0d codes", p,
+                        done_bank, matrices_done, codes_done));
+          check(done_cut == KSEL_W'(packets[p].cut), $sformatf(
+                "packet %0d: cut %0d, expected %0d (LIMIT %0d, T16 %0d)",
+                p,
+                done_cut,
+                packets[p].cut,
+                packets[p].limit,
+                packets[p].t16
+                ));
+          check(cycle == write_at[packets[p].first+packets[p].count-1] + READY_STEPS, $sformatf(
+                "packet %0d: READY %0d clocks after its last store write, not %0d",
+                p,
+                cycle - write_at[packets[p].first+packets[p].count-1],
+                READY_STEPS
+                ));
+          if (packets[p].speed != 0) speed_last = cycle;
           release_at[done_bank] = cycle + packets[p].release_delay;
+          cuts_checked++;
         end
         bank_state[done_bank] <= BANK_READY;
         packets_done++;
@@ -431,7 +490,6 @@ module tb_qrd
   int unsigned rank_events = 0;
   int unsigned rank_expected = 0;
   int unsigned speed_first = 0;
-  int unsigned speed_last = 0;
 
   initial begin
     foreach (qh_count[i]) qh_count[i] = 0;
@@ -449,6 +507,7 @@ module tb_qrd
       foreach (r_count[i]) r_count[i] = (i < N_ANT) ? resume_index : 0;
       meta_count = resume_index;
       matrices_done = resume_index;
+      codes_done = resume_index;
     end else begin
       for (int i = 0; i < ANT_MAX; i++) begin
         if (qh_wr[i].we) begin
@@ -504,13 +563,35 @@ module tb_qrd
             ));
         if (index < expected.size()) begin
           rank_expected += expected[index].rank_def;
+          write_at[index] = cycle;
           if (packets[matrices[index].packet].speed != 0) begin
             if (index == packets[matrices[index].packet].first) speed_first = accept_at[index];
-            speed_last = cycle;
           end
         end
         meta_count++;
         matrices_done = meta_count;
+      end
+
+      // Codes against the reference, in tone order
+      if (code_wr.we) begin
+        int index;
+        index = codes_done;
+        check(index < meta_count && addressed(code_wr, index) &&
+                  code_wdata == KCODE_W'(expected[index].code), $sformatf(
+              "matrix %0d (tone %0d, bank %0d): code %0d, expected %0d",
+              index,
+              code_wr.tone,
+              code_wr.bank,
+              code_wdata,
+              (index < expected.size()) ? expected[index].code : -1
+              ));
+        check(index < meta_count && cycle == write_at[index] + CODE_STEPS, $sformatf(
+              "matrix %0d: code %0d clocks after its store write, not %0d",
+              index,
+              (index < meta_count) ? int'(cycle - write_at[index]) : -1,
+              CODE_STEPS
+              ));
+        codes_done++;
       end
 
       if (ev_rank_def) rank_events++;
@@ -528,7 +609,8 @@ module tb_qrd
   // End of test
   initial begin
     wait (driving_done);
-    wait (meta_count == matrices.size() && packets_done == packets.size());
+    wait (meta_count == matrices.size() && packets_done == packets.size() &&
+          codes_done == matrices.size());
     repeat (4) @(posedge clk);
 
     // Rows and slices beyond N_ANT are never written
@@ -550,20 +632,27 @@ module tb_qrd
           "%0d rank events, %0d rank-deficient tones", rank_events, rank_expected));
     check(refused_cycles.size() > 0, "no first matrix was ever refused for a taken bank");
     check(!busy, "busy after the last packet");
+    check(overlap_claims > 0, "no packet claimed its bank while the one before was in the QRD");
+    check(cuts_checked == packets.size() - 1, $sformatf(
+          "%0d cuts checked for %0d packets, one cut short by the reset", cuts_checked,
+          packets.size()));
 
     foreach (packets[p]) begin
       if (packets[p].speed != 0) begin
         check(packets[p].count == SPEED_TONES && speed_last - speed_first <= SPEED_MAX, $sformatf(
-              "QRD speed: %0d tones took %0d clocks from the first matrix",
+              "QRD speed: %0d tones READY %0d clocks after the first matrix, limit %0d",
               packets[p].count,
-              speed_last - speed_first
+              speed_last - speed_first,
+              SPEED_MAX
               ));
-        $display("QRD speed: %0d tones, last store write %0d clocks after the first matrix",
-                 packets[p].count, speed_last - speed_first);
+        $display("QRD speed: %0d tones READY with cut %0d, %0d clocks after the first H beat",
+                 packets[p].count, packets[p].cut,
+                 speed_last - speed_first + h_beats(N_ANT) - 1 + INGEST_LATENCY);
       end
     end
 
-    $display("%0d refused cycles, %0d rank-deficient tones", refused_cycles.size(), rank_expected);
+    $display("%0d refused cycles, %0d rank-deficient tones, %0d claims beside the packet before",
+             refused_cycles.size(), rank_expected, overlap_claims);
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the eight-antenna QRD bench's matrices and the model's expected store writes."""
+"""Writes the eight-antenna QRD bench's matrices, the model's expected store writes and the expected tone codes and cuts."""
 
 import argparse
 import sys
@@ -8,6 +8,9 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "qrd"))
+
+import kref  # noqa: E402
 
 from ankmodel.consts import rank_scale  # noqa: E402
 from ankmodel.ingest import derive, ingest_tone  # noqa: E402
@@ -30,6 +33,7 @@ SEEDS = {
     "speed": 2105,
     "pacing": 2106,
     "rank_edge": 2107,
+    "kcut": 2108,
 }
 
 # Random packets: stream count, tones and constellations
@@ -61,6 +65,9 @@ class Packet:
         self.gap_max = 3
         self.reset_after = 0
         self.reset_wait = 0
+        self.t16 = 64
+        self.t4 = 40
+        self.share16 = 16
 
 
 def pad(values, shape):
@@ -149,6 +156,87 @@ def directed(rng):
     return tones
 
 
+def tone_code(pkt, tone, res):
+    """Reference code of one tone from the model's R diagonal as written."""
+    l_n0 = kref.lg4(derive(pkt.n0reg)[0])
+    a_re, a_im = np.asarray(tone[0]), np.asarray(tone[1])
+    zero_h = not (np.any(a_re[:, :pkt.nstreams]) or np.any(a_im[:, :pkt.nstreams]))
+    rmm = [int(res.slices[p][0]) for p in range(pkt.nstreams)]
+    return kref.tone_code(rmm, int(tone[3]), l_n0, zero_h, res.rank_def), zero_h
+
+
+def kcut_packets(bank):
+    """Packets for the codes and the cut, on banks alternating from bank."""
+    rng = np.random.default_rng(SEEDS["kcut"])
+    packets = []
+
+    def new(name, nstreams, n0reg, rank_thresh=0):
+        nonlocal bank
+        pkt = Packet(name, nstreams, [2] * nstreams, n0reg, rank_thresh, bank)
+        bank ^= 1
+        packets.append(pkt)
+        return pkt
+
+    # Tones zero in their active columns among random ones, at full and at
+    # fewer streams
+    zero = np.zeros((N_ANT, N_ANT), dtype=np.int64)
+    for nstreams in (N_ANT, 3):
+        pkt = new(f"zero_h_n{nstreams}", nstreams, noise_for_snr(15.0))
+        for t in range(5):
+            if t in (1, 3):
+                pkt.tones.append(from_ports(pkt, zero, zero))
+            else:
+                add_random(pkt, rng, 1)
+
+    # Weak singular channels without noise or rank threshold, whose codes fall
+    # below 0 before the clamp
+    pkt = new("code_floor", N_ANT, 0)
+    for _ in range(3):
+        h_re, h_im = rayleigh(rng, N_ANT)
+        h_re[:, 1] = h_re[:, 0]
+        h_im[:, 1] = h_im[:, 0]
+        pkt.tones.append(from_ports(pkt, h_re // 600, h_im // 600))
+
+    # Ties at the cut: one channel four times among others. With LIMIT one
+    # short of the tied codes the whole code stays out, with LIMIT equal to
+    # them it comes in.
+    base = Packet("tie", N_ANT, [2] * N_ANT, noise_for_snr(12.0), 0, 0)
+    add_random(base, rng, 8)
+    codes = [tone_code(base, tone, decompose(tone, N_ANT, 0))[0] for tone in base.tones]
+    middle = sorted(range(8), key=lambda t: codes[t])[3]
+    tones = base.tones + [base.tones[middle]] * 3
+    tied = codes[middle]
+    below = sum(c < tied for c in codes)
+    group = sum(c == tied for c in codes) + 3
+    for name, target in (("tie_split", below + group - 1), ("tie_whole", below + group)):
+        pkt = new(name, N_ANT, base.n0reg)
+        pkt.tones = list(tones)
+        pkt.share16 = -(-target * 64 // len(tones))
+        if kref.limit(len(tones), pkt.share16) != target:
+            raise SystemExit(f"{name}: no SHARE16 gives LIMIT {target}")
+
+    # SHARE16 and T16 at 0 and at 64
+    for name, share16, t16 in (("share_0", 0, 64), ("share_64", 64, 64), ("t16_0", 64, 0),
+                               ("t16_mid", 64, 20), ("share_over", 100, 64)):
+        pkt = new(name, N_ANT, noise_for_snr(rng.uniform(5.0, 30.0)))
+        pkt.share16 = share16
+        pkt.t16 = t16
+        add_random(pkt, rng, 6)
+
+    # Two packets in the QRD at once: a one-tone packet frees its bank while
+    # the long packet after it is in the array, and the third packet, right
+    # behind the long one, claims that bank
+    pkt = new("dr29_one", N_ANT, noise_for_snr(20.0))
+    pkt.release = 4
+    add_random(pkt, rng, 1)
+    for name, count in (("dr29_long", 100), ("dr29_next", 12)):
+        pkt = new(name, N_ANT, noise_for_snr(20.0))
+        pkt.gap_max = 0
+        pkt.share16 = 24
+        add_random(pkt, rng, count)
+    return packets
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, type=Path)
@@ -223,6 +311,10 @@ def main(argv=None):
     packets.append(pkt)
     bank ^= 1
 
+    extra = kcut_packets(bank)
+    packets += extra
+    bank ^= len(extra) % 2
+
     # Reset in mid-packet with a matrix in every stage of the array. The rest
     # of this packet is never sent, and the next one starts on bank 0 in the
     # first clock after the reset.
@@ -249,6 +341,7 @@ def main(argv=None):
     cross_word = 0
     rank_flags = 0
     counts = set()
+    code_cases = {"floor": 0, "top": 0, "zero_h": 0, "rank": 0, "cut_64": 0, "cut_0": 0}
     cache = {}
     rng = np.random.default_rng(SEEDS["pacing"])
     with open(args.out / "packets.txt", "w") as pf, \
@@ -259,15 +352,24 @@ def main(argv=None):
             sqrt_n0, inv_mant, inv_exp, n0_zero = derive(pkt.n0reg)
             qam_word = sum(q << (2 * j) for j, q in enumerate(pkt.qam))
             counts.add(pkt.nstreams)
-            pf.write(f"{first_index} {len(pkt.tones)} {pkt.bank} {pkt.release} {pkt.refusal} "
-                     f"{pkt.speed} {pkt.nstreams} {qam_word} {pkt.n0reg} {sqrt_n0} {inv_mant} "
-                     f"{inv_exp} {int(n0_zero)} {pkt.rank_thresh} {len(pkt.tones) - 1} "
-                     f"{pkt.reset_after} {pkt.reset_wait}\n")
-            for t, tone in enumerate(pkt.tones):
+            results = []
+            for tone in pkt.tones:
                 key = (id(tone), pkt.nstreams, pkt.rank_thresh)
                 if key not in cache:
                     cache[key] = decompose(tone, pkt.nstreams, pkt.rank_thresh)
-                res = cache[key]
+                results.append(cache[key])
+            coded = [tone_code(pkt, tone, res) for tone, res in zip(pkt.tones, results)]
+            limit = kref.limit(len(pkt.tones), pkt.share16)
+            cut = kref.cut([code for code, _ in coded], limit, pkt.t16)
+            code_cases["cut_64"] += cut == 64
+            code_cases["cut_0"] += cut == 0
+            pf.write(f"{first_index} {len(pkt.tones)} {pkt.bank} {pkt.release} {pkt.refusal} "
+                     f"{pkt.speed} {pkt.nstreams} {qam_word} {pkt.n0reg} {sqrt_n0} {inv_mant} "
+                     f"{inv_exp} {int(n0_zero)} {pkt.rank_thresh} {len(pkt.tones) - 1} "
+                     f"{pkt.reset_after} {pkt.reset_wait} {pkt.t16} {pkt.t4} {pkt.share16} "
+                     f"{kref.lg4(sqrt_n0)} {limit} {cut}\n")
+            for t, tone in enumerate(pkt.tones):
+                res = results[t]
                 if res.overflow or res.saturated:
                     raise SystemExit(f"{pkt.name} tone {t}: working values leave 22 bits "
                                      "or an R or Q^H entry saturates")
@@ -304,7 +406,13 @@ def main(argv=None):
                         values += [int(off_re[k]), int(off_im[k])]
                 values += [int(p) for p in pad(res.perm[:N_ANT], (WIDTH,))]
                 values.append(int(res.rank_def))
+                code, zero_h = coded[t]
+                values.append(code)
                 ef.write(" ".join(str(v) for v in values) + "\n")
+                code_cases["floor"] += code == 0 and not res.rank_def
+                code_cases["top"] += code == 63 and not zero_h
+                code_cases["zero_h"] += zero_h and not res.rank_def
+                code_cases["rank"] += bool(res.rank_def)
             first_index += len(pkt.tones)
 
     # The directed tones must be what they claim to be
@@ -323,10 +431,14 @@ def main(argv=None):
     if rank_flags < 3:
         raise SystemExit(f"only {rank_flags} rank-deficient tones")
 
+    missing = [name for name, count in code_cases.items() if count == 0]
+    if missing:
+        raise SystemExit(f"no tone or packet for the code cases {missing}")
+
     total = sum(len(p.tones) for p in packets)
     print(f"{N_ANT} antennas: {len(packets)} packets, {total} tones, {not_identity} with a "
           f"non-identity order, {cross_word} with a pick across words, {rank_flags} "
-          f"rank-deficient")
+          f"rank-deficient, code cases {code_cases}")
 
 
 if __name__ == "__main__":
