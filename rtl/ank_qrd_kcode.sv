@@ -3,7 +3,7 @@
 // In the clock of the R write we take the least R_mm over the active rows, and
 // in the next clock its lg4, the tone exponent and the bank's L_N0 give the
 // code, which goes to the store and to the cut unit from a register. A tone
-// that came from ingest all zero gets 63, and a rank-flagged tone 0.
+// that came from ingest all zero gets 63, and any other rank-flagged tone 0.
 module ank_qrd_kcode
   import ank_pkg::*;
 #(
@@ -112,8 +112,10 @@ module ank_qrd_kcode
     end else begin
       code_nxt = KCODE_W'(sum);
     end
-    if (least_zero_r) code_nxt = KCODE_ZERO_H;
+    // A zero matrix takes 63 even with its rank flag set, as it has in a
+    // zero-forcing packet, so that padded tones never take a K=16 place
     if (least_rank_r) code_nxt = '0;
+    if (least_zero_r) code_nxt = KCODE_ZERO_H;
   end
 
   // Code write

@@ -331,7 +331,8 @@ def main(argv=None):
 
     not_identity = 0
     rank_flags = 0
-    code_cases = {"floor": 0, "top": 0, "zero_h": 0, "rank": 0, "cut_64": 0, "cut_0": 0}
+    code_cases = {"floor": 0, "top": 0, "zero_h": 0, "zero_h_rank": 0, "rank": 0, "cut_64": 0,
+                  "cut_0": 0}
     rng = np.random.default_rng(SEEDS["pacing"])
     with open(args.out / "packets.txt", "w") as pf, \
             open(args.out / "matrices.txt", "w") as mf, \
@@ -394,7 +395,8 @@ def main(argv=None):
                 code_cases["floor"] += codes[t] == 0 and not res.rank_def
                 code_cases["top"] += codes[t] == 63 and not zero_h
                 code_cases["zero_h"] += zero_h and not res.rank_def
-                code_cases["rank"] += bool(res.rank_def)
+                code_cases["zero_h_rank"] += zero_h and res.rank_def
+                code_cases["rank"] += bool(res.rank_def) and not zero_h
             first_index += len(pkt.tones)
 
     # The directed tones must be what they claim to be

@@ -27,12 +27,11 @@ def limit(tones, share16):
 def tone_code(rmm, e_t, l_n0, zero_h, rank_def):
     """Code of a tone from the R_mm of its active rows."""
     value = lg4(min(rmm)) - 4 * e_t - l_n0 + KCODE_OFF
-    code = min(max(value, 0), CODE_TOP)
     if zero_h:
-        code = CODE_TOP
+        return CODE_TOP
     if rank_def:
-        code = 0
-    return code
+        return 0
+    return min(max(value, 0), CODE_TOP)
 
 
 def cut(codes, limit_value, t16):
