@@ -312,10 +312,12 @@ stages, so the total is
 ``d = 3`` and ``t = 0`` up to four antennas and ``d = 4`` and ``t = 3`` at
 eight. The last store write of a matrix thus comes 141 clocks (55 at
 ``N_ANT = 2``, 355 at ``N_ANT = 8``) after the QRD takes it. With the last
-tone's second beat at clock 2,047 of a 1,024-tone packet, the packet completes
-by clock 2,192 (2,106 at ``N_ANT = 2``), within the 2,200 of the QRD speed
-target. At eight antennas the last tone's fourth beat enters at clock 4,095
-and the packet completes by clock 4,454, within the 4,500 of that build.
+tone's second beat at clock 2,047 of a 1,024-tone packet, the packet's last
+store write comes by clock 2,192 (2,106 at ``N_ANT = 2``). At eight antennas
+the last tone's fourth beat enters at clock 4,095 and the last write comes by
+clock 4,454. The codes and cut of per-tone K take 5 more clocks before the
+bank turns READY (Per-tone K), within the 2,200 and 4,500 of the QRD speed
+targets.
 
 The R rows ride beside the array until the last stage, because slice ``p`` is
 written only when the pick that completes its order is made. At eight
@@ -1159,7 +1161,8 @@ The derivation unit adds two terms per context, with the noise terms of
 Packet settings:
 
 * ``LIMIT = floor(tones * SHARE16 / 64)``, 11 bits (0 to 1,024), where
-  ``tones`` is the packet's tone count;
+  ``tones`` is the packet's tone count. A SHARE16 above 64, which only a
+  fixed-K packet can carry, counts as 64;
 * ``L_N0 = lg4(SQRT_N0)``, 6 bits, with ``lg4`` as below. With ``N0reg = 0``
   it is ``lg4(1) = 0``, the value of the smallest nonzero ``N0reg``, so tones
   of a zero-forcing packet are still ranked by ``R_min 2^(-e_t)``.
@@ -1192,13 +1195,14 @@ with ``KCODE_OFF = 24``. In quarter octaves of amplitude this is
 ``4 log2(R_min / (2^e_t sqrt(N0)))`` plus 16, so a weakest layer at an SINR of
 0 dB gets code 16 and one code step is about 1.5 dB. The intermediate value
 lies from -159 to 103 and needs 9 signed bits. Two cases replace the formula,
-in this order:
+the first ahead of the second:
 
 * a tone whose matrix from ingest is zero in every entry (H all zero in the
   active columns, as after padding for an early H tlast or the zero fill of
   a build J read error) gets code 63, so it never takes a K=16 place from a
-  real tone;
-* a tone with its rank flag set gets code 0.
+  real tone. This holds with its rank flag set too, as it is in a
+  zero-forcing packet, where such a tone's R is zero;
+* any other tone with its rank flag set gets code 0.
 
 No correction is made at eight antennas. That build's ``R_min`` is half the
 four-antenna value and its ``e_t`` one less, so ``lg4(R_min) - 4 e_t`` is the
@@ -1243,25 +1247,31 @@ QRD latency
 
 The code of a tone needs its last ``R_mm``, so the code, the counts and the
 cut follow the last store write of the packet. The steps below are added to
-the latency of Latency and end in the clock in which the bank turns READY:
+the latency of Latency. The least ``R_mm`` is taken in the clock of the R
+write, and the code is written to the store two clocks after it. The last
+step ends in the clock of the QRD's done, which carries CUT and in which the
+bank turns READY:
 
 =============================== =============== =============== ===============
 step                            ``N_ANT = 4``   ``N_ANT = 2``   ``N_ANT = 8``
 =============================== =============== =============== ===============
-least ``R_mm`` and ``lg4``      1               1               1
-code                            1               1               1
+least ``R_mm``                  1               1               1
+``lg4`` and code                1               1               1
 cumulative counts               1               1               1
 comparison with LIMIT           1               1               1
-count and minimum with ``T16``  1               1               1
-bank READY with CUT             1               1               1
-total added                     6               6               6
-QRD latency with the cut        151             65              365
+count, minimum with ``T16``     1               1               1
+and bank READY
+total added                     5               5               5
+QRD latency with the cut        150             64              364
 =============================== =============== =============== ===============
 
-So 1,024 tones complete by clock 2,198 at four antennas (2,112 at two) and
-4,460 at eight, within the 2,200 and 4,500 of the QRD speed targets, in AUTO
-packets and in every other packet, because every packet gets its codes and
-cut. The rotator does not wait for the cut of a fixed-K packet.
+Before per-tone K the done came one clock after the last store write, so the
+bank turns READY 4 clocks later than it did. 1,024 tones are READY by clock
+2,197 at four antennas (2,111 at two) and 4,459 at eight, within the 2,200
+and 4,500 of the QRD speed targets, in AUTO packets and in every other
+packet, because every packet gets its codes and cut. The QRD testbenches
+assert these figures (make test, unit_qrd, unit_qrd_small and
+unit_qrd_eight). The rotator does not wait for the cut of a fixed-K packet.
 
 Code array and admission
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1423,7 +1433,7 @@ The two banks each have a state and the context of their packet.
 from        to                                  event
 =========== ================================== ================================
 FREE        FILLING                             QRD accepts a packet's first matrix
-FILLING     READY                               QRD's last write of the packet
+FILLING     READY                               QRD's cut of the packet, after its last write
 READY       ACTIVE                              rotator admits the packet's first vector
 ACTIVE      FREE                                the packet's last vector enters the FIFO
 =========== ================================== ================================
