@@ -119,6 +119,9 @@ module ank_core
   meta_t                                  meta_wdata;
   logic                                   fill_done;
   logic                                   fill_done_bank;
+  store_wr_t                              code_wr;
+  logic        [KCODE_W-1:0]              code_wdata;
+  logic        [ KSEL_W-1:0]              fill_done_cut;
   logic                                   qrd_busy;
 
   // Store state and readers
@@ -131,6 +134,8 @@ module ank_core
   store_rd_t                              qh_rd;
   cplx16_t     [ANT_MAX-1:0][ANT_MAX-1:0] qh_rdata;
   meta_t                                  meta_rdata;
+  store_rd_t                              code_rd;
+  logic        [KCODE_W-1:0]              code_rdata;
   store_rd_t   [ANT_MAX-1:0]              r_rd;
   // A build with fewer antennas has no stage pair for the upper slices
   /* verilator lint_off UNUSEDSIGNAL */
@@ -286,6 +291,9 @@ module ank_core
       .o_meta_wdata (meta_wdata),
       .o_done       (fill_done),
       .o_done_bank  (fill_done_bank),
+      .o_code_wr    (code_wr),
+      .o_code_wdata (code_wdata),
+      .o_done_cut   (fill_done_cut),
       .o_ev_rank_def(ev_rank_def),
       .o_busy       (qrd_busy)
   );
@@ -315,6 +323,11 @@ module ank_core
       .o_meta_rdata  (meta_rdata),
       .i_r_rd        (r_rd),
       .o_r_rdata     (r_rdata),
+      .i_code_wr     (code_wr),
+      .i_code_wdata  (code_wdata),
+      .i_done_cut    (fill_done_cut),
+      .i_code_rd     (code_rd),
+      .o_code_rdata  (code_rdata),
       .o_bank_state  (bank_state),
       .o_bank_ctx    (bank_ctx)
   );
@@ -339,6 +352,8 @@ module ank_core
       .o_qh_rd        (qh_rd),
       .i_qh_rdata     (qh_rdata),
       .i_meta_rdata   (meta_rdata),
+      .o_code_rd      (code_rd),
+      .i_code_rdata   (code_rdata),
       .i_credit_return(credit_return),
       .i_pilot_table  (pilot_table),
       .i_pilot_updates(pilot_updates),
