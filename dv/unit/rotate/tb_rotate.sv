@@ -1155,7 +1155,12 @@ module tb_rotate #(
     packet_count = 0;
   endtask
 
+  // A fixed K above the build's largest is refused at commit, so the small
+  // build runs those packets at K=4
   task automatic add_packet(input int tones, input int symbols, input int kcode);
+    if ((kcode != int'(KMODE_AUTO)) && (KMAX <= 4)) begin
+      kcode = int'(KMODE_4);
+    end
     make_packet(packet_count, tones, symbols, kcode);
     packet_count++;
   endtask
@@ -1301,9 +1306,12 @@ module tb_rotate #(
     add_packet(32, 3, 1);
     add_packet(32, 2, 0);
     run_phase("saturation", 0);
-    data_mode = 2;
-    add_packet(48, 2, 1);
-    run_phase("values next to the saturation bounds", 0);
+    // The bound pattern pairs antennas 0 and 1 with 2 and 3
+    if (N_ANT >= 4) begin
+      data_mode = 2;
+      add_packet(48, 2, 1);
+      run_phase("values next to the saturation bounds", 0);
+    end
     data_mode = 0;
 
     // The bit-true model's own vectors
@@ -1341,8 +1349,12 @@ module tb_rotate #(
     check(sat_high_seen > 0, "no z saturated at the top");
     check(sat_low_seen > 0, "no z saturated at the bottom");
     check(unsaturated_seen > 0, "no unsaturated vector");
-    check(bound_unsaturated_seen > 0, "no z exactly at a bound without saturation");
-    check(k16_checked > 0, "no K=16 vector");
+    if (N_ANT >= 4) begin
+      check(bound_unsaturated_seen > 0, "no z exactly at a bound without saturation");
+    end
+    if (KMAX >= 16) begin
+      check(k16_checked > 0, "no K=16 vector");
+    end
     check(apriori_checked > 0, "no vector of an APRIORI packet");
     check(priors_taken == apriori_admitted, $sformatf(
           "%0d priors taken for %0d APRIORI vectors admitted", priors_taken, apriori_admitted));
