@@ -312,10 +312,12 @@ stages, so the total is
 ``d = 3`` and ``t = 0`` up to four antennas and ``d = 4`` and ``t = 3`` at
 eight. The last store write of a matrix thus comes 141 clocks (55 at
 ``N_ANT = 2``, 355 at ``N_ANT = 8``) after the QRD takes it. With the last
-tone's second beat at clock 2,047 of a 1,024-tone packet, the packet completes
-by clock 2,192 (2,106 at ``N_ANT = 2``), within the 2,200 of the QRD speed
-target. At eight antennas the last tone's fourth beat enters at clock 4,095
-and the packet completes by clock 4,454, within the 4,500 of that build.
+tone's second beat at clock 2,047 of a 1,024-tone packet, the packet's last
+store write comes by clock 2,192 (2,106 at ``N_ANT = 2``). At eight antennas
+the last tone's fourth beat enters at clock 4,095 and the last write comes by
+clock 4,454. The codes and cut of per-tone K take 5 more clocks before the
+bank turns READY (Per-tone K), within the 2,200 and 4,500 of the QRD speed
+targets.
 
 The R rows ride beside the array until the last stage, because slice ``p`` is
 written only when the pick that completes its order is made. At eight
@@ -1017,7 +1019,9 @@ than that.
 When updates do not queue, a symbol of ``T`` vectors at ``c`` clocks a vector
 (1, or 2 at K=16) stalls the admission of symbol ``G + 2`` by
 ``max(0, PILOT_UPD_LAT - c (T + 1))`` clocks, with the input always valid and
-credits free. A full-build packet at K=8 stalls at its symbol boundaries from
+credits free. In an AUTO packet ``c (T + 1)`` becomes the slots of symbol
+``G + 1`` (``T`` plus its tones at K=16) plus 1, or plus 2 when the last
+vector of ``G`` is at K=16. A full-build packet at K=8 stalls at its symbol boundaries from
 246 tones a symbol down, and a 1,024-tone symbol never stalls, even at eight
 antennas. The stall test expects the first vector of ``G + 2`` admitted no
 later than ``PILOT_UPD_LAT`` clocks after ``G``'s last, and the ownership
@@ -1159,7 +1163,8 @@ The derivation unit adds two terms per context, with the noise terms of
 Packet settings:
 
 * ``LIMIT = floor(tones * SHARE16 / 64)``, 11 bits (0 to 1,024), where
-  ``tones`` is the packet's tone count;
+  ``tones`` is the packet's tone count. A SHARE16 above 64, which only a
+  fixed-K packet can carry, counts as 64;
 * ``L_N0 = lg4(SQRT_N0)``, 6 bits, with ``lg4`` as below. With ``N0reg = 0``
   it is ``lg4(1) = 0``, the value of the smallest nonzero ``N0reg``, so tones
   of a zero-forcing packet are still ranked by ``R_min 2^(-e_t)``.
@@ -1192,13 +1197,14 @@ with ``KCODE_OFF = 24``. In quarter octaves of amplitude this is
 ``4 log2(R_min / (2^e_t sqrt(N0)))`` plus 16, so a weakest layer at an SINR of
 0 dB gets code 16 and one code step is about 1.5 dB. The intermediate value
 lies from -159 to 103 and needs 9 signed bits. Two cases replace the formula,
-in this order:
+the first ahead of the second:
 
 * a tone whose matrix from ingest is zero in every entry (H all zero in the
   active columns, as after padding for an early H tlast or the zero fill of
   a build J read error) gets code 63, so it never takes a K=16 place from a
-  real tone;
-* a tone with its rank flag set gets code 0.
+  real tone. This holds with its rank flag set too, as it is in a
+  zero-forcing packet, where such a tone's R is zero;
+* any other tone with its rank flag set gets code 0.
 
 No correction is made at eight antennas. That build's ``R_min`` is half the
 four-antenna value and its ``e_t`` one less, so ``lg4(R_min) - 4 e_t`` is the
@@ -1243,46 +1249,80 @@ QRD latency
 
 The code of a tone needs its last ``R_mm``, so the code, the counts and the
 cut follow the last store write of the packet. The steps below are added to
-the latency of Latency and end in the clock in which the bank turns READY:
+the latency of Latency. The least ``R_mm`` is taken in the clock of the R
+write, and the code is written to the store two clocks after it. The last
+step ends in the clock of the QRD's done, which carries CUT and in which the
+bank turns READY:
 
 =============================== =============== =============== ===============
 step                            ``N_ANT = 4``   ``N_ANT = 2``   ``N_ANT = 8``
 =============================== =============== =============== ===============
-least ``R_mm`` and ``lg4``      1               1               1
-code                            1               1               1
+least ``R_mm``                  1               1               1
+``lg4`` and code                1               1               1
 cumulative counts               1               1               1
 comparison with LIMIT           1               1               1
-count and minimum with ``T16``  1               1               1
-bank READY with CUT             1               1               1
-total added                     6               6               6
-QRD latency with the cut        151             65              365
+count, minimum with ``T16``     1               1               1
+and bank READY
+total added                     5               5               5
+QRD latency with the cut        150             64              364
 =============================== =============== =============== ===============
 
-So 1,024 tones complete by clock 2,198 at four antennas (2,112 at two) and
-4,460 at eight, within the 2,200 and 4,500 of the QRD speed targets, in AUTO
-packets and in every other packet, because every packet gets its codes and
-cut. The rotator does not wait for the cut of a fixed-K packet.
+Before per-tone K the done came one clock after the last store write, so the
+bank turns READY 4 clocks later than it did. 1,024 tones are READY by clock
+2,197 at four antennas (2,111 at two) and 4,459 at eight, within the 2,200
+and 4,500 of the QRD speed targets, in AUTO packets and in every other
+packet, because every packet gets its codes and cut. The QRD testbenches
+assert these figures (make test, unit_qrd, unit_qrd_small and
+unit_qrd_eight). The rotator does not wait for the cut of a fixed-K packet.
 
 Code array and admission
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The store holds per bank a code array of 1,024 6-bit codes, written by the
-QRD and read by the rotator alone. The store's rule becomes: the QRD writes
-only a FILLING bank, and the readers read only a READY or ACTIVE bank, the
-rotator's code look-ahead only the bank that the next vector will take
-(DR34).
+QRD and read by the rotator alone. Four codes of consecutive tones share a
+24-bit word, so a bank's array is one RAM of 256 words (a 256x32 macro). The
+QRD sends the codes in tone order, and the store gathers them and writes a
+word when its fourth code arrives. A packet whose tone count is no multiple
+of four ends in a part word, which is written in the done clock, while the
+bank is still FILLING. The store's rule becomes: the QRD writes only a
+FILLING bank, and the readers read only a READY or ACTIVE bank, the rotator's
+code look-ahead only the bank that the next vector will take (DR34). A code
+read of an ACTIVE bank is therefore always of the packet being admitted, never
+of an earlier packet whose vectors are still in the layers.
 
 The rotator must know a vector's K in the clock in which it admits it,
 because a K=16 vector takes the next slot too, and no RAM read data may reach
 y's ready or the pacing in that clock. y arrives in order within a packet, so
-while it admits one vector the rotator reads the code of the next vector in
-sequence and holds it: tone ``t + 1``, tone 0 after a symbol's last tone, or
-tone 0 of the other bank after the packet's last vector, read once that bank
-is READY. A held code belongs to exactly one (bank, tone), and the rotator
-compares it with the bank's CUT and ``T4`` at admission. The first vector of
-an AUTO packet can therefore be admitted at the earliest 2 clocks after its
-bank turns READY, against 1 clock for a fixed-K packet, whose admission
-timing is unchanged.
+the rotator reads the codes ahead of admission in vector order: tone ``t + 1``
+after tone ``t``, tone 0 after a symbol's last tone, and tone 0 of the other
+bank after the packet's last vector, read once that bank is READY. The rules
+of the look-ahead are:
+
+* at most one code is read a clock, and at most three are read and not yet
+  used, the one in flight included;
+* a packet's first code is read at the earliest in the first clock in which
+  its bank is READY;
+* a fixed-K packet is passed over in the first clock in which its bank is
+  READY, and none of its codes is read;
+* a code read in clock ``c`` is registered in the rotator and can admit its
+  vector from clock ``c + 2``.
+
+A held code belongs to exactly one (bank, tone), and the rotator compares it
+with the bank's CUT and ``T4`` at admission. Once a packet's first code is
+read, admission at one vector a clock never waits for a code.
+
+The first vector of a fixed-K packet can be admitted in the first clock in
+which its bank is READY (the clock after the QRD's done), as before. The
+first vector of an AUTO packet can be admitted 2 clocks later at the
+earliest, in the third clock of READY, when the rotator waits for the bank.
+When the bank is READY at least 2 clocks before the first vector could
+otherwise be admitted, its codes are already held and no clock is lost. In an
+APRIORI packet the vector also waits for its prior, and in a PILOT packet
+the first vector of a symbol for its entry (Pilot phase tracking). These
+waits are independent of the code, and the look-ahead goes on reading while
+a vector waits for either. The pilot unit and the prior delay lines follow
+each vector's own half flag, so K may change from vector to vector within a
+packet.
 
 The vector's K enters the sideband, with an AUTO flag. The LLR tuser carries
 the K code (0, 1 or 2) at bits 30:29 in AUTO packets and zero in the others
@@ -1423,7 +1463,7 @@ The two banks each have a state and the context of their packet.
 from        to                                  event
 =========== ================================== ================================
 FREE        FILLING                             QRD accepts a packet's first matrix
-FILLING     READY                               QRD's last write of the packet
+FILLING     READY                               QRD's cut of the packet, after its last write
 READY       ACTIVE                              rotator admits the packet's first vector
 ACTIVE      FREE                                the packet's last vector enters the FIFO
 =========== ================================== ================================
