@@ -67,11 +67,12 @@ module ank_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG_RANK_THRESH = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BASE = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CFG_KSEL = 12'h070;
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_BASE = 12'h080;
   localparam logic [APB_ADDR_W-1:0] ADDR_PHASE_BASE = 12'h0C0;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h414E_4B01;
-  localparam int unsigned NUM_COUNTERS = 9;
+  localparam int unsigned NUM_COUNTERS = 11;
   localparam int unsigned CNT_W = 32;
   localparam int unsigned CNT_INC_W = PROTO_ERR_W;
   localparam int unsigned INT_BITS = BUILD_J ? 7 : 4;
@@ -87,6 +88,9 @@ module ank_regs
   localparam int unsigned CNT_PROTO_ERR = 6;
   localparam int unsigned CNT_REFUSED = 7;
   localparam int unsigned CNT_STALL = 8;
+  localparam int unsigned CNT_K4 = 9;
+  localparam int unsigned CNT_K16 = 10;
+  localparam int unsigned CNT_SLOT_W = $clog2(NUM_COUNTERS);
 
   // Interrupt bits
   localparam int unsigned INT_PACKET_DONE = 0;
@@ -102,7 +106,10 @@ module ank_regs
 
   // Codes the build supports
   localparam logic [3:0] QAM_OK = 4'((32'd1 << (QAM_MAX + 1)) - 1);
-  localparam logic [3:0] KCODE_OK = {1'b0, KMAX >= 16, KMAX >= 8, KMAX >= 4};
+  localparam logic [3:0] KCODE_OK = {1'b1, KMAX >= 16, KMAX >= 8, KMAX >= 4};
+
+  // BUILD: every build has per-tone K
+  localparam logic BUILD_KAUTO = 1'b1;
 
   typedef enum logic [1:0] {
     COMMIT_TAKEN      = 2'd0,
@@ -134,6 +141,18 @@ module ank_regs
       clip: 7'h7F
   };
   localparam logic [QAM_FIELDS-1:0][1:0] QAM_RESET = {QAM_FIELDS{2'd2}};
+  // Per-tone K settings of CFG_KSEL
+  typedef struct packed {
+    logic [KSEL_W-1:0] share16;
+    logic [KSEL_W-1:0] t4;
+    logic [KSEL_W-1:0] t16;
+  } cfg_ksel_t;
+
+  localparam cfg_ksel_t KSEL_RESET = '{
+      share16: KSEL_SHARE16_RESET,
+      t4: KSEL_T4_RESET,
+      t16: KSEL_T16_RESET
+  };
   localparam logic [TONE_W-1:0] TONES_M1_RESET = 10'd1023;
   localparam logic [SYMBOL_W-1:0] SYMBOLS_M1_RESET = 12'd7;
 
@@ -166,6 +185,7 @@ module ank_regs
   logic           [      TONE_W-1:0]            tones_m1_r;
   logic           [    SYMBOL_W-1:0]            symbols_m1_r;
   logic           [            15:0]            rank_thresh_r;
+  cfg_ksel_t                                    ksel_r;
   logic           [NUM_COUNTERS-1:0][CNT_W-1:0] cnt_r;
   logic           [NUM_COUNTERS-1:0][CNT_W-1:0] cnt_nxt;
   logic           [       N_ANT-1:0][ANG_W-1:0] phase_r;
@@ -176,12 +196,27 @@ module ank_regs
   logic                                         is_ring;
   logic                                         is_phase;
   logic           [             3:0]            counter_sel;
+  logic                                         counter_slot_ok;
+  logic           [  CNT_SLOT_W-1:0]            counter_slot;
   logic           [  APB_DATA_W-1:0]            read_value;
 
+  // Counter slots: 0x040 to 0x060, then CNT_K4 and CNT_K16 past the gap at 0x064
   assign counter_sel = i_paddr[5:2];
+
+  always_comb begin
+    counter_slot_ok = 1'b1;
+    counter_slot = CNT_SLOT_W'(counter_sel);
+    if (counter_sel == 4'd10) begin
+      counter_slot = CNT_SLOT_W'(CNT_K4);
+    end else if (counter_sel == 4'd11) begin
+      counter_slot = CNT_SLOT_W'(CNT_K16);
+    end else if (32'(counter_sel) > CNT_STALL) begin
+      counter_slot_ok = 1'b0;
+    end
+  end
+
   assign is_counter = (i_paddr[APB_ADDR_W-1:6] == ADDR_CNT_BASE[APB_ADDR_W-1:6]) &&
-                      (i_paddr[1:0] == 2'b00) &&
-                      (32'(counter_sel) < NUM_COUNTERS);
+                      (i_paddr[1:0] == 2'b00) && counter_slot_ok;
   assign is_ring = BUILD_J && (i_paddr[APB_ADDR_W-1:6] == ADDR_RING_BASE[APB_ADDR_W-1:6]);
   assign is_phase = (i_paddr[APB_ADDR_W-1:5] == ADDR_PHASE_BASE[APB_ADDR_W-1:5]) &&
                     (i_paddr[1:0] == 2'b00);
@@ -191,7 +226,8 @@ module ank_regs
     mapped = 1'b1;
     unique case (i_paddr)
       ADDR_ID, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS, ADDR_INT_STATUS, ADDR_INT_ENABLE: mapped = 1'b1;
-      ADDR_CFG_MODE, ADDR_CFG_QAM, ADDR_CFG_N0, ADDR_CFG_SIZE, ADDR_CFG_RANK_THRESH, ADDR_COMMIT:
+      ADDR_CFG_MODE, ADDR_CFG_QAM, ADDR_CFG_N0, ADDR_CFG_SIZE, ADDR_CFG_RANK_THRESH, ADDR_COMMIT,
+          ADDR_CFG_KSEL:
       mapped = !BUILD_J;
       default: mapped = is_counter || is_phase;
     endcase
@@ -230,7 +266,9 @@ module ank_regs
   logic [APB_DATA_W-1:0] build_value;
   logic [APB_DATA_W-1:0] status_value;
 
-  assign build_value = {15'd0, BUILD_J, 3'd0, 5'(KMAX), 2'd0, 2'(QAM_MAX), 4'(N_ANT)};
+  assign build_value = {
+    14'd0, BUILD_KAUTO, BUILD_J, 3'd0, 5'(KMAX), 2'd0, 2'(QAM_MAX), 4'(N_ANT)
+  };
   assign status_value = {
     22'd0, commit_result_r, soft_active, i_idle, i_ctx_level, i_bank_state[1], i_bank_state[0]
   };
@@ -262,9 +300,14 @@ module ank_regs
       ADDR_CFG_N0: read_value = n0_r;
       ADDR_CFG_SIZE: read_value = {4'd0, symbols_m1_r, 6'd0, tones_m1_r};
       ADDR_CFG_RANK_THRESH: read_value = {16'd0, rank_thresh_r};
+      ADDR_CFG_KSEL: begin
+        read_value[6:0]   = ksel_r.t16;
+        read_value[14:8]  = ksel_r.t4;
+        read_value[22:16] = ksel_r.share16;
+      end
       default: begin
         for (int i = 0; i < NUM_COUNTERS; i++) begin
-          if (is_counter && (32'(counter_sel) == i)) begin
+          if (is_counter && (32'(counter_slot) == i)) begin
             read_value = cnt_r[i];
           end
         end
@@ -305,12 +348,18 @@ module ank_regs
 
   // Commit check
   logic           illegal;
+  logic           ksel_over;
   logic           commit_refused;
   commit_result_e commit_code;
+
+  // CFG_KSEL is checked in AUTO packets only
+  assign ksel_over = (32'(ksel_r.t16) > KSEL_MAX) || (32'(ksel_r.t4) > KSEL_MAX) ||
+                     (32'(ksel_r.share16) > KSEL_MAX);
 
   always_comb begin
     illegal = (mode_r.nstreams == '0) || (32'(mode_r.nstreams) > N_ANT);
     illegal |= !KCODE_OK[mode_r.kcode];
+    illegal |= (mode_r.kcode == KMODE_AUTO) && ksel_over;
     illegal |= (mode_r.clip == '0);
     for (int j = 0; j < QAM_FIELDS; j++) begin
       if ((j < 32'(mode_r.nstreams)) && !QAM_OK[qam_r[j]]) begin
@@ -351,6 +400,9 @@ module ank_regs
     o_ctx.pilot = mode_r.pilot;
     o_ctx.pilot_amp = mode_r.pilot_amp;
     o_ctx.pilot_gain = mode_r.pilot_gain;
+    o_ctx.t16 = ksel_r.t16;
+    o_ctx.t4 = ksel_r.t4;
+    o_ctx.share16 = ksel_r.share16;
   end
 
   // Control writes
@@ -380,6 +432,7 @@ module ank_regs
     assign tones_m1_r = TONES_M1_RESET;
     assign symbols_m1_r = SYMBOLS_M1_RESET;
     assign rank_thresh_r = '0;
+    assign ksel_r = KSEL_RESET;
   end else begin : g_settings
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -389,6 +442,7 @@ module ank_regs
         tones_m1_r <= TONES_M1_RESET;
         symbols_m1_r <= SYMBOLS_M1_RESET;
         rank_thresh_r <= '0;
+        ksel_r <= KSEL_RESET;
       end else if (write_access) begin
         unique case (i_paddr)
           ADDR_CFG_MODE: begin
@@ -412,6 +466,11 @@ module ank_regs
             symbols_m1_r <= i_pwdata[27:16];
           end
           ADDR_CFG_RANK_THRESH: rank_thresh_r <= i_pwdata[15:0];
+          ADDR_CFG_KSEL: begin
+            ksel_r.t16     <= i_pwdata[6:0];
+            ksel_r.t4      <= i_pwdata[14:8];
+            ksel_r.share16 <= i_pwdata[22:16];
+          end
           default: ;
         endcase
       end
@@ -473,11 +532,13 @@ module ank_regs
   assign cnt_inc[CNT_PROTO_ERR] = CNT_INC_W'(i_events.proto_err);
   assign cnt_inc[CNT_REFUSED] = CNT_INC_W'(commit_refused);
   assign cnt_inc[CNT_STALL] = CNT_INC_W'(i_events.stall_cycle);
+  assign cnt_inc[CNT_K4] = CNT_INC_W'(i_events.auto_k4);
+  assign cnt_inc[CNT_K16] = CNT_INC_W'(i_events.auto_k16);
 
   always_comb begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       cnt_sum[i] = (CNT_W + 1)'(cnt_r[i]) + (CNT_W + 1)'(cnt_inc[i]);
-      if (setup && !i_pwrite && is_counter && (32'(counter_sel) == i)) begin
+      if (setup && !i_pwrite && is_counter && (32'(counter_slot) == i)) begin
         cnt_nxt[i] = CNT_W'(cnt_inc[i]);
       end else if (cnt_sum[i][CNT_W]) begin
         cnt_nxt[i] = '1;
@@ -517,6 +578,18 @@ module ank_regs
   // Soft reset: a request either waits for the drain or counts, never both
   a_pending_or_counting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(soft_pending_r && soft_busy));
+
+  // Per-tone K: only AUTO contexts with every CFG_KSEL field up to 64 leave, and
+  // the gap at 0x064 stays unmapped
+  a_auto_ksel_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ctx_push && (o_ctx.kmode == KMODE_AUTO) |->
+                   (32'(o_ctx.t16) <= KSEL_MAX) && (32'(o_ctx.t4) <= KSEL_MAX) &&
+                   (32'(o_ctx.share16) <= KSEL_MAX));
+
+  a_counter_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_paddr == (ADDR_CNT_BASE + 12'h024)) |-> !is_counter);
 
   if (BUILD_J) begin : g_checks_j
     a_request_covers_reset :

@@ -37,21 +37,29 @@ module `TB_REGS_NAME;
   localparam logic [11:0] A_RING0 = 12'h080;
   localparam logic [11:0] A_RING_END = 12'h0BC;
   localparam logic [11:0] A_PHASE0 = 12'h0C0;
-  localparam int unsigned COUNTERS = 9;
+  localparam logic [11:0] A_CNT_K4 = 12'h068;
+  localparam logic [11:0] A_CNT_K16 = 12'h06C;
+  localparam logic [11:0] A_CFG_KSEL = 12'h070;
+  localparam int unsigned COUNTERS = 11;
+  localparam int unsigned CNT_K4 = 9;
+  localparam int unsigned CNT_K16 = 10;
   localparam int unsigned CNT_PROTO = 6;
   localparam int unsigned INT_PROTO = 3;
 
   localparam logic [31:0] MODE_RESET = 32'h007F_0014;
   localparam logic [31:0] QAM_RESET = 32'h0000_2222;
   localparam logic [31:0] SIZE_RESET = 32'h0007_03FF;
+  localparam logic [31:0] KSEL_RESET = 32'h0010_2840;
 
   // Writable bits of each RW register, from the field tables
   localparam logic [31:0] MODE_MASK = 32'h007F_3F37;
   localparam logic [31:0] QAM_MASK = 32'h0000_3333;
   localparam logic [31:0] SIZE_MASK = 32'h0FFF_03FF;
   localparam logic [31:0] RANK_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] KSEL_MASK = 32'h007F_7F7F;
   localparam logic [31:0] INT_MASK = BUILD_J ? 32'h0000_007F : 32'h0000_000F;
   localparam logic [31:0] BUILD_J_BIT = 32'(BUILD_J) << 16;
+  localparam logic [31:0] BUILD_KAUTO_BIT = 32'h0002_0000;
 
   // Clock, reset, checks
   logic clk = 1'b0;
@@ -312,7 +320,14 @@ module `TB_REGS_NAME;
   endtask
 
   function automatic logic [31:0] build_word(input int ant, input int qam, input int kmax);
-    return 32'(ant) | (32'(qam) << 4) | (32'(kmax) << 8) | BUILD_J_BIT;
+    return 32'(ant) | (32'(qam) << 4) | (32'(kmax) << 8) | BUILD_J_BIT | BUILD_KAUTO_BIT;
+  endfunction
+
+  // Counter addresses: 0x040 to 0x060, then CNT_K4 and CNT_K16 past 0x064
+  function automatic logic [11:0] cnt_addr(input int counter);
+    if (counter == CNT_K4) return A_CNT_K4;
+    if (counter == CNT_K16) return A_CNT_K16;
+    return A_CNT0 + 12'(4 * counter);
   endfunction
 
   function automatic events_t one_event(input int counter);
@@ -327,6 +342,8 @@ module `TB_REGS_NAME;
       5: ev.zsat = 1'b1;
       6: ev.proto_err = 1'b1;
       8: ev.stall_cycle = 1'b1;
+      9: ev.auto_k4 = 1'b1;
+      10: ev.auto_k16 = 1'b1;
       default: ev = '0;
     endcase
     return ev;
@@ -375,9 +392,10 @@ module `TB_REGS_NAME;
       expect_rd(A_CFG_N0, 32'h0, "CFG_N0 reset");
       expect_rd(A_CFG_SIZE, SIZE_RESET, "CFG_SIZE reset");
       expect_rd(A_CFG_RANK, 32'h0, "CFG_RANK_THRESH reset");
+      expect_rd(A_CFG_KSEL, KSEL_RESET, "CFG_KSEL reset");
       expect_rd(A_COMMIT, 32'h0, "COMMIT reads zero");
       for (int c = 0; c < COUNTERS; c++) begin
-        expect_rd(A_CNT0 + 12'(4 * c), 32'h0, $sformatf("counter %0d reset", c));
+        expect_rd(cnt_addr(c), 32'h0, $sformatf("counter %0d reset", c));
       end
       check(irq[d] === 1'b0, "IRQ low after reset");
     end
@@ -394,6 +412,9 @@ module `TB_REGS_NAME;
     expect_rd(A_CFG_SIZE, SIZE_MASK, "CFG_SIZE ones");
     wr(A_CFG_RANK, 32'hFFFF_FFFF);
     expect_rd(A_CFG_RANK, RANK_MASK, "CFG_RANK_THRESH ones");
+    wr(A_CFG_KSEL, 32'hFFFF_FFFF);
+    expect_rd(A_CFG_KSEL, KSEL_MASK, "CFG_KSEL ones");
+    wr(A_CFG_KSEL, KSEL_RESET);
     wr(A_INT_ENABLE, 32'hFFFF_FFFF);
     expect_rd(A_INT_ENABLE, INT_MASK, "INT_ENABLE ones");
     wr(A_INT_ENABLE, 32'h0);
@@ -413,10 +434,13 @@ module `TB_REGS_NAME;
     expect_rd(A_CNT0, 32'h1, "CNT_VECTORS after write");
 
     // Unmapped addresses
-    for (int i = 0; i < 9; i++) begin
+    for (int i = 0; i < 15; i++) begin
       logic [11:0] bad;
-      bad = (i == 0) ? 12'h018 : (i == 1) ? 12'h01C : (i == 2) ? 12'h038 : (i == 3) ? 12'h03C :
-            (i == 4) ? 12'h064 : (i == 5) ? 12'h100 : (i == 6) ? 12'hFFC : (i == 7) ? 12'h001 : 12'h042;
+      logic [11:0] unmapped[15] = '{
+          12'h018, 12'h01C, 12'h038, 12'h03C, 12'h064, 12'h100, 12'hFFC, 12'h001, 12'h042,
+          12'h07C, 12'h0E0, 12'h0FC, 12'h800, 12'h06A, 12'h071
+      };
+      bad = unmapped[i];
       apb(1'b0, bad, '0, data, err);
       check(err === 1'b1, $sformatf("PSLVERR on read of 0x%03h", bad));
       check_eq(data, 32'h0, $sformatf("unmapped read of 0x%03h", bad));
@@ -465,13 +489,13 @@ module `TB_REGS_NAME;
 
     // Every counter counts its own event and clears on read
     for (int c = 0; c < COUNTERS; c++) begin
-      rd(A_CNT0 + 12'(4 * c), data);
+      rd(cnt_addr(c), data);
     end
     for (int c = 0; c < COUNTERS; c++) begin
       if (c != 7) begin
         repeat (c + 2) pulse(one_event(c));
-        expect_rd(A_CNT0 + 12'(4 * c), 32'(c + 2), $sformatf("counter %0d value", c));
-        expect_rd(A_CNT0 + 12'(4 * c), 32'h0, $sformatf("counter %0d cleared by read", c));
+        expect_rd(cnt_addr(c), 32'(c + 2), $sformatf("counter %0d value", c));
+        expect_rd(cnt_addr(c), 32'h0, $sformatf("counter %0d cleared by read", c));
       end
     end
     expect_rd(A_INT_STATUS, 32'h9, "counter events also raise their interrupts");
@@ -552,9 +576,12 @@ module `TB_REGS_NAME;
         3: mode = 32'h0000_0014;
         default: mode = 32'h007F_0017;
       endcase
+      // K code 3 is AUTO, illegal here by its T16 of 65
+      wr(A_CFG_KSEL, (i == 2) ? 32'h0010_2841 : KSEL_RESET);
       wr(A_CFG_MODE, mode);
       commit_expect(1, $sformatf("illegal CFG_MODE 0x%08h", mode));
     end
+    wr(A_CFG_KSEL, KSEL_RESET);
     wr(A_CFG_MODE, 32'h0001_0024);
     commit_expect(0, "K=16 with clip 1 is legal in the full build");
     pop[FULL] = 1'b1;
@@ -572,9 +599,12 @@ module `TB_REGS_NAME;
         2: mode = 32'h007F_0022;
         default: mode = 32'h007F_0032;
       endcase
+      // AUTO is legal in the small build, illegal here by its SHARE16 of 127
+      wr(A_CFG_KSEL, (i == 3) ? 32'h007F_2840 : KSEL_RESET);
       wr(A_CFG_MODE, mode);
       commit_expect(1, $sformatf("small build: illegal CFG_MODE 0x%08h", mode));
     end
+    wr(A_CFG_KSEL, KSEL_RESET);
     wr(A_CFG_MODE, 32'h007F_0002);
     wr(A_CFG_QAM, 32'h0000_0021);
     commit_expect(1, "small build: 64-QAM on an active stream");
@@ -700,6 +730,8 @@ module `TB_REGS_NAME;
       5: return int'(ev.zsat);
       6: return int'(ev.proto_err);
       8: return int'(ev.stall_cycle);
+      9: return int'(ev.auto_k4);
+      10: return int'(ev.auto_k16);
       default: return 0;
     endcase
   endfunction
@@ -740,7 +772,7 @@ module `TB_REGS_NAME;
           end
         end
         for (int c = 0; c < COUNTERS; c++) begin
-          if (setup_d && !pwrite && (paddr == A_CNT0 + 12'(4 * c))) begin
+          if (setup_d && !pwrite && (paddr == cnt_addr(c))) begin
             read_expected[d] = cnt_model[d][c];
             read_modelled[d] = 1'b1;
             cnt_model[d][c]  = 32'(event_count(dut_events, c));
@@ -778,7 +810,7 @@ module `TB_REGS_NAME;
     for (int d = 0; d < DUTS; d++) begin
       target = d;
       for (int c = 0; c < COUNTERS; c++) begin
-        rd(A_CNT0 + 12'(4 * c), data);
+        rd(cnt_addr(c), data);
       end
       enable = (d == FULL) ? (32'h1 << INT_PROTO) : INT_MASK;
       wr(A_INT_ENABLE, enable);
@@ -801,7 +833,7 @@ module `TB_REGS_NAME;
         target = $urandom_range(0, DUTS - 1);
         pick   = $urandom_range(0, 99);
         if (pick < 70) begin
-          rd(A_CNT0 + 12'(4 * $urandom_range(0, COUNTERS - 1)), data);
+          rd(cnt_addr($urandom_range(0, COUNTERS - 1)), data);
         end else if (pick < 85) begin
           rd(A_INT_STATUS, data);
         end else begin
@@ -814,7 +846,7 @@ module `TB_REGS_NAME;
       for (int d = 0; d < DUTS; d++) begin
         target = d;
         for (int c = 0; c < COUNTERS; c++) begin
-          rd(A_CNT0 + 12'(4 * c), data);
+          rd(cnt_addr(c), data);
         end
         rd(A_INT_STATUS, data);
       end
@@ -838,52 +870,52 @@ module `TB_REGS_NAME;
     two = '0;
     two.proto_err = PROTO_ERR_W'(2);
     target = FULL;
-    rd(A_CNT0 + 12'(4 * CNT_PROTO), data);
+    rd(cnt_addr(CNT_PROTO), data);
     repeat (5) pulse(two);
     ev_setup  = two;
     ev_access = two;
-    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd10, "ten errors before a read racing two pairs");
-    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd4, "both pairs of the read's clocks kept");
-    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd0, "protocol error counter empty");
+    expect_rd(cnt_addr(CNT_PROTO), 32'd10, "ten errors before a read racing two pairs");
+    expect_rd(cnt_addr(CNT_PROTO), 32'd4, "both pairs of the read's clocks kept");
+    expect_rd(cnt_addr(CNT_PROTO), 32'd0, "protocol error counter empty");
 
     force u_full.cnt_r[CNT_PROTO] = 32'hFFFF_FFFC;
     @(negedge clk);
     release u_full.cnt_r[CNT_PROTO];
     pulse(two);
-    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'hFFFF_FFFE, "two errors below the top");
+    expect_rd(cnt_addr(CNT_PROTO), 32'hFFFF_FFFE, "two errors below the top");
     force u_full.cnt_r[CNT_PROTO] = 32'hFFFF_FFFE;
     @(negedge clk);
     release u_full.cnt_r[CNT_PROTO];
     pulse(two);
-    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'hFFFF_FFFF,
+    expect_rd(cnt_addr(CNT_PROTO), 32'hFFFF_FFFF,
               "two errors one below the top stop there");
     force u_full.cnt_r[CNT_PROTO] = 32'hFFFF_FFFD;
     @(negedge clk);
     release u_full.cnt_r[CNT_PROTO];
     pulse(two);
     pulse(two);
-    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'hFFFF_FFFF, "errors at the top are held");
+    expect_rd(cnt_addr(CNT_PROTO), 32'hFFFF_FFFF, "errors at the top are held");
 
     // Three streams faulty in one clock add three
     three = '0;
     three.proto_err = PROTO_ERR_W'(3);
-    rd(A_CNT0 + 12'(4 * CNT_PROTO), data);
+    rd(cnt_addr(CNT_PROTO), data);
     repeat (5) pulse(three);
     ev_setup  = three;
     ev_access = three;
-    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd15, "fifteen errors before a read racing two");
-    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd6, "both triples of the read's clocks kept");
-    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'd0, "protocol error counter empty");
+    expect_rd(cnt_addr(CNT_PROTO), 32'd15, "fifteen errors before a read racing two");
+    expect_rd(cnt_addr(CNT_PROTO), 32'd6, "both triples of the read's clocks kept");
+    expect_rd(cnt_addr(CNT_PROTO), 32'd0, "protocol error counter empty");
     force u_full.cnt_r[CNT_PROTO] = 32'hFFFF_FFFC;
     @(negedge clk);
     release u_full.cnt_r[CNT_PROTO];
     pulse(three);
-    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'hFFFF_FFFF, "three errors reach the top exactly");
+    expect_rd(cnt_addr(CNT_PROTO), 32'hFFFF_FFFF, "three errors reach the top exactly");
     force u_full.cnt_r[CNT_PROTO] = 32'hFFFF_FFFD;
     @(negedge clk);
     release u_full.cnt_r[CNT_PROTO];
     pulse(three);
-    expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'hFFFF_FFFF, "three errors stop at the top");
+    expect_rd(cnt_addr(CNT_PROTO), 32'hFFFF_FFFF, "three errors stop at the top");
 
     // PROTO_ERR is raised at the end of the clock of its event
     wr(A_INT_STATUS, INT_MASK);
@@ -897,7 +929,7 @@ module `TB_REGS_NAME;
       events = '0;
       check(irq[FULL] === 1'b1, $sformatf("%0d errors: o_irq high in the next clock", n));
       expect_rd(A_INT_STATUS, 32'h1 << INT_PROTO, "PROTO_ERR read in the next clock");
-      expect_rd(A_CNT0 + 12'(4 * CNT_PROTO), 32'(n), "count read in the next clock");
+      expect_rd(cnt_addr(CNT_PROTO), 32'(n), "count read in the next clock");
       wr(A_INT_STATUS, 32'h1 << INT_PROTO);
       check(irq[FULL] === 1'b0, "o_irq low after the clear");
     end
@@ -1037,7 +1069,7 @@ module `TB_REGS_NAME;
       expect_rd(A_INT_STATUS, 32'h0, "INT_STATUS reset");
       expect_rd(A_INT_ENABLE, 32'h0, "INT_ENABLE reset");
       for (int c = 0; c < COUNTERS; c++) begin
-        expect_rd(A_CNT0 + 12'(4 * c), 32'h0, $sformatf("counter %0d reset", c));
+        expect_rd(cnt_addr(c), 32'h0, $sformatf("counter %0d reset", c));
       end
       check(irq[d] === 1'b0, "IRQ low after reset");
       check(soft_req[d] === 1'b0, "no soft reset request after reset");
@@ -1048,7 +1080,8 @@ module `TB_REGS_NAME;
     for (int d = 0; d < DUTS; d++) begin
       target = d;
       push_mark = pushes[d];
-      for (logic [11:0] a = A_CFG_MODE; a <= A_COMMIT; a += 12'h4) begin
+      for (logic [11:0] a = A_CFG_MODE; a <= A_CFG_KSEL; a += 12'h4) begin
+        if (a > A_COMMIT && a < A_CFG_KSEL) continue;
         apb(1'b0, a, '0, data, err);
         check(err === 1'b1, $sformatf("PSLVERR on read of 0x%03h", a));
         check_eq(data, 32'h0, $sformatf("read of 0x%03h", a));
@@ -1078,9 +1111,12 @@ module `TB_REGS_NAME;
         check(err === ring_fault(a), $sformatf("PSLVERR %0b on write of ring address 0x%03h", err, a
               ));
       end
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < 10; i++) begin
         logic [11:0] bad;
-        bad = (i == 0) ? 12'h07C : (i == 1) ? 12'h0E0 : (i == 2) ? 12'h0FC : 12'h100;
+        logic [11:0] unmapped[10] = '{
+            12'h07C, 12'h0E0, 12'h0FC, 12'h100, 12'h018, 12'h01C, 12'h03C, 12'h064, 12'h800, 12'hFFC
+        };
+        bad = unmapped[i];
         apb(1'b0, bad, '0, data, err);
         check(err === 1'b1, $sformatf("PSLVERR on read of 0x%03h outside the ring", bad));
         check_eq(data, 32'h0, $sformatf("read of 0x%03h outside the ring", bad));
@@ -1242,6 +1278,194 @@ module `TB_REGS_NAME;
     do_reset();
   endtask
 
+  // Per-tone K settings: CFG_KSEL fields, the AUTO commit check at the field
+  // boundaries and fixed-K commits that ignore CFG_KSEL
+  function automatic logic [31:0] ksel_word(input int t16, input int t4, input int share16);
+    return 32'(t16) | (32'(t4) << 8) | (32'(share16) << 16);
+  endfunction
+
+  task automatic drain_queue(input int d);
+    pop[d] = 1'b1;
+    idle_clocks(3);
+    pop[d] = 1'b0;
+  endtask
+
+  task automatic test_ksel();
+    int values[4] = '{0, 64, 65, 127};
+    int field_value[3];
+    logic [31:0] word;
+
+    do_reset();
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      expect_rd(A_CFG_KSEL, KSEL_RESET, "CFG_KSEL reset");
+      wr(A_CFG_KSEL, 32'hFFFF_FFFF);
+      expect_rd(A_CFG_KSEL, KSEL_MASK, "CFG_KSEL ones");
+      wr(A_CFG_KSEL, 32'h8080_8080);
+      expect_rd(A_CFG_KSEL, 32'h0, "CFG_KSEL bits 7, 15 and 23 to 31 read zero");
+      wr(A_CFG_KSEL, 32'h0012_3456);
+      expect_rd(A_CFG_KSEL, 32'h0012_3456, "CFG_KSEL reads back as written");
+      wr(A_CFG_QAM, (d == FULL) ? 32'h0000_3210 : 32'h0000_0011);
+    end
+
+    // Each field at 0, 64, 65 and 127 beside legal values of the others
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      wr(A_CFG_MODE, (d == FULL) ? 32'h0055_0134 : 32'h0021_0032);
+      for (int field = 0; field < 3; field++) begin
+        for (int v = 0; v < 4; v++) begin
+          int code;
+          for (int f = 0; f < 3; f++) field_value[f] = $urandom_range(0, 64);
+          field_value[field] = values[v];
+          word = ksel_word(field_value[0], field_value[1], field_value[2]);
+          wr(A_CFG_KSEL, word);
+          code = (values[v] > 64) ? 1 : 0;
+          commit_expect(code, $sformatf("dut %0d: AUTO with CFG_KSEL 0x%08h", d, word));
+          if (code == 0) begin
+            check(last_ctx[d].kmode == KMODE_AUTO, "AUTO context: K code 3");
+            check(int'(last_ctx[d].t16) == field_value[0] && int'(last_ctx[d].t4) == field_value[1]
+                  && int'(last_ctx[d].share16) == field_value[2], $sformatf(
+                  "dut %0d: context T16 %0d, T4 %0d, SHARE16 %0d from CFG_KSEL 0x%08h",
+                  d, last_ctx[d].t16, last_ctx[d].t4, last_ctx[d].share16, word));
+            check(last_ctx[d].clip == ((d == FULL) ? 7'h55 : 7'h21), "AUTO context: clip");
+          end
+          drain_queue(d);
+        end
+      end
+
+      // Every field above 64 at once, and the reset settings
+      wr(A_CFG_KSEL, 32'h0041_4141);
+      commit_expect(1, "AUTO with every CFG_KSEL field at 65");
+      wr(A_CFG_KSEL, KSEL_RESET);
+      commit_expect(0, "AUTO with the reset CFG_KSEL");
+      check(last_ctx[d].t16 == 7'd64 && last_ctx[d].t4 == 7'd40 && last_ctx[d].share16 == 7'd16,
+            "AUTO context with the reset settings");
+      drain_queue(d);
+
+      // A fixed K ignores CFG_KSEL, whatever it holds
+      for (int k = 0; k < ((d == FULL) ? 3 : 1); k++) begin
+        wr(A_CFG_MODE, ((d == FULL) ? 32'h0055_0104 : 32'h0021_0002) | (32'(k) << 4));
+        wr(A_CFG_KSEL, (k == 1) ? 32'h0041_4141 : 32'h007F_7F7F);
+        commit_expect(0, $sformatf("dut %0d: K code %0d with CFG_KSEL above 64", d, k));
+        check(last_ctx[d].kmode == kmode_e'(k), "fixed-K context keeps its K code");
+        drain_queue(d);
+      end
+
+      // The small build refuses K=8 and K=16 with any CFG_KSEL
+      if (d == SMALL) begin
+        wr(A_CFG_KSEL, KSEL_RESET);
+        wr(A_CFG_MODE, 32'h0021_0012);
+        commit_expect(1, "small build: K=8 with the reset CFG_KSEL");
+      end
+    end
+
+    // An illegal CFG_KSEL ranks ahead of a full queue, behind a soft reset
+    target = FULL;
+    wr(A_CFG_MODE, 32'h0055_0134);
+    wr(A_CFG_KSEL, KSEL_RESET);
+    commit_expect(0, "queue of one");
+    commit_expect(0, "queue of two");
+    wr(A_CFG_KSEL, 32'h0010_4140);
+    commit_expect(1, "AUTO with T4 65 into a full queue");
+    wr(A_CFG_KSEL, 32'h0010_4040);
+    commit_expect(2, "AUTO with T4 64 into a full queue");
+    drain_queue(FULL);
+    wr(A_CFG_KSEL, 32'h0010_4140);
+    wr(A_CTRL, 32'h1);
+    commit_expect(3, "AUTO with T4 65 during a soft reset");
+    idle_clocks(2 * SOFT_RESET_CYCLES);
+
+    // The commit takes CFG_KSEL as it stands at the commit
+    wr(A_CFG_KSEL, ksel_word(3, 50, 20));
+    commit_expect(0, "AUTO before a CFG_KSEL rewrite");
+    wr(A_CFG_KSEL, ksel_word(9, 10, 11));
+    check(last_ctx[FULL].t16 == 7'd3 && last_ctx[FULL].t4 == 7'd50 && last_ctx[FULL].share16 == 7'd20,
+          "committed settings kept by the queue");
+    commit_expect(0, "AUTO after the rewrite");
+    check(last_ctx[FULL].t16 == 7'd9 && last_ctx[FULL].t4 == 7'd10 && last_ctx[FULL].share16 == 7'd11,
+          "rewritten settings in the next context");
+    drain_queue(FULL);
+
+    // Soft reset keeps CFG_KSEL and the block reset restores it
+    wr(A_CTRL, 32'h1);
+    idle_clocks(2 * SOFT_RESET_CYCLES);
+    expect_rd(A_CFG_KSEL, ksel_word(9, 10, 11), "CFG_KSEL kept by soft reset");
+    do_reset();
+    expect_rd(A_CFG_KSEL, KSEL_RESET, "CFG_KSEL back to reset");
+    target = SMALL;
+    expect_rd(A_CFG_KSEL, KSEL_RESET, "small build: CFG_KSEL back to reset");
+    target = FULL;
+  endtask
+
+  // CNT_K4 and CNT_K16 in both builds: counting, read against an event in
+  // either clock, saturation, writes ignored and no interrupt
+  task automatic test_k_counters();
+    int counters[2] = '{CNT_K4, CNT_K16};
+    do_reset();
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      // Both builds see every event, so the second starts from the first one's counts
+      for (int i = 0; i < 2; i++) begin
+        if (d == FULL) expect_rd(cnt_addr(counters[i]), 32'h0, "K counter reset");
+        else rd(cnt_addr(counters[i]), data);
+      end
+      for (int i = 0; i < 2; i++) begin
+        int c;
+        c = counters[i];
+        repeat (7) pulse(one_event(c));
+        pulse(one_event(counters[1-i]));
+        begin
+          events_t both;
+          both = one_event(c);
+          both.vector_out = 1'b1;
+          pulse(both);
+        end
+        wr(cnt_addr(c), 32'hFFFF_FFFF);
+        expect_rd(cnt_addr(c), 32'd8, $sformatf("counter %0d counts its own events only", c));
+        expect_rd(cnt_addr(c), 32'd0, $sformatf("counter %0d cleared by read", c));
+        repeat (4) pulse(one_event(c));
+        ev_setup = one_event(c);
+        expect_rd(cnt_addr(c), 32'd4, $sformatf("counter %0d read with an event in the setup clock", c));
+        expect_rd(cnt_addr(c), 32'd1, $sformatf("counter %0d keeps the setup clock's event", c));
+        repeat (2) pulse(one_event(c));
+        ev_access = one_event(c);
+        expect_rd(cnt_addr(c), 32'd2, $sformatf("counter %0d read with an event in the access clock", c));
+        expect_rd(cnt_addr(c), 32'd1, $sformatf("counter %0d keeps the access clock's event", c));
+        ev_setup  = one_event(c);
+        ev_access = one_event(c);
+        expect_rd(cnt_addr(c), 32'd0, $sformatf("counter %0d read with events in both clocks", c));
+        expect_rd(cnt_addr(c), 32'd2, $sformatf("counter %0d keeps both events", c));
+        expect_rd(cnt_addr(counters[1-i]), 32'd1, "the other K counter took its one event");
+      end
+      expect_rd(A_INT_STATUS, 32'h0, "K counts raise no interrupt");
+    end
+
+    // Saturation of either counter
+    target = FULL;
+    for (int i = 0; i < 2; i++) begin
+      rd(cnt_addr(counters[i]), data);
+      if (i == 0) force u_full.cnt_r[CNT_K4] = 32'hFFFF_FFFD;
+      else force u_full.cnt_r[CNT_K16] = 32'hFFFF_FFFD;
+      @(negedge clk);
+      if (i == 0) release u_full.cnt_r[CNT_K4];
+      else release u_full.cnt_r[CNT_K16];
+      repeat (2) pulse(one_event(counters[i]));
+      expect_rd(cnt_addr(counters[i]), 32'hFFFF_FFFF, "K counter reaches its largest value");
+      repeat (3) pulse(one_event(counters[i]));
+      ev_setup = one_event(counters[i]);
+      expect_rd(cnt_addr(counters[i]), 32'd3, "K counter counts again after its read");
+      expect_rd(cnt_addr(counters[i]), 32'd1, "setup clock's event after the saturated read");
+      if (i == 0) force u_full.cnt_r[CNT_K4] = 32'hFFFF_FFFF;
+      else force u_full.cnt_r[CNT_K16] = 32'hFFFF_FFFF;
+      @(negedge clk);
+      if (i == 0) release u_full.cnt_r[CNT_K4];
+      else release u_full.cnt_r[CNT_K16];
+      repeat (5) pulse(one_event(counters[i]));
+      expect_rd(cnt_addr(counters[i]), 32'hFFFF_FFFF, "K counter stops at its largest value");
+      expect_rd(cnt_addr(counters[i]), 32'h0, "saturated K counter clears on read");
+    end
+  endtask
+
   initial begin
     psel = '0;
     penable = 1'b0;
@@ -1274,7 +1498,9 @@ module `TB_REGS_NAME;
       test_build_s();
       test_s_without_j();
       test_pilot_settings();
+      test_ksel();
     end
+    test_k_counters();
     test_pilot_phase();
     test_two_errors();
     test_counter_stress();

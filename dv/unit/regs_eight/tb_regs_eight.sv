@@ -24,6 +24,9 @@ module tb_regs_eight;
   localparam logic [11:0] A_CFG_QAM = 12'h024;
   localparam logic [11:0] A_COMMIT = 12'h034;
   localparam logic [11:0] A_CNT_REFUSED = 12'h05C;
+  localparam logic [11:0] A_CFG_KSEL = 12'h070;
+  localparam logic [31:0] KSEL_RESET = 32'h0010_2840;
+  localparam logic [31:0] KSEL_MASK = 32'h007F_7F7F;
   localparam logic [31:0] MODE_RESET = 32'h007F_0014;
   localparam logic [31:0] MODE_MASK_8 = 32'h007F_3F3F;
   localparam logic [31:0] MODE_MASK_4 = 32'h007F_3F37;
@@ -176,7 +179,7 @@ module tb_regs_eight;
   endtask
 
   function automatic logic [31:0] build_word(input int d);
-    return 32'(DUT_ANT[d]) | (32'(DUT_QAM[d]) << 4) | (32'(DUT_KMAX[d]) << 8);
+    return 32'(DUT_ANT[d]) | (32'(DUT_QAM[d]) << 4) | (32'(DUT_KMAX[d]) << 8) | 32'h0002_0000;
   endfunction
 
   function automatic bit is_eight(input int d);
@@ -199,6 +202,7 @@ module tb_regs_eight;
       expect_rd(A_BUILD, build_word(d), "BUILD");
       expect_rd(A_CFG_MODE, MODE_RESET, "CFG_MODE reset");
       expect_rd(A_CFG_QAM, is_eight(d) ? QAM_RESET_8 : QAM_RESET_4, "CFG_QAM reset");
+      expect_rd(A_CFG_KSEL, KSEL_RESET, "CFG_KSEL reset");
     end
 
     // Writable bits: the new fields only above four antennas
@@ -296,6 +300,32 @@ module tb_regs_eight;
     expect_rd(A_CNT_REFUSED, 32'd8, "refused stream counts 0 and 9 to 15");
     target = FULL;
     expect_rd(A_CNT_REFUSED, 32'd8, "refused stream counts 0, 5 to 8 and 13 to 15");
+
+    // Per-tone K in every build: the same CFG_KSEL, AUTO legal at every largest
+    // K, and T16, T4 or SHARE16 above 64 refused in AUTO only
+    for (int d = 0; d < DUTS; d++) begin
+      target = d;
+      begin
+        logic [31:0] unused;
+        apb(1'b0, A_CNT_REFUSED, '0, unused);
+      end
+      wr(A_CFG_KSEL, 32'hFFFF_FFFF);
+      expect_rd(A_CFG_KSEL, KSEL_MASK, "CFG_KSEL ones");
+      wr(A_CFG_QAM, 32'h0);
+      wr(A_CFG_MODE, 32'h007F_0030 | 32'(DUT_ANT[d]));
+      commit_expect(1, "AUTO with every CFG_KSEL field at 127");
+      wr(A_CFG_MODE, 32'h007F_0000 | 32'(DUT_ANT[d]));
+      commit_expect(0, "K=4 with every CFG_KSEL field at 127");
+      wr(A_CFG_KSEL, 32'h0040_4000);
+      wr(A_CFG_MODE, 32'h007F_0030 | 32'(DUT_ANT[d]));
+      commit_expect(0, "AUTO with T16 0, T4 64 and SHARE16 64");
+      check(last_ctx[d].kmode == KMODE_AUTO && last_ctx[d].t16 == 7'd0 && last_ctx[d].t4 == 7'd64 &&
+            last_ctx[d].share16 == 7'd64 && int'(last_ctx[d].nstreams) == DUT_ANT[d],
+            $sformatf("dut %0d: AUTO context", d));
+      wr(A_CFG_KSEL, 32'h0041_4040);
+      commit_expect(1, "AUTO with SHARE16 65");
+      expect_rd(A_CNT_REFUSED, 32'd2, "AUTO refusals counted");
+    end
 
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
