@@ -188,6 +188,8 @@ module ank_core
   logic                              ev_vector_out;
   logic                              ev_packet_done;
   logic                              ev_stall;
+  logic                              ev_auto_k4;
+  logic                              ev_auto_k16;
   logic                              idle;
   logic                              drained;
 
@@ -459,6 +461,8 @@ module ank_core
       .o_ev_ped_sat    (ev_ped_sat),
       .o_ev_llr_clip   (ev_llr_clip),
       .o_ev_stall      (ev_stall),
+      .o_ev_auto_k4    (ev_auto_k4),
+      .o_ev_auto_k16   (ev_auto_k16),
       .o_empty         (out_empty)
   );
 
@@ -476,5 +480,7 @@ module ank_core
   assign events.proto_err = ev_proto_err;
   assign events.ctx_taken = ev_ctx_taken;
   assign events.stall_cycle = ev_stall;
+  assign events.auto_k4 = ev_auto_k4;
+  assign events.auto_k16 = ev_auto_k16;
 
 endmodule

@@ -82,6 +82,7 @@ module ank_llr
     logic [SYMBOL_W-1:0]          symbol;
     logic                         last;
     kmode_e                       kmode;
+    logic                         kauto;
     logic [STREAMS_W-1:0]         nstreams;
     qam_e [ANT_MAX-1:0]           qam;
     llr_std_e                     llr_std;
@@ -315,6 +316,7 @@ module ank_llr
     info_nxt.symbol   = sb_in.symbol;
     info_nxt.last     = sb_in.last;
     info_nxt.kmode    = sb_in.kmode;
+    info_nxt.kauto    = sb_in.kauto;
     info_nxt.nstreams = sb_in.nstreams;
     info_nxt.llr_std  = ctx.cfg.llr_std;
     info_nxt.clip     = ctx.cfg.clip;
@@ -576,6 +578,8 @@ module ank_llr
     sb_nxt.llr_std        = info_r[7].llr_std;
     sb_nxt.extr           = info_r[7].apriori;
     sb_nxt.pilot          = info_r[7].pilot;
+    sb_nxt.kauto          = info_r[7].kauto;
+    sb_nxt.kfield         = info_r[7].kauto ? 2'(info_r[7].kmode) : 2'd0;
     sb_nxt.flags.perr     = info_r[7].perr;
     sb_nxt.flags.llr_clip = |bit_clip;
     sb_nxt.flags.ped_sat  = info_r[7].ped_sat;
@@ -644,6 +648,23 @@ module ank_llr
       prior_in
   )))
   else $error("ank_llr: K=16 halves with different priors");
+
+  // Per-tone K: the sideband K is a list size of the build, the AUTO flag is
+  // that of the vector's packet, and the tuser K code is zero outside AUTO
+  a_kmode_of_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (sb_in.kmode != KMODE_AUTO) && (k_value(sb_in.kmode) <= KMAX))
+  else $error("ank_llr: vector with K code %0d in a build of K %0d", sb_in.kmode, KMAX);
+
+  a_kauto_of_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (i_sb.kauto == (i_bank_ctx[i_sb.bank].cfg.kmode == KMODE_AUTO)))
+  else $error("ank_llr: AUTO flag of a vector against its packet's K mode");
+
+  a_kfield :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> (o_sb.kfield != 2'd3) && (o_sb.kauto || (o_sb.kfield == 2'd0)))
+  else $error("ank_llr: tuser K code %0d with AUTO %0b", o_sb.kfield, o_sb.kauto);
 
   a_half_only_k16 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[4] && half_r[4] |-> use_prev)

@@ -5,7 +5,8 @@
 // the clock it arrives. The pipeline behind us never stalls, so the FIFO must
 // take every vector, which the rotator's credits guarantee. A credit goes back
 // for every beat that leaves, and the bank is released when the packet's last
-// vector has been written.
+// vector has been written. The FIFO entry keeps the tuser K code in two bits,
+// with the spare code 3 for an AUTO beat at K=4, which CNT_K4 counts.
 module ank_out
   import ank_pkg::*;
 #(
@@ -34,6 +35,8 @@ module ank_out
     output logic                     o_ev_ped_sat,
     output logic                     o_ev_llr_clip,
     output logic                     o_ev_stall,
+    output logic                     o_ev_auto_k4,
+    output logic                     o_ev_auto_k16,
     output logic                     o_empty
 );
 
@@ -45,9 +48,13 @@ module ank_out
   localparam int unsigned TUSER_USED_W = SYMBOL_W + TONE_W + FLAGS_W + 2;
   localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 3);
 
+  // K field of an entry: the tuser K code, or 3 for an AUTO beat at K=4
+  localparam logic [1:0] KENTRY_AUTO_K4 = 2'd3;
+
   typedef struct packed {
     logic [TDATA_W-1:0]      tdata;
     logic [TKEEP_W-1:0]      tkeep;
+    logic [1:0]              kentry;
     logic [TUSER_USED_W-1:0] tuser;
     logic                    tlast;
   } beat_t;
@@ -55,6 +62,7 @@ module ank_out
   typedef struct packed {
     logic [8*KEPT_BYTES-1:0] tdata;
     logic [KEPT_BYTES-1:0]   tkeep;
+    logic [1:0]              kentry;
     logic [TUSER_USED_W-1:0] tuser;
     logic                    tlast;
   } fifo_word_t;
@@ -69,6 +77,7 @@ module ank_out
         word.tkeep[stream*USED_BYTES+n]        = beat.tkeep[stream*STREAM_BYTES+n];
       end
     end
+    word.kentry = beat.kentry;
     word.tuser = beat.tuser;
     word.tlast = beat.tlast;
     return word;
@@ -84,12 +93,14 @@ module ank_out
         beat.tkeep[stream*STREAM_BYTES+n]        = word.tkeep[stream*USED_BYTES+n];
       end
     end
+    beat.kentry = word.kentry;
     beat.tuser = word.tuser;
     beat.tlast = word.tlast;
     return beat;
   endfunction
 
-  if (TUSER_USED_W != O_TUSER_PILOT + 1 || O_TUSER_PILOT != O_TUSER_EXTR + 1) begin : g_bad_tuser
+  if (TUSER_USED_W != O_TUSER_PILOT + 1 || O_TUSER_PILOT != O_TUSER_EXTR + 1 ||
+      O_TUSER_K != O_TUSER_PILOT + 1) begin : g_bad_tuser
     $error("ank_out: the pilot flag lands on tuser bit %0d", TUSER_USED_W - 1);
   end
 
@@ -128,6 +139,7 @@ module ank_out
       i_sb.symbol,
       i_sb.tone
     };
+    beat_in.kentry = (i_sb.kauto && (i_sb.kfield == 2'(KMODE_4))) ? KENTRY_AUTO_K4 : i_sb.kfield;
     beat_in.tlast = i_sb.last;
   end
 
@@ -151,10 +163,13 @@ module ank_out
       .o_level(level)
   );
 
+  logic [1:0] tuser_k;
+
   assign beat_out    = unpack_word(fifo_data);
+  assign tuser_k     = (beat_out.kentry == KENTRY_AUTO_K4) ? 2'(KMODE_4) : beat_out.kentry;
   assign o_llr_tdata = beat_out.tdata;
   assign o_llr_tkeep = beat_out.tkeep;
-  assign o_llr_tuser = O_TUSER_W'(beat_out.tuser);
+  assign o_llr_tuser = O_TUSER_W'({tuser_k, beat_out.tuser});
   assign o_llr_tlast = beat_out.tlast;
   assign pop         = o_llr_tvalid && i_llr_tready;
   assign o_empty     = (level == '0);
@@ -170,6 +185,8 @@ module ank_out
       o_ev_ped_sat     <= 1'b0;
       o_ev_llr_clip    <= 1'b0;
       o_ev_stall       <= 1'b0;
+      o_ev_auto_k4     <= 1'b0;
+      o_ev_auto_k16    <= 1'b0;
     end else begin
       o_credit_return  <= pop;
       o_release        <= i_valid && i_sb.last;
@@ -179,6 +196,8 @@ module ank_out
       o_ev_ped_sat     <= i_valid && i_sb.flags.ped_sat;
       o_ev_llr_clip    <= i_valid && i_sb.flags.llr_clip;
       o_ev_stall       <= o_llr_tvalid && !i_llr_tready;
+      o_ev_auto_k4     <= pop && (beat_out.kentry == KENTRY_AUTO_K4);
+      o_ev_auto_k16    <= pop && (beat_out.kentry == 2'(KMODE_16));
     end
   end
 
@@ -210,6 +229,27 @@ module ank_out
   a_write_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> level < LEVEL_W'(FIFO_DEPTH))
   else $error("ank_out: vector arrived with the FIFO full");
+
+  // Per-tone K: a K code only in AUTO beats, and the K counts follow the beats
+  a_kfield_auto_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (i_sb.kfield != 2'd3) && (i_sb.kauto || (i_sb.kfield == 2'(KMODE_4))))
+  else $error("ank_out: K code %0d on a beat with AUTO %0b", i_sb.kfield, i_sb.kauto);
+
+  a_tuser_k_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_llr_tvalid |-> (o_llr_tuser[O_TUSER_K+:2] != 2'd3) && (o_llr_tuser[O_TUSER_W-1] == 1'b0))
+  else $error("ank_out: tuser K code 3 or bit 31 set");
+
+  a_k_events_with_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ev_auto_k4 || o_ev_auto_k16) |-> o_ev_vector_out && !(o_ev_auto_k4 && o_ev_auto_k16))
+  else $error("ank_out: K count event without its beat");
+
+  a_k16_event_of_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ev_auto_k16 == $past(pop && (o_llr_tuser[O_TUSER_K+:2] == 2'(KMODE_16))))
+  else $error("ank_out: CNT_K16 event against the K code of the beat that left");
 
   a_credit_per_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_return == $past(pop))

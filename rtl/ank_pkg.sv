@@ -494,6 +494,8 @@ package ank_pkg;
     llr_std_e            llr_std;
     logic                extr;
     logic                pilot;
+    // Per-tone K: kfield is the tuser K code, zero unless kauto
+    logic                kauto;
     logic [1:0]          kfield;
     vec_flags_t          flags;
   } llr_sb_t;

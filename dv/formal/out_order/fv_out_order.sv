@@ -105,6 +105,8 @@ module fv_out_order
     logic                    ev_ped_sat;
     logic                    ev_llr_clip;
     logic                    ev_stall;
+    logic                    ev_auto_k4;
+    logic                    ev_auto_k16;
     logic                    empty;
 
     // Tag in the tone and the low symbol bits. The LLRs and the stream
@@ -140,6 +142,8 @@ module fv_out_order
         .o_ev_ped_sat    (ev_ped_sat),
         .o_ev_llr_clip   (ev_llr_clip),
         .o_ev_stall      (ev_stall),
+        .o_ev_auto_k4    (ev_auto_k4),
+        .o_ev_auto_k16   (ev_auto_k16),
         .o_empty         (empty)
     );
 

@@ -75,6 +75,7 @@ module out_order_sva
                         O_TUSER_W
                         '(
                         {
+                          i_sb.kauto ? i_sb.kfield : 2'd0,
                           i_sb.pilot,
                           i_sb.extr,
                           i_sb.flags.perr,

@@ -130,6 +130,13 @@ module tb_llr #(
           ok = 1'b0;
           diffs = {diffs, " pilot"};
         end
+        // Per-tone K: the K code of an AUTO packet's vector, zero otherwise
+        if (out_sb.kauto != exp.sb.kauto ||
+            out_sb.kfield != (exp.sb.kauto ? 2'(exp.sb.kmode) : 2'd0)) begin
+          ok = 1'b0;
+          diffs = {diffs, $sformatf(" kfield %0d/%0d", out_sb.kfield,
+                                    exp.sb.kauto ? int'(exp.sb.kmode) : 0)};
+        end
         if (out_sb.tone != exp.sb.tone || out_sb.symbol != exp.sb.symbol ||
             out_sb.last != exp.sb.last || out_sb.bank != exp.sb.bank ||
             out_sb.nstreams != exp.sb.nstreams || out_sb.qam != exp.qam ||
@@ -157,6 +164,8 @@ module tb_llr #(
   string tag;
   qam_e [ANT_MAX-1:0] qam_now[2];
   llr_std_e std_now[2];
+  bit auto_now[2];
+  int auto_vectors[3];
   int bank_now;
 
   function automatic logic [NOISE_W-1:0] noise();
@@ -188,6 +197,8 @@ module tb_llr #(
     ctx.cfg.qam      = '0;
     for (int j = 0; j < N_ANT; j++) ctx.cfg.qam[j] = qam_e'(qam[j]);
     ctx.cfg.kmode   = kmode_e'(kmode);
+    // Every other packet, at random, is an AUTO packet with K per vector
+    if ($urandom_range(0, 1) == 1) ctx.cfg.kmode = KMODE_AUTO;
     ctx.cfg.n0      = 32'(n0);
     ctx.cfg.llr_std = llr_std_e'(standard);
     ctx.cfg.clip    = 7'(clip);
@@ -200,6 +211,7 @@ module tb_llr #(
     bank_ctx[bank] <= ctx;
     qam_now[bank] = ctx.cfg.qam;
     std_now[bank] = ctx.cfg.llr_std;
+    auto_now[bank] = (ctx.cfg.kmode == KMODE_AUTO);
     bank_now      = bank;
     repeat (SETTLE_CYCLES) idle();
   endtask
@@ -223,6 +235,8 @@ module tb_llr #(
     sb.last     = 1'(last);
     sb.nstreams = STREAMS_W'(nstreams);
     sb.kmode    = kmode_e'(kmode);
+    sb.kauto    = auto_now[bank_now];
+    if (sb.kauto) auto_vectors[kmode]++;
     for (int m = 0; m < N_ANT; m++) sb.meta.perm[m] = ANT_IDX_W'(perm[m]);
     sb.meta.e_t      = 6'(e_t);
     sb.meta.rank_def = 1'(rank);
@@ -288,6 +302,8 @@ module tb_llr #(
     bank_ctx  = '0;
     in_flight = '{0, 0};
     bank_now  = 0;
+    auto_now  = '{0, 0};
+    auto_vectors = '{0, 0, 0};
     if (!$value$plusargs("vecdir=%s", vecdir)) vecdir = "build/test/llr";
     fd = $fopen({vecdir, "/llr_vectors.txt"}, "r");
     if (fd == 0) $fatal(1, "tb_llr: cannot open %s/llr_vectors.txt", vecdir);
@@ -314,6 +330,9 @@ module tb_llr #(
     idle();
     repeat (LLR_LAT + 4) idle();
     check(expect_q.size() == 0, $sformatf("%0d vectors never came out", expect_q.size()));
+    check(auto_vectors[0] > 0 && auto_vectors[1] > 0 && auto_vectors[2] > 0, $sformatf(
+          "AUTO vectors at K=4, 8 and 16: %0d, %0d and %0d", auto_vectors[0], auto_vectors[1],
+          auto_vectors[2]));
     $display("RESULT: %0d passed, %0d failed", passed, failed);
     $finish;
   end

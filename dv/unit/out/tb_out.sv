@@ -42,6 +42,8 @@ module tb_out #(
   logic                     ev_ped_sat;
   logic                     ev_llr_clip;
   logic                     ev_stall;
+  logic                     ev_auto_k4;
+  logic                     ev_auto_k16;
   logic                     empty;
 
   ank_out #(
@@ -67,6 +69,8 @@ module tb_out #(
       .o_ev_ped_sat    (ev_ped_sat),
       .o_ev_llr_clip   (ev_llr_clip),
       .o_ev_stall      (ev_stall),
+      .o_ev_auto_k4    (ev_auto_k4),
+      .o_ev_auto_k16   (ev_auto_k16),
       .o_empty         (empty)
   );
 
@@ -130,6 +134,7 @@ module tb_out #(
     beat.tuser[26]    = sb.flags.perr;
     beat.tuser[27]    = sb.extr;
     beat.tuser[28]    = sb.pilot;
+    beat.tuser[30:29] = sb.kauto ? sb.kfield : 2'd0;
     beat.tlast        = sb.last;
     return beat;
   endfunction
@@ -161,6 +166,16 @@ module tb_out #(
   longint      cycle = 0;
   beat_t       expected                [$];
   longint      write_cycle             [$];
+  // K count of each expected beat: 4 or 16 for an AUTO beat at that K, else 0
+  int          expected_k              [$];
+  int          count_k4 = 0;
+  int          count_k16 = 0;
+  int          seen_k4 = 0;
+  int          seen_k16 = 0;
+  int          auto_beats[3] = '{0, 0, 0};
+  bit          hs_k4_prev = 1'b0;
+  bit          hs_k16_prev = 1'b0;
+  bit          auto_packet = 1'b0;
   bit          release_banks           [$];
   int          count_hs = 0;
   int          count_last = 0;
@@ -219,6 +234,8 @@ module tb_out #(
     v.sb.flags = 5'($urandom);
     v.sb.extr = 1'($urandom);
     v.sb.pilot = 1'($urandom);
+    v.sb.kauto = auto_packet;
+    v.sb.kfield = auto_packet ? 2'($urandom_range(0, 2)) : 2'd0;
     v.sb.last = 1'b0;
     if (pattern) begin
       v.sb.nstreams = STREAMS_W'(pattern_streams);
@@ -238,6 +255,7 @@ module tb_out #(
       v.sb.last   = 1'b1;
       packet_left = $urandom_range(40, 1);
       bank_next   = !bank_next;
+      auto_packet = ($urandom_range(0, 2) != 0);
     end
     return v;
   endfunction
@@ -247,6 +265,7 @@ module tb_out #(
     in_llr   <= v.llr;
     in_sb    <= v.sb;
     expected.push_back(format(v.llr, v.sb));
+    expected_k.push_back(!v.sb.kauto ? 0 : (v.sb.kfield == 2'd0) ? 4 : (v.sb.kfield == 2'd2) ? 16 : 0);
   endtask
 
   function automatic bit next_ready();
@@ -261,7 +280,11 @@ module tb_out #(
   // One clock of the source, the sink and the scoreboard
   always @(posedge clk) begin
     bit handshake;
+    bit hs_k4;
+    bit hs_k16;
     cycle <= cycle + 1;
+    hs_k4 = 1'b0;
+    hs_k16 = 1'b0;
     handshake = tvalid && tready;
     reset_past <= rst_n;
 
@@ -294,7 +317,15 @@ module tb_out #(
           check(1'b0, "beat with nothing expected");
         end else begin
           beat_t want;
+          int    want_k;
           want = expected.pop_front();
+          want_k = expected_k.pop_front();
+          hs_k4 = (want_k == 4);
+          hs_k16 = (want_k == 16);
+          count_k4 += hs_k4;
+          count_k16 += hs_k16;
+          if (tuser[30:29] != 2'd0) auto_beats[tuser[30:29]]++;
+          else if (hs_k4) auto_beats[0]++;
           void'(write_cycle.pop_front());
           check(
               tdata == want.tdata && tkeep == want.tkeep && tuser == want.tuser &&
@@ -325,6 +356,15 @@ module tb_out #(
       seen_stall += ev_stall;
       seen_ped_sat += ev_ped_sat;
       seen_clip += ev_llr_clip;
+      seen_k4 += ev_auto_k4;
+      seen_k16 += ev_auto_k16;
+
+      // K counts in the clock after their beat left, as the vector count
+      check(ev_auto_k4 == hs_k4_prev && ev_auto_k16 == hs_k16_prev, $sformatf(
+            "cycle %0d: K events %0b/%0b, expected %0b/%0b after the last clock's beat", cycle,
+            ev_auto_k4, ev_auto_k16, hs_k4_prev, hs_k16_prev));
+      hs_k4_prev  = hs_k4;
+      hs_k16_prev = hs_k16;
       seen_credit += credit_return;
       credits += credit_return;
       if (release_valid) begin
@@ -406,6 +446,7 @@ module tb_out #(
     in_reset = 1'b1;
     repeat (cycles) @(posedge clk);
     expected.delete();
+    expected_k.delete();
     write_cycle.delete();
     release_banks.delete();
     pipe.delete();
@@ -422,6 +463,12 @@ module tb_out #(
     seen_ped_sat     = 0;
     seen_clip        = 0;
     seen_credit      = 0;
+    count_k4         = 0;
+    count_k16        = 0;
+    seen_k4          = 0;
+    seen_k16         = 0;
+    hs_k4_prev       = 1'b0;
+    hs_k16_prev      = 1'b0;
     prev_stalled     = 1'b0;
     rst_n <= 1'b1;
     in_reset = 1'b0;
@@ -433,6 +480,11 @@ module tb_out #(
     check(seen_packet_done == count_last, "packet_done count");
     check(seen_stall == count_stall, "stall_cycle count");
     check(seen_ped_sat == count_ped_sat && seen_clip == count_clip, "ped_sat and llr_clip counts");
+    check(seen_k4 == count_k4 && seen_k16 == count_k16, $sformatf(
+          "K=4 and K=16 counts %0d/%0d and %0d/%0d", seen_k4, count_k4, seen_k16, count_k16));
+    check(auto_beats[0] > 0 && auto_beats[1] > 0 && auto_beats[2] > 0, $sformatf(
+          "AUTO beats at K=4, 8 and 16: %0d, %0d and %0d", auto_beats[0], auto_beats[1],
+          auto_beats[2]));
     check(release_banks.size() == 0, "last vectors without release");
     check(credits == DEPTH, $sformatf("%0d credits back of %0d", credits, DEPTH));
   endtask
