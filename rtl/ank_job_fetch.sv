@@ -155,6 +155,11 @@ module ank_job_fetch
     s1_ctx.pilot       = s1_raw_r.mode[10];
     s1_ctx.pilot_amp   = s1_raw_r.mode[11];
     s1_ctx.pilot_gain  = s1_raw_r.mode[13:12];
+
+    // Per-tone K settings, checked only with K code 3
+    s1_ctx.t16         = s1_raw_r.qam[DESC_T16_LSB+:KSEL_W];
+    s1_ctx.t4          = s1_raw_r.qam[DESC_T4_LSB+:KSEL_W];
+    s1_ctx.share16     = s1_raw_r.rank_thresh[DESC_SHARE16_LSB+:KSEL_W];
   end
 
   assign s1_illegal = ctx_illegal(
@@ -289,6 +294,13 @@ module ank_job_fetch
   a_list_only_with_pilot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_desc_write |-> (o_desc.list_beats == '0) || o_desc.ctx.pilot);
+
+  // Per-tone K: an AUTO job is pushed only with every setting up to 64
+  a_auto_settings_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ctx_push && (o_ctx.kmode == KMODE_AUTO) |->
+                   (32'(o_ctx.t16) <= KSEL_MAX) && (32'(o_ctx.t4) <= KSEL_MAX) &&
+                   (32'(o_ctx.share16) <= KSEL_MAX));
 
   a_table_never_over :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(jobs) <= JOB_SLOTS);

@@ -701,6 +701,10 @@ package ank_pkg;
   localparam int unsigned DESC_SIZE = 36;
   localparam int unsigned DESC_RANK_THRESH = 40;
   localparam int unsigned DESC_PILOT_COUNT = 44;
+  // Per-tone K settings in the QAM and RANK_THRESH words, bit offsets
+  localparam int unsigned DESC_T16_LSB = 16;
+  localparam int unsigned DESC_T4_LSB = 24;
+  localparam int unsigned DESC_SHARE16_LSB = 16;
   localparam int unsigned DESC_STATUS = 48;
   localparam int unsigned DESC_PRIOR_ADDR = 56;
 
@@ -722,12 +726,18 @@ package ank_pkg;
     logic        done;
   } job_status_t;
 
-  // Settings that a commit or a descriptor may not carry
+  // Settings that a commit or a descriptor may not carry. AUTO is legal in
+  // every build, with its three settings checked, and only there.
   function automatic logic ctx_illegal(ctx_t ctx, int unsigned n_ant, int unsigned qam_max,
                                        int unsigned kmax);
     logic bad;
     bad = (ctx.nstreams == '0) || (32'(ctx.nstreams) > n_ant);
-    bad |= (ctx.kmode == 2'd3) || (k_value(ctx.kmode) > kmax);
+    if (ctx.kmode == KMODE_AUTO) begin
+      bad |= (32'(ctx.t16) > KSEL_MAX) || (32'(ctx.t4) > KSEL_MAX) ||
+             (32'(ctx.share16) > KSEL_MAX);
+    end else begin
+      bad |= (k_value(ctx.kmode) > kmax);
+    end
     bad |= (ctx.clip == '0);
     for (int j = 0; j < ANT_MAX; j++) begin
       if ((j < 32'(ctx.nstreams)) && (32'(ctx.qam[j]) > qam_max)) begin

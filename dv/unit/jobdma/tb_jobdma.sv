@@ -463,7 +463,23 @@ module tb_jobdma;
     c.tones_m1 = size[TONE_W-1:0];
     c.symbols_m1 = size[16+:SYMBOL_W];
     c.rank_thresh = rank[15:0];
+    // Per-tone K settings from the bits that the interface assigns them
+    c.t16 = qam[22:16];
+    c.t4 = qam[30:24];
+    c.share16 = rank[22:16];
     return c;
+  endfunction
+
+  // Illegal settings as the interface's Commit section and Per-tone K give
+  // them: the stream count, a fixed K above the build's, an AUTO setting above
+  // 64, a clip level of 0 or the constellation of an active stream
+  function automatic bit settings_illegal(input ctx_t c);
+    bit bad;
+    bad = (c.nstreams == 0) || (int'(c.nstreams) > N_ANT) || (c.clip == 0);
+    if (c.kmode == KMODE_AUTO) bad |= (c.t16 > 64) || (c.t4 > 64) || (c.share16 > 64);
+    else bad |= ((4 << int'(c.kmode)) > KMAX);
+    for (int j = 0; j < int'(c.nstreams) && j < ANT_MAX; j++) bad |= (int'(c.qam[j]) > QAM_MAX);
+    return bad;
   endfunction
 
   function automatic bit address_ok(input logic [63:0] addr);
@@ -1755,10 +1771,20 @@ module tb_jobdma;
     s.mode = 32'(streams) | (32'(kcode) << 4) | (32'($urandom % 2) << 8) |
         (32'(($urandom % 100) < pct_apriori) << 9) | (32'(1 + $urandom % 127) << 16);
     s.qam = '0;
-    for (int j = 0; j < ANT_MAX; j++) s.qam |= 32'($urandom % (QAM_MAX + 1)) << (4 * j);
+    // Streams 4 to 7 are ignored in build J and hold junk, which the T16 and T4
+    // bits of a job with a fixed K ignore too
+    for (int j = 0; j < ANT_MAX; j++) begin
+      if (j < 4) s.qam |= 32'($urandom % (QAM_MAX + 1)) << (4 * j);
+      else s.qam |= 32'(4'($urandom)) << (4 * j);
+    end
     s.n0 = $urandom;
     s.size = 32'(tones - 1) | (32'(symbols - 1) << 16);
-    s.rank = 32'($urandom % 65536);
+    s.rank = $urandom;
+    if (kcode == 3) begin
+      s.qam[22:16] = 7'($urandom_range(0, 64));
+      s.qam[30:24] = 7'($urandom_range(0, 64));
+      s.rank[22:16] = 7'($urandom_range(0, 64));
+    end
     s.h_bad = '0;
     s.y_bad = '0;
     s.llr_bad = '0;
@@ -1816,7 +1842,7 @@ module tb_jobdma;
     // Without APRIORI the field holds whatever software left there
     if (job.apriori) job.prior_addr = 64'(alloc(job.prior_beats)) | s.prior_bad;
     else job.prior_addr = {$urandom, $urandom} | s.prior_bad;
-    job.legal = !ctx_illegal(job.ctx, N_ANT, QAM_MAX, KMAX) && address_ok(job.h_addr) && address_ok(
+    job.legal = !settings_illegal(job.ctx) && address_ok(job.h_addr) && address_ok(
         job.y_addr) && address_ok(job.llr_addr) && (!job.apriori || address_ok(job.prior_addr)) &&
         (!job.pilot || s.pilot_count <= 32'(job.vectors));
     job.desc_err = desc_err;

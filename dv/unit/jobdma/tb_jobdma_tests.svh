@@ -61,18 +61,41 @@ function automatic settings_t sized(input int tones, input int symbols);
   return legal_settings(1 + $urandom % N_ANT, $urandom % KCODES, tones, symbols);
 endfunction
 
+// One per-tone K setting of a job: T16 (0), T4 (1) or SHARE16 (2)
+function automatic settings_t with_ksel(input settings_t s, input int field, input int value);
+  unique case (field)
+    0: s.qam[22:16] = 7'(value);
+    1: s.qam[30:24] = 7'(value);
+    default: s.rank[22:16] = 7'(value);
+  endcase
+  return s;
+endfunction
+
 // One illegal job of a chosen kind
 function automatic settings_t illegal_settings(input int kind);
   settings_t s = sized(1 + $urandom % 8, 1 + $urandom % 4);
   case (kind)
     0: s.mode[2:0] = 3'd0;
     1: s.mode[2:0] = 3'(N_ANT + 1 + $urandom % (7 - N_ANT));
-    2: s.mode[5:4] = 2'd3;
+    2: begin
+      // AUTO with one setting above 64
+      s.mode[5:4] = 2'd3;
+      s = with_ksel(s, $urandom_range(0, 2), $urandom_range(65, 127));
+    end
     3: s.mode[22:16] = 7'd0;
     4: s.h_bad = 64'h20;
     5: s.y_bad = 64'h1 << (AXI_ADDR_W + $urandom % (64 - AXI_ADDR_W));
     6: s.llr_bad = 64'(1 + $urandom % 63);
-    7: s.mode[5:4] = (KCODES < 3) ? 2'(KCODES) : 2'd3;
+    7: begin
+      // A fixed K above the build's, or AUTO with every setting above 64 in a
+      // build that has every fixed K
+      if (KCODES < 3) begin
+        s.mode[5:4] = 2'(KCODES);
+      end else begin
+        s.mode[5:4] = 2'd3;
+        for (int f = 0; f < 3; f++) s = with_ksel(s, f, $urandom_range(65, 127));
+      end
+    end
     9: begin
       s.mode[9] = 1'b1;
       if ($urandom % 2 == 0) s.prior_bad = 64'(1 + $urandom % 63);
@@ -1891,6 +1914,95 @@ task automatic test_pilot_illegal();
   finish_test();
 endtask
 
+// Per-tone K descriptors: AUTO with each setting at 0, 64, 65 and 127 beside
+// legal others, fixed-K jobs with every setting's bits above 64, and AUTO jobs
+// mixed with fixed-K jobs of every size moving all their data
+task automatic test_kauto();
+  int        values[4] = '{0, 64, 65, 127};
+  settings_t list[$];
+  int        ids[$];
+  bit        want[$];
+  int        legal_auto = 0;
+  int        retired = 0;
+
+  begin_test("kauto");
+  setup_ring(addr_t'(40'h7A_0000_0000), 64);
+  set_enable(1'b1);
+
+  // Each setting at the boundaries
+  for (int field = 0; field < 3; field++) begin
+    list.delete();
+    want.delete();
+    for (int v = 0; v < 4; v++) begin
+      settings_t s;
+      s = legal_settings(1 + $urandom % N_ANT, 3, 1 + $urandom % 6, 1 + $urandom % 3);
+      s = with_ksel(s, field, values[v]);
+      list.push_back(s);
+      want.push_back(values[v] <= 64);
+    end
+    post_jobs(list, ids);
+    foreach (ids[i]) begin
+      check(jobs[ids[i]].legal == want[i], $sformatf(
+            "AUTO job with setting %0d at %0d: legal %0b", field, values[i], jobs[ids[i]].legal));
+      check(jobs[ids[i]].ctx.kmode == KMODE_AUTO, "AUTO job's K code");
+    end
+    retired += ids.size();
+    wait_for(retired, $sformatf("kauto setting %0d", field));
+    foreach (ids[i]) begin
+      if (!want[i]) check_llr_untouched(ids[i], "AUTO job with a setting above 64");
+      else check(jobs[ids[i]].llr_aw_beats == jobs[ids[i]].llr_beats, $sformatf(
+                 "AUTO job %0d: %0d of %0d LLR beats written", ids[i], jobs[ids[i]].llr_aw_beats,
+                 jobs[ids[i]].llr_beats));
+    end
+  end
+
+  // A fixed K ignores those bits: every setting's bits at 65 to 127
+  list.delete();
+  for (int k = 0; k < int'(KCODES); k++) begin
+    for (int n = 0; n < 2; n++) begin
+      settings_t s;
+      s = legal_settings(1 + $urandom % N_ANT, k, 1 + $urandom % 6, 1 + $urandom % 3);
+      for (int f = 0; f < 3; f++) s = with_ksel(s, f, $urandom_range(65, 127));
+      s.qam[31] = 1'b1;
+      s.rank[31:23] = 9'h1FF;
+      list.push_back(s);
+    end
+  end
+  post_jobs(list, ids);
+  foreach (ids[i]) begin
+    check(jobs[ids[i]].legal, $sformatf("fixed-K job %0d with junk in the AUTO bits legal", ids[i]));
+  end
+  retired += ids.size();
+  wait_for(retired, "kauto fixed K with junk");
+  foreach (ids[i]) begin
+    check(jobs[ids[i]].llr_aw_beats == jobs[ids[i]].llr_beats, $sformatf(
+          "fixed-K job %0d: %0d of %0d LLR beats written", ids[i], jobs[ids[i]].llr_aw_beats,
+          jobs[ids[i]].llr_beats));
+  end
+
+  // AUTO and fixed-K jobs mixed, with and without priors, and an illegal AUTO job
+  list.delete();
+  for (int i = 0; i < 12; i++) begin
+    settings_t s;
+    if (i == 7) s = illegal_settings(2);
+    else if (i % 2 == 0) s = legal_settings(1 + $urandom % N_ANT, 3, 1 + $urandom % 24,
+                                            1 + $urandom % 6);
+    else s = sized(1 + $urandom % 24, 1 + $urandom % 6);
+    list.push_back(s);
+  end
+  post_jobs(list, ids);
+  foreach (ids[i]) begin
+    if (jobs[ids[i]].legal && jobs[ids[i]].ctx.kmode == KMODE_AUTO) legal_auto++;
+  end
+  check(legal_auto == 6 && !jobs[ids[7]].legal, $sformatf(
+        "%0d legal AUTO jobs in the mix, the illegal one legal %0b", legal_auto, jobs[ids[7]].legal));
+  retired += ids.size();
+  wait_for(retired, "kauto mix");
+  check_llr_untouched(ids[7], "illegal AUTO job in the mix");
+  check_rest("kauto");
+  finish_test();
+endtask
+
 // List read errors: LIST_ERR, no entry of the failed beat or later taken,
 // every vector still out, and the bus-error event
 task automatic test_pilot_err();
@@ -2056,6 +2168,7 @@ initial begin
   if (selected("pilot_err")) test_pilot_err();
   if (selected("pilot_pages")) test_pilot_pages();
   if (selected("pilot_soft")) test_pilot_soft();
+  if (selected("kauto")) test_kauto();
   if (selected("random")) begin
     for (int r = 0; r < int'(random_rounds); r++) test_random(r);
   end
