@@ -124,12 +124,16 @@ def illegal(regs, addrs, limits, pilot_count=0):
     if not (regs[0] & APRIORI):
         addrs = addrs[:3]
     antennas, qam_max, k_max = limits
-    mode, qam = regs[0], regs[1]
+    mode, qam, rank = regs[0], regs[1], regs[4]
     nstreams = mode & 7
     k_code = (mode >> 4) & 3
     clip = (mode >> 16) & 0x7F
     bad = nstreams == 0 or nstreams > antennas
-    bad |= k_code == 3 or K_CODES.get(k_code, 0) > k_max
+    if k_code == 3:
+        # AUTO: T16 and T4 in QAM bits 22:16 and 30:24, SHARE16 in RANK_THRESH bits 22:16
+        bad |= any(v > 64 for v in ((qam >> 16) & 0x7F, (qam >> 24) & 0x7F, (rank >> 16) & 0x7F))
+    else:
+        bad |= K_CODES.get(k_code, 0) > k_max
     bad |= clip == 0
     bad |= any(((qam >> (4 * j)) & 3) > qam_max for j in range(min(nstreams, 4)))
     bad |= any(a % BEAT != 0 or a >= ADDR_LIMIT for a in addrs)
@@ -183,7 +187,7 @@ def random_jobs(rules, rng, limits):
             elif how == 1:
                 spec["descriptor"] = {"mode": (base & ~7) | int(rng.integers(antennas + 1, 8))}
             elif how == 2:
-                spec["descriptor"] = {"mode": base | (3 << 4)}
+                spec["descriptor"] = {"mode": base | (3 << 4), "rank_thresh": 0x7F0000}
             elif how == 3:
                 spec["descriptor"] = {"mode": base & ~(0x7F << 16)}
             else:

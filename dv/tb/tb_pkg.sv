@@ -68,6 +68,9 @@ package tb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_PROTO_ERR = 12'h058;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_REFUSED = 12'h05C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_STALL = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_K4 = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_K16 = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_KSEL = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_PILOT_PHASE0 = 12'h0C0;
 
   // Reset values
@@ -76,6 +79,11 @@ package tb_pkg;
   localparam logic [31:0] CFG_QAM_RESET = 32'h0000_2222;
   localparam logic [31:0] CFG_SIZE_RESET = 32'h0007_03FF;
   localparam logic [31:0] STATUS_RESET = 32'h0000_0040;
+  localparam logic [31:0] CFG_KSEL_RESET = 32'h0010_2840;
+  // CFG_KSEL with T16, T4 and SHARE16 at 127, which makes an AUTO commit illegal
+  localparam logic [31:0] CFG_KSEL_ILLEGAL = 32'h007F_7F7F;
+  // BUILD bit 17: per-tone K, in every build
+  localparam logic [31:0] BUILD_KAUTO_BIT = 32'h0002_0000;
 
   // STATUS fields
   localparam int STATUS_QUEUE_LSB = 4;

@@ -283,6 +283,7 @@ task automatic test_regs();
   read_check(REG_CFG_N0, 32'h0, "CFG_N0 reset");
   read_check(REG_CFG_SIZE, CFG_SIZE_RESET, "CFG_SIZE reset");
   read_check(REG_CFG_RANK_THRESH, 32'h0, "CFG_RANK_THRESH reset");
+  read_check(REG_CFG_KSEL, CFG_KSEL_RESET, "CFG_KSEL reset");
   read_check(REG_COMMIT, 32'h0, "COMMIT reads zero");
   for (int a = int'(REG_CNT_VECTORS); a <= int'(REG_CNT_STALL); a += 4)
     read_check(a[APB_ADDR_W-1:0], 32'h0, $sformatf("counter 0x%03h reset", a));
@@ -346,11 +347,14 @@ task automatic test_regs();
 
   // Illegal fields
   write_settings(0);
+  // K code 3 is AUTO, which CFG_KSEL above 64 makes illegal
   foreach (illegal_mode[i]) begin
+    apb_write(REG_CFG_KSEL, (illegal_mode[i][5:4] == 2'd3) ? CFG_KSEL_ILLEGAL : CFG_KSEL_RESET);
     apb_write(REG_CFG_MODE, illegal_mode[i]);
     cfg_shadow[0] = illegal_mode[i];
     commit_expect(RESULT_ILLEGAL, $sformatf("commit with CFG_MODE 0x%08h", illegal_mode[i]));
   end
+  apb_write(REG_CFG_KSEL, CFG_KSEL_RESET);
   apb_read(REG_STATUS, value);
   check(value[STATUS_QUEUE_LSB+:2] == 2'd0, "no context queued by illegal commits");
   read_counter(REG_CNT_REFUSED);
@@ -549,9 +553,12 @@ task automatic random_commit(int n, output bit taken);
 
   if (mode == "illegal" && !illegal_done.exists(n)) begin
     illegal_done[n] = 1'b1;
+    // K code 3 is AUTO, which CFG_KSEL above 64 makes illegal
+    if (commit_value[n][5:4] == 2'd3) apb_write(REG_CFG_KSEL, CFG_KSEL_ILLEGAL);
     apb_write(REG_CFG_MODE, commit_value[n]);
     cfg_shadow[0] = commit_value[n];
     apb_write(REG_COMMIT, 32'h1);
+    if (commit_value[n][5:4] == 2'd3) apb_write(REG_CFG_KSEL, CFG_KSEL_RESET);
     apb_read(REG_STATUS, status);
     check_status(status, $sformatf("commit with CFG_MODE 0x%08h before packet %0d", commit_value[n], n
                  ));

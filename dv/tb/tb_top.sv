@@ -9,7 +9,8 @@ module tb_top #(
   import tb_pkg::*;
 
   // BUILD register of the build under test
-  localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8);
+  localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8) |
+      BUILD_KAUTO_BIT;
 
   // Stream formats of the build
   localparam int unsigned H_W = h_tdata_w(N_ANT);
@@ -1433,17 +1434,23 @@ module tb_top #(
   int          queue_model = 0;
   longint      soft_reset_last = -1;
   logic [31:0] cfg_model             [5];
+  logic [31:0] ksel_model = CFG_KSEL_RESET;
   int          commit_predicted = RESULT_TAKEN;
   int          commits_modelled = 0;
   int          status_queue_expected = 0;
   bit          status_soft_expected = 1'b0;
   longint      full_take_cycle = -10;
 
-  function automatic bit settings_legal(logic [31:0] mode, logic [31:0] qam);
+  // K code 3 (AUTO) is legal in every build with T16, T4 and SHARE16 up to 64
+  function automatic bit settings_legal(logic [31:0] mode, logic [31:0] qam, logic [31:0] ksel);
     int streams = mode_streams(mode);
     int k_code = int'(mode[5:4]);
     if (streams == 0 || streams > int'(N_ANT)) return 1'b0;
-    if (k_code == 3 || (4 << k_code) > int'(KMAX)) return 1'b0;
+    if (k_code == 3) begin
+      if (ksel[6:0] > 64 || ksel[14:8] > 64 || ksel[22:16] > 64) return 1'b0;
+    end else if ((4 << k_code) > int'(KMAX)) begin
+      return 1'b0;
+    end
     for (int j = 0; j < streams; j++) if (int'(qam[4*j+:2]) > int'(QAM_MAX)) return 1'b0;
     return mode[22:16] != 0;
   endfunction
@@ -1467,6 +1474,7 @@ module tb_top #(
       cfg_model[2] = 32'h0;
       cfg_model[3] = CFG_SIZE_RESET;
       cfg_model[4] = 32'h0;
+      ksel_model = CFG_KSEL_RESET;
     end else begin
       access = psel && penable && pready === 1'b1;
       commit_now = access && pwrite && paddr == REG_COMMIT;
@@ -1480,7 +1488,7 @@ module tb_top #(
       result = RESULT_TAKEN;
       if (commit_now) begin
         if (longint'(cycle) <= soft_reset_last) result = RESULT_SOFT_RESET;
-        else if (!settings_legal(cfg_model[0], cfg_model[1])) result = RESULT_ILLEGAL;
+        else if (!settings_legal(cfg_model[0], cfg_model[1], ksel_model)) result = RESULT_ILLEGAL;
         else if (queue_model >= int'(CTX_QUEUE_DEPTH)) result = RESULT_FULL;
         commit_predicted = result;
         commits_modelled++;
@@ -1510,6 +1518,7 @@ module tb_top #(
 
       if (access && pwrite) begin
         for (int i = 0; i < 5; i++) if (paddr == cfg_address(i)) cfg_model[i] = pwdata;
+        if (paddr == REG_CFG_KSEL) ksel_model = pwdata;
         if (paddr == REG_CTRL && pwdata[0]) begin
           queue_model = 0;
           soft_reset_last = longint'(cycle) + SOFT_RESET_CYCLES;

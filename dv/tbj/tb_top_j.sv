@@ -15,7 +15,8 @@ module tb_top_j #(
   localparam int CH_WRITE = 1;
   localparam int RECORD_BYTES = 32;
   localparam logic [31:0] INT_ALL = 32'h7F;
-  localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8);
+  localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8) |
+      32'h0002_0000;
   localparam int PILOT_UPD_LAT = (N_ANT == 2) ? 93 : (N_ANT == 8) ? 539 : 248;
 
   // Knobs
