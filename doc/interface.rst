@@ -102,7 +102,10 @@ bits    field     meaning
 26      perr      the y beat, or the prior beat of an APRIORI packet, was
                   padded or had a wrong index
 27      extr      the packet is APRIORI and the bytes hold extrinsic LLRs
-31:28   -         zero
+28      pilot     the vector is a pilot (Pilot phase tracking)
+30:29   kcode     K code of an AUTO packet's vector, zero in every
+                  other packet (Per-tone K)
+31      -         zero
 ======= ========= ===============================================
 
 Transfers follow AXI4-Stream, so a beat moves when valid and ready are both
@@ -577,8 +580,8 @@ Build J registers
 The register file of build J is that of build S with the changes below, and
 BUILD bit 16 reads 1.
 
-* CFG_MODE, CFG_QAM, CFG_N0, CFG_SIZE, CFG_RANK_THRESH and COMMIT are not
-  mapped, because every job takes its settings from its descriptor. An access
+* CFG_MODE, CFG_QAM, CFG_N0, CFG_SIZE, CFG_RANK_THRESH, CFG_KSEL and COMMIT
+  are not mapped, because every job takes its settings from its descriptor. An access
   to them completes with ``o_pslverr``, reads return zero and writes have no
   effect. STATUS.COMMIT_RESULT and CNT_REFUSED stay zero.
 * Addresses 0x080 to 0x0BF belong to the DMA. For an access there the read
@@ -788,7 +791,7 @@ vectors can be pilots, from none to every tone.
 
 A pilot vector is detected like any other vector and yields its LLR beat in
 its place, so a packet still yields tones x symbols beats. Its LLR tuser has
-bit 28 (``pilot``) set, and the host drops its LLRs. Bits 31:29 stay zero.
+bit 28 (``pilot``) set, and the host drops its LLRs. Bit 31 stays zero.
 
 Phase registers
 ---------------
@@ -925,7 +928,8 @@ CNT_K4 and CNT_K16 count the LLR beats of AUTO packets with K code 0 and 2.
 They follow the counter rules of Counters, with the event reaching the
 register file in clock ``c + 1`` for a beat accepted in clock ``c``, as for
 CNT_VECTORS. In build J the beat is the core's vector toward the DMA's write
-buffer, as for CNT_VECTORS there.
+buffer, as for CNT_VECTORS there. They raise no interrupt. A fixed-K packet's
+beats count in neither, so a K=4 packet leaves CNT_K4 at zero.
 
 BUILD bit 17 reads 1 in every build.
 
@@ -946,6 +950,7 @@ offset bits   field             content
 The other bits of these words stay ignored. A job with K code 3 and T16, T4
 or SHARE16 above 64 is illegal: it reads and writes no buffer and retires in
 its turn with STATUS.ILLEGAL set. In a job with a fixed K these bits are
-ignored as before. Records carry no tuser, so the K of each vector is not
-written to memory. An H read error zero-fills the tone's H, which gives the
+ignored as before, whatever they hold. Records carry no tuser, so the K of
+each vector is not written to memory. An AUTO job reads and writes the same
+buffers as the same job at a fixed K. An H read error zero-fills the tone's H, which gives the
 tone code 63, so a tone with a failed read never takes a K=16 place.

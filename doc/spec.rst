@@ -1284,12 +1284,21 @@ an AUTO packet can therefore be admitted at the earliest 2 clocks after its
 bank turns READY, against 1 clock for a fixed-K packet, whose admission
 timing is unchanged.
 
-The vector's K enters the sideband, with an AUTO flag. The LLR tuser carries
-the K code (0, 1 or 2) at bits 30:29 in AUTO packets and zero in the others
-(DR33), and the output FIFO entry grows by these two bits (320 bits in the
-full build, 104 in the small build, 608 at eight antennas, in the same
-register files). CNT_K4 and CNT_K16 count the LLR beats of AUTO packets at
-K=4 and at K=16, as CNT_VECTORS counts every beat.
+The vector's K enters the sideband, with an AUTO flag. The LLR unit passes
+both on, and the LLR tuser carries the K code (0, 1 or 2) at bits 30:29 in
+AUTO packets and zero in the others (DR33). The output FIFO entry grows by
+two bits (320 bits in the full build, 104 in the small build, 608 at eight
+antennas, in the same register-file tiles of 128 x 64 bits, 2 x 5, 2 x 2 and
+4 x 10). The two bits hold the tuser K code, and the spare code 3 marks an
+AUTO beat at K=4, which the port shows as 0. CNT_K4 and CNT_K16 count the LLR
+beats of AUTO packets at K=4 and at K=16 from that code, in the clock after
+the beat leaves, as CNT_VECTORS counts every beat.
+
+A context carries T16, T4 and SHARE16 from CFG_KSEL or the descriptor in
+every packet, but only an AUTO commit or job checks them. A fixed-K context
+can therefore hold values up to 127, which nothing of a fixed-K packet
+reads; its LIMIT stays within 11 bits (at most 2,032) and its CUT within 0
+to 64.
 
 Pipeline and flow control
 -------------------------
@@ -1535,6 +1544,10 @@ next job's H overlaps the current job's y, is 48 bytes a clock against the
 64 of the bus. A 1 KB burst against the 200-clock memory takes about 216
 clocks from address to last beat, so about 3.5 KB of y and 7 KB of H are in
 flight at the peak.
+
+An AUTO job reads exactly the beats of the same job at a fixed K, and its
+K=16 vectors take two admission slots each, so its reads per clock never
+exceed those of a fixed-K job and the sizing below holds for it.
 
 A job with APRIORI also reads one 32-byte prior record per vector. Per vector
 it then reads 48 + 64/S bytes with S symbols a packet (16 of y, 32 of priors

@@ -24,6 +24,9 @@
 #define ANK_REG_CNT_PROTO_ERR    0x058u
 #define ANK_REG_CNT_REFUSED      0x05Cu
 #define ANK_REG_CNT_STALL        0x060u
+#define ANK_REG_CNT_K4           0x068u
+#define ANK_REG_CNT_K16          0x06Cu
+#define ANK_REG_CFG_KSEL         0x070u  /* build S only, like the other settings */
 #define ANK_REG_PILOT_PHASE(k)   (0x0C0u + 4u * (k))  /* k = 0 to 7 */
 
 /* Reset values */
@@ -38,6 +41,7 @@
 #define ANK_CFG_N0_RESET         0x00000000u
 #define ANK_CFG_SIZE_RESET       0x000703FFu
 #define ANK_CFG_RANK_THRESH_RESET 0x00000000u
+#define ANK_CFG_KSEL_RESET       0x00102840u  /* T16 64, T4 40, SHARE16 16 */
 #define ANK_CNT_RESET            0x00000000u
 #define ANK_PILOT_PHASE_RESET    0x00000000u
 
@@ -50,6 +54,8 @@
 #define ANK_BUILD_KMAX_MASK      0x00001F00u
 #define ANK_BUILD_J_SHIFT        16u
 #define ANK_BUILD_J_MASK         0x00010000u
+#define ANK_BUILD_KAUTO_SHIFT    17u  /* per-tone K, 1 in every build */
+#define ANK_BUILD_KAUTO_MASK     0x00020000u
 
 /* CTRL */
 #define ANK_CTRL_SOFT_RESET_SHIFT 0u
@@ -127,10 +133,13 @@
 
 /* LLR stream tuser */
 #define ANK_LLR_TUSER_PILOT_BIT  28u
+#define ANK_LLR_TUSER_K_SHIFT    29u  /* K code of an AUTO packet's vector, zero in others */
+#define ANK_LLR_TUSER_K_MASK     0x60000000u
 
 #define ANK_K4                   0u
 #define ANK_K8                   1u
 #define ANK_K16                  2u
+#define ANK_K_AUTO               3u  /* CFG_MODE and descriptor MODE only */
 #define ANK_STD_80211            0u
 #define ANK_STD_38211            1u
 
@@ -156,6 +165,16 @@
 /* CFG_RANK_THRESH */
 #define ANK_CFG_RANK_THRESH_SHIFT 0u
 #define ANK_CFG_RANK_THRESH_MASK 0x0000FFFFu
+
+/* CFG_KSEL, checked and used with K code 3 (AUTO) only; each field 0 to ANK_KSEL_MAX */
+#define ANK_CFG_KSEL_T16_SHIFT   0u
+#define ANK_CFG_KSEL_T16_MASK    0x0000007Fu
+#define ANK_CFG_KSEL_T4_SHIFT    8u
+#define ANK_CFG_KSEL_T4_MASK     0x00007F00u
+#define ANK_CFG_KSEL_SHARE16_SHIFT 16u
+#define ANK_CFG_KSEL_SHARE16_MASK 0x007F0000u
+#define ANK_CFG_KSEL_WRITABLE    0x007F7F7Fu
+#define ANK_KSEL_MAX             64u
 
 /* Build J: ring registers */
 #define ANK_REG_RING_BASE_LO     0x080u
@@ -187,6 +206,14 @@
 #define ANK_DESC_PILOT_COUNT     44u  /* read when MODE has PILOT set */
 #define ANK_DESC_STATUS          48u
 #define ANK_DESC_PRIOR_ADDR      56u  /* read when MODE has APRIORI set */
+
+/* Build J: per-tone K settings of a descriptor, read when MODE's K code is 3 */
+#define ANK_DESC_T16_SHIFT       16u  /* in the QAM word */
+#define ANK_DESC_T16_MASK        0x007F0000u
+#define ANK_DESC_T4_SHIFT        24u  /* in the QAM word */
+#define ANK_DESC_T4_MASK         0x7F000000u
+#define ANK_DESC_SHARE16_SHIFT   16u  /* in the RANK_THRESH word */
+#define ANK_DESC_SHARE16_MASK    0x007F0000u
 
 /* Build J: status word at ANK_DESC_STATUS, 64 bits */
 #define ANK_JOB_DONE             0x00000001u
