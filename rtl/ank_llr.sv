@@ -82,7 +82,6 @@ module ank_llr
     logic [SYMBOL_W-1:0]          symbol;
     logic                         last;
     kmode_e                       kmode;
-    logic                         kauto;
     logic [STREAMS_W-1:0]         nstreams;
     qam_e [ANT_MAX-1:0]           qam;
     llr_std_e                     llr_std;
@@ -138,6 +137,7 @@ module ank_llr
   logic        [           7:1]                          valid_r;
   logic        [           4:1]                          half_r;
   vec_info_t                                             info_r      [7:1];
+  logic        [           7:1]                          kauto_r;
   logic        [     PAIRS-1:0][X2_KEEP-1:0]             x2_low_r;
   logic        [     PAIRS-1:0]                          x2_sticky_r;
   logic        [           2:0]                          x2_fine_r;
@@ -316,7 +316,6 @@ module ank_llr
     info_nxt.symbol   = sb_in.symbol;
     info_nxt.last     = sb_in.last;
     info_nxt.kmode    = sb_in.kmode;
-    info_nxt.kauto    = sb_in.kauto;
     info_nxt.nstreams = sb_in.nstreams;
     info_nxt.llr_std  = ctx.cfg.llr_std;
     info_nxt.clip     = ctx.cfg.clip;
@@ -369,6 +368,7 @@ module ank_llr
     info_r[5] <= info_s5;
     info_r[6] <= info_r[5];
     info_r[7] <= info_r[6];
+    kauto_r   <= {kauto_r[6:1], sb_in.kauto};
   end
 
   // Priors, due at the scaling's second clock
@@ -578,8 +578,8 @@ module ank_llr
     sb_nxt.llr_std        = info_r[7].llr_std;
     sb_nxt.extr           = info_r[7].apriori;
     sb_nxt.pilot          = info_r[7].pilot;
-    sb_nxt.kauto          = info_r[7].kauto;
-    sb_nxt.kfield         = info_r[7].kauto ? 2'(info_r[7].kmode) : 2'd0;
+    sb_nxt.kauto          = kauto_r[7];
+    sb_nxt.kfield         = kauto_r[7] ? 2'(info_r[7].kmode) : 2'd0;
     sb_nxt.flags.perr     = info_r[7].perr;
     sb_nxt.flags.llr_clip = |bit_clip;
     sb_nxt.flags.ped_sat  = info_r[7].ped_sat;
