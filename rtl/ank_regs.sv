@@ -67,6 +67,9 @@ module ank_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG_RANK_THRESH = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_BASE = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_GAP = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_K4 = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_K16 = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] ADDR_CFG_KSEL = 12'h070;
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_BASE = 12'h080;
   localparam logic [APB_ADDR_W-1:0] ADDR_PHASE_BASE = 12'h0C0;
@@ -141,6 +144,9 @@ module ank_regs
       clip: 7'h7F
   };
   localparam logic [QAM_FIELDS-1:0][1:0] QAM_RESET = {QAM_FIELDS{2'd2}};
+  localparam logic [TONE_W-1:0] TONES_M1_RESET = 10'd1023;
+  localparam logic [SYMBOL_W-1:0] SYMBOLS_M1_RESET = 12'd7;
+
   // Per-tone K settings of CFG_KSEL
   typedef struct packed {
     logic [KSEL_W-1:0] share16;
@@ -153,8 +159,6 @@ module ank_regs
       t4: KSEL_T4_RESET,
       t16: KSEL_T16_RESET
   };
-  localparam logic [TONE_W-1:0] TONES_M1_RESET = 10'd1023;
-  localparam logic [SYMBOL_W-1:0] SYMBOLS_M1_RESET = 12'd7;
 
   // APB phases
   logic setup;
@@ -206,9 +210,9 @@ module ank_regs
   always_comb begin
     counter_slot_ok = 1'b1;
     counter_slot = CNT_SLOT_W'(counter_sel);
-    if (counter_sel == 4'd10) begin
+    if (counter_sel == ADDR_CNT_K4[5:2]) begin
       counter_slot = CNT_SLOT_W'(CNT_K4);
-    end else if (counter_sel == 4'd11) begin
+    end else if (counter_sel == ADDR_CNT_K16[5:2]) begin
       counter_slot = CNT_SLOT_W'(CNT_K16);
     end else if (32'(counter_sel) > CNT_STALL) begin
       counter_slot_ok = 1'b0;
@@ -589,7 +593,7 @@ module ank_regs
 
   a_counter_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_paddr == (ADDR_CNT_BASE + 12'h024)) |-> !is_counter);
+                   (i_paddr == ADDR_CNT_GAP) |-> !is_counter);
 
   if (BUILD_J) begin : g_checks_j
     a_request_covers_reset :
