@@ -363,7 +363,12 @@ unit       corner
 regs       reset values, access types, W1C and counter races, commit refusals,
            APRIORI in a commit, three protocol errors in one clock, a commit
            set up in the first clock after a soft reset and a reset value read
-           in the first clock after a block reset
+           in the first clock after a block reset. Per-tone K: CFG_KSEL reset,
+           read-back and writable bits, AUTO commits with T16, T4 and SHARE16
+           at 0, 64, 65 and 127, fixed-K commits with CFG_KSEL at 127 taken,
+           an illegal CFG_KSEL against a full queue and a soft reset, CNT_K4
+           and CNT_K16 read against an event in either clock and saturated,
+           BUILD bit 17, and CFG_KSEL unmapped in build J
 ingest     noise derivation, scaling and exponent, framing faults on H, y and
            priors, priors only for APRIORI packets, a one-thread source
            alternating y and prior beats, priors idle then late, three faulty
@@ -416,9 +421,11 @@ sorter     every K mode, PED ties, invalid candidates, the DR3 case, K changes
 llr        labels of both standards, missing counter-hypotheses, MMSE term,
            extrinsic LLRs: zero priors equal to no priors, random and -128
            priors, strong priors where every path agrees (DR19), N0_ZERO with
-           ties, the saturation of L_D swept at several clip levels
+           ties, the saturation of L_D swept at several clip levels, the
+           K code and AUTO flag of AUTO and fixed-K packets
 out        stalls, release bound, byte order and tkeep, full FIFO, tuser
-           bit 27
+           bit 27, the tuser K code of AUTO beats and zero for fixed-K beats,
+           and the CNT_K4 and CNT_K16 events in the clock after each beat
 jobdma     ring registers and refusals, every stream count, constellation and
            K, ring wrap and full ring, read, write and status errors, soft and
            block resets in mid-traffic, prior reads and the read priority
@@ -1050,4 +1057,7 @@ random          12 rounds of random rings, sizes, latencies, ready rates and
                 errors on fixed seeds
 pilot_random    6 more rounds of the same kind with half the jobs taking pilot
                 lists of every style
+kauto           AUTO descriptors with T16, T4 and SHARE16 at 0, 64, 65 and 127,
+                fixed-K descriptors with those bits above 64 legal, and AUTO
+                jobs mixed with fixed-K jobs moving all their data
 =============== ================================================================ ========
