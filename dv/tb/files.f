@@ -18,4 +18,8 @@ dv/formal/pilot_own/pilot_own_sva.sv
 dv/formal/pilot_own/pilot_own_bind.sv
 dv/formal/pilot_own/pilot_admit_sva.sv
 dv/formal/pilot_own/pilot_admit_bind.sv
+dv/formal/klimit/klimit_sva.sv
+dv/formal/klimit/klimit_bind.sv
+dv/formal/ownership/look_sva.sv
+dv/formal/ownership/look_bind.sv
 dv/tb/tb_top.sv

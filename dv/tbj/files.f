@@ -19,5 +19,9 @@ dv/formal/pilot_own/pilot_own_sva.sv
 dv/formal/pilot_own/pilot_own_bind.sv
 dv/formal/pilot_own/pilot_admit_sva.sv
 dv/formal/pilot_own/pilot_admit_bind.sv
+dv/formal/klimit/klimit_sva.sv
+dv/formal/klimit/klimit_bind.sv
+dv/formal/ownership/look_sva.sv
+dv/formal/ownership/look_bind.sv
 dv/tbj/tbj_pkg.sv
 dv/tbj/tb_top_j.sv

@@ -35,11 +35,14 @@ module fv_rstore
     input store_rd_t                            i_code_rd,
 
     input logic              i_watch_bank,
-    input logic [TONE_W-1:0] i_watch_tone
+    input logic [TONE_W-1:0] i_watch_tone,
+    input logic [TONE_W-1:0] i_watch_code_tone
 );
 
   localparam int unsigned BANKS = 2;
   localparam int unsigned TONES = 2;
+  // Codes go four to a word, so two code words hold eight tones
+  localparam int unsigned CODE_TONES = 8;
   localparam int unsigned CPLX_W = $bits(cplx16_t);
 
   cplx16_t     [ANT_MAX-1:0][ANT_MAX-1:0] qh_rdata;
@@ -127,19 +130,41 @@ module fv_rstore
     end
     assume (32'(i_meta_wr.tone) < TONES);
     assume (32'(i_qh_rd.tone) < TONES);
-    assume (32'(i_code_wr.tone) < TONES);
-    assume (32'(i_code_rd.tone) < TONES);
+    assume (32'(i_code_wr.tone) < CODE_TONES);
+    assume (32'(i_code_rd.tone) < CODE_TONES);
     assume (32'(i_watch_tone) < TONES);
+    assume (32'(i_watch_code_tone) < CODE_TONES);
+  end
+
+  // The QRD writes the codes of a FILLING bank in tone order from tone 0
+  logic [1:0][TONE_W-1:0] code_next_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (!i_rst_n || (i_claim && (i_claim_bank == 1'(b)))) begin
+        code_next_r[b] <= '0;
+      end else if (i_code_wr.we && (i_code_wr.bank == 1'(b)) && (state[b] == BANK_FILLING)) begin
+        code_next_r[b] <= code_next_r[b] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && i_code_wr.we && (state[i_code_wr.bank] == BANK_FILLING)) begin
+      assume (i_code_wr.tone == code_next_r[i_code_wr.bank]);
+    end
   end
 
   // One bank and tone, chosen freely in the first clock, is watched
   logic              watch_bank_r;
   logic [TONE_W-1:0] watch_tone_r;
+  logic [TONE_W-1:0] watch_code_tone_r;
 
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
-      watch_bank_r <= i_watch_bank;
-      watch_tone_r <= i_watch_tone;
+      watch_bank_r      <= i_watch_bank;
+      watch_tone_r      <= i_watch_tone;
+      watch_code_tone_r <= i_watch_code_tone;
     end
   end
 
@@ -334,6 +359,10 @@ module fv_rstore
     end
   end
 
+  function automatic logic code_watched(logic bank, logic [TONE_W-1:0] tone);
+    return (bank == watch_bank_r) && (tone == watch_code_tone_r);
+  endfunction
+
   logic [KCODE_W-1:0] code_shadow_r;
   logic               code_known_r = 1'b0;
   logic [KCODE_W-1:0] code_expect_r;
@@ -342,11 +371,11 @@ module fv_rstore
   always_ff @(posedge i_clk) begin
     if (i_claim && (i_claim_bank == watch_bank_r)) begin
       code_known_r <= 1'b0;
-    end else if (i_code_wr.we && watched(i_code_wr.bank, i_code_wr.tone) && watch_filling) begin
+    end else if (i_code_wr.we && code_watched(i_code_wr.bank, i_code_wr.tone) && watch_filling) begin
       code_shadow_r <= i_code_wdata;
       code_known_r  <= 1'b1;
     end
-    code_check_r <= started_r && i_rst_n && i_code_rd.re && watched(
+    code_check_r <= started_r && i_rst_n && i_code_rd.re && code_watched(
         i_code_rd.bank, i_code_rd.tone
     ) && code_known_r;
     code_expect_r <= code_shadow_r;
@@ -358,11 +387,37 @@ module fv_rstore
     end
   end
 
+  // The bank context's cut is the claimed one until done, and from done on the
+  // cut that came with it
+  logic [BANKS-1:0][KSEL_W-1:0] cut_shadow_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (!i_rst_n) begin
+        cut_shadow_r[b] <= '0;
+      end else if (i_claim && (i_claim_bank == 1'(b)) && (state[b] == BANK_FREE)) begin
+        cut_shadow_r[b] <= i_claim_ctx.cut;
+      end else if (i_done && (i_done_bank == 1'(b)) && (state[b] == BANK_FILLING)) begin
+        cut_shadow_r[b] <= i_done_cut;
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking_r) begin
+      for (int b = 0; b < BANKS; b++) begin
+        assert (bank_ctx[b].cut == cut_shadow_r[b]);
+      end
+    end
+  end
+
   // Reachability of the cases above
   always_comb begin
     if (started_r && i_rst_n) begin
       cover (meta_check_r);
       cover (code_check_r);
+      cover (code_check_r && (watch_code_tone_r == TONE_W'(5)));
+      cover (code_check_r && (watch_code_tone_r == TONE_W'(3)));
       cover (g_watch[0].qh_check_r && g_watch[1].r_check_r);
       cover (i_qh_wr[0].we && (state[i_qh_wr[0].bank] == BANK_ACTIVE));
       cover (checking_r && rst_n_prev_r && (state_prev_r[0] == BANK_ACTIVE) &&

@@ -22,5 +22,18 @@ bind ank_rstore ownership_sva #(
     .i_r_rd       (i_r_rd),
     .i_qh_rdata   (o_qh_rdata),
     .i_meta_rdata (o_meta_rdata),
-    .i_r_rdata    (o_r_rdata)
+    .i_r_rdata    (o_r_rdata),
+    .i_code_ram_wr(code_full | code_flush),
+    .i_code_rd_hit(code_rd_hit),
+    .i_code_wr    (i_code_wr),
+    .i_code_wdata (i_code_wdata),
+    .i_code_rd    (i_code_rd),
+    .i_code_rdata (o_code_rdata),
+    .i_claim      (i_claim),
+    .i_claim_bank (i_claim_bank),
+    .i_claim_cut  (i_claim_ctx.cut),
+    .i_done       (i_done),
+    .i_done_bank  (i_done_bank),
+    .i_done_cut   (i_done_cut),
+    .i_bank_ctx   (o_bank_ctx)
 );

@@ -27,7 +27,22 @@ module ownership_sva
     input store_rd_t [ANT_MAX-1:0]              i_r_rd,
     input cplx16_t   [ANT_MAX-1:0][ANT_MAX-1:0] i_qh_rdata,
     input meta_t                                i_meta_rdata,
-    input r_slice_t  [ANT_MAX-1:0]              i_r_rdata
+    input r_slice_t  [ANT_MAX-1:0]              i_r_rdata,
+
+    // Per-tone K codes and the cut
+    input logic      [1:0]         i_code_ram_wr,
+    input logic      [1:0]         i_code_rd_hit,
+    input store_wr_t               i_code_wr,
+    input logic      [KCODE_W-1:0] i_code_wdata,
+    input store_rd_t               i_code_rd,
+    input logic      [KCODE_W-1:0] i_code_rdata,
+    input logic                    i_claim,
+    input logic                    i_claim_bank,
+    input logic      [ KSEL_W-1:0] i_claim_cut,
+    input logic                    i_done,
+    input logic                    i_done_bank,
+    input logic      [ KSEL_W-1:0] i_done_cut,
+    input ctx_der_t  [1:0]         i_bank_ctx
 );
 
   localparam int unsigned BANKS = 2;
@@ -73,6 +88,29 @@ module ownership_sva
       else
         $error("ownership: R slice %0d written into bank %0d in state %0d", i + 1, b, i_state[b]);
     end
+
+    // A code word lands only in a FILLING bank, never in a clock that reads it
+    a_code_lands_filling :
+    assert property (@(posedge i_clk)
+      i_code_ram_wr[b] |-> (i_state[b] == BANK_FILLING) && !i_code_rd_hit[b])
+    else $error("ownership: code word written into bank %0d in state %0d", b, i_state[b]);
+
+    // The cut is the claimed one until done, and from done on the one given then
+    logic [KSEL_W-1:0] cut_expect_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cut_expect_r <= '0;
+      end else if (i_claim && (i_claim_bank == 1'(b)) && (i_state[b] == BANK_FREE)) begin
+        cut_expect_r <= i_claim_cut;
+      end else if (i_done && (i_done_bank == 1'(b)) && (i_state[b] == BANK_FILLING)) begin
+        cut_expect_r <= i_done_cut;
+      end
+    end
+
+    a_cut_at_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_ctx[b].cut == cut_expect_r)
+    else $error("ownership: bank %0d holds cut %0d, expected %0d", b, i_bank_ctx[b].cut, cut_expect_r);
 
     a_meta_lands_filling :
     assert property (@(posedge i_clk)
@@ -179,6 +217,34 @@ module ownership_sva
           "ownership: R slice %0d read %h, last accepted write %h", i + 1, i_r_rdata[i], r_expect_r
       );
   end
+
+  // A code read returns the last code written for its tone in the bank's
+  // present fill. A claim forgets the bank's codes.
+  logic [KCODE_W-1:0] code_shadow [int unsigned];
+  logic [KCODE_W-1:0] code_expect_r;
+  logic               code_check_r;
+  int unsigned        code_key;
+
+  assign code_key = key(i_code_rd.bank, i_code_rd.tone);
+
+  always_ff @(posedge i_clk) begin
+    if (i_claim && (i_state[i_claim_bank] == BANK_FREE)) begin
+      for (int unsigned t = 0; t < TONES_MAX; t++) begin
+        code_shadow.delete(key(i_claim_bank, TONE_W'(t)));
+      end
+    end
+    if (i_code_wr.we && filling[i_code_wr.bank]) begin
+      code_shadow[key(i_code_wr.bank, i_code_wr.tone)] = i_code_wdata;
+    end
+    code_check_r <= i_rst_n && i_code_rd.re && code_shadow.exists(code_key);
+    if (i_code_rd.re && code_shadow.exists(code_key)) begin
+      code_expect_r <= code_shadow[code_key];
+    end
+  end
+
+  a_code_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) code_check_r |-> (i_code_rdata == code_expect_r))
+  else $error("ownership: code read %0d, last accepted write %0d", i_code_rdata, code_expect_r);
 
   /* verilator lint_on BLKSEQ */
 

@@ -69,8 +69,8 @@ module fv_pipeline_order
     end
   end
 
-  // Committed settings never hold the unused K code, and sizes are pushed
-  // only with room in both queues, as the H side does
+  // Sizes are pushed only with room in both queues, as the H side does. The
+  // contexts hold any K code, AUTO included, and an AUTO vector's code is free.
   logic size_room;
   logic y_size_room;
   logic p_size_room;
@@ -78,9 +78,6 @@ module fv_pipeline_order
   assign size_room = y_size_room && p_size_room;
 
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      assume (i_bank_ctx[b].cfg.kmode != 2'd3);
-    end
     if (i_size_push) begin
       assume (size_room);
     end
@@ -273,6 +270,8 @@ module fv_pipeline_order
     logic                perr;
     logic                mark;
     codes_t              codes;
+    kmode_e              kmode;
+    logic                kauto;
   } tag_t;
 
   localparam int unsigned PERM_W = meta_perm_bits(N_ANT);
@@ -343,6 +342,10 @@ module fv_pipeline_order
   // PILOT context keeps its mark and codes, and the codes go into detection
   // order with the permutation that the rotator reads in the next clock.
   tag_t               admit_tag;
+  kmode_e             admit_kmode;
+  kmode_e             age_kmode_r [ROTATE_LAT+1];
+  logic               admit_kauto;
+  logic [KCODE_W-1:0] held_code;
   logic               admit_k16;
   logic               admit_tracked;
   logic [STREAMS_W-1:0] admit_nstreams;
@@ -360,12 +363,34 @@ module fv_pipeline_order
     admit_tag.perr   = yv.perr || (yv.apriori && pv.perr);
     admit_tag.mark   = admit_tracked && yv.pilot;
     admit_tag.codes  = admit_tag.mark ? yv.codes : '0;
+    admit_tag.kmode  = admit_kmode;
+    admit_tag.kauto  = admit_kauto;
   end
 
   assign admit_tracked  = i_bank_ctx[packet_bank_r].cfg.pilot;
   assign admit_nstreams = STREAMS_W'(i_bank_ctx[packet_bank_r].cfg.nstreams[NSTREAMS_W-1:0]);
 
-  assign admit_k16 = kmode_limit(i_bank_ctx[packet_bank_r].cfg.kmode, KMAX) == KMODE_16;
+  // K of the admitted vector: the packet's, or in an AUTO packet the one that
+  // the code held at the head of the rotator's code queue selects
+
+  assign held_code   = u_rotate.code_queue_r[0];
+  assign admit_kauto = i_bank_ctx[packet_bank_r].cfg.kmode == KMODE_AUTO;
+
+  always_comb begin
+    admit_kmode = i_bank_ctx[packet_bank_r].cfg.kmode;
+    if (admit_kauto) begin
+      if ({1'b0, held_code} < i_bank_ctx[packet_bank_r].cut) begin
+        admit_kmode = KMODE_16;
+      end else if ({1'b0, held_code} >= i_bank_ctx[packet_bank_r].cfg.t4) begin
+        admit_kmode = KMODE_4;
+      end else begin
+        admit_kmode = KMODE_8;
+      end
+    end
+    admit_kmode = kmode_limit(admit_kmode, KMAX);
+  end
+
+  assign admit_k16 = admit_kmode == KMODE_16;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -374,6 +399,10 @@ module fv_pipeline_order
       age_valid_r <= {age_valid_r[HISTORY-2:0], admit};
     end
     age_k16_r    <= {age_k16_r[HISTORY-2:0], admit_k16};
+    age_kmode_r[0] <= admit_kmode;
+    for (int d = 1; d <= ROTATE_LAT; d++) begin
+      age_kmode_r[d] <= age_kmode_r[d-1];
+    end
     age_tag_r[0]   <= admit_tag;
     age_nstreams_r <= admit_nstreams;
     age_tag_r[1]   <= age_tag_r[0];
@@ -392,14 +421,18 @@ module fv_pipeline_order
     tag.perr   = sb.perr;
     tag.mark   = sb.pilot.mark;
     tag.codes  = sb.pilot.codes;
+    tag.kmode  = sb.kmode;
+    tag.kauto  = sb.kauto;
     return tag;
   endfunction
 
-  // The LLR unit passes the pilot mark alone, as the LLR pilot flag
+  // The LLR unit passes the pilot mark alone, as the LLR pilot flag, and the
+  // K code only for an AUTO vector, as the tuser K field
   function automatic tag_t without_codes(tag_t tag);
     tag_t plain;
     plain       = tag;
     plain.codes = '0;
+    plain.kmode = tag.kauto ? tag.kmode : KMODE_4;
     return plain;
   endfunction
 
@@ -412,6 +445,8 @@ module fv_pipeline_order
     tag.perr   = sb.flags.perr;
     tag.mark   = sb.pilot;
     tag.codes  = '0;
+    tag.kmode  = kmode_e'(sb.kfield);
+    tag.kauto  = sb.kauto;
     return tag;
   endfunction
 
@@ -463,6 +498,9 @@ module fv_pipeline_order
   always_comb begin
     if (ORDER_CHECKS && started_r && i_rst_n) begin
       assert (llr_valid == llr_due);
+      if (chain_valid[0]) begin
+        assert (chain_sb[0].kmode == age_kmode_r[ROTATE_LAT-1+32'(chain_half[0])]);
+      end
     end
   end
 

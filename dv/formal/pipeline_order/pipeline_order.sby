@@ -1,9 +1,14 @@
 # Vector order from the y input through the LLR unit, at two antennas, 16-QAM
 # and K up to 16 (the smallest build with K=16 halves). Admission is free: y
 # valid, the prior stream, the APRIORI bit of each packet, bank states, credit
-# returns and resets are free inputs, and the contexts hold any legal K mode.
-# The order task proves valid, half and K mode at every chain position and
-# the LLR unit's output against the admission, unbounded. The tags task
+# returns and resets are free inputs, and the contexts hold any K mode, AUTO
+# included. The code at the head of the rotator's code queue is free, so an
+# AUTO vector's K (the one that code selects by the bank's cut and T4) changes
+# freely from vector to vector, and a K=16 vector takes two slots.
+# The order task proves valid, half and K=16 at every chain position and
+# the LLR unit's output against the admission, and the full K at the
+# rotator's output, unbounded. The tags, which carry the K mode and the AUTO
+# flag and, out of the LLR unit, the tuser K code, link the rest. The tags task
 # proves the tags link by link by k-induction of depth 25, which is
 # unbounded too: the longest link is a layer stage of layer_lat(16) clocks,
 # 23 with the sorting network, and every register on a link is filled from

@@ -40,6 +40,7 @@ bind ank_core pipeline_order_sva #(
     .i_prior_taken       (pv_valid && pv_ready),
     .i_bank_ctx          (bank_ctx),
     .i_meta_rdata        (meta_rdata),
+    .i_held_code         (u_rotate.code_queue_r[0]),
     .i_chain_valid       (chain_valid),
     .i_chain_half        (chain_half),
     .i_chain_sb          (chain_sb),

@@ -28,6 +28,8 @@ module pipeline_order_sva
     input logic                         i_prior_taken,
     input ctx_der_t [              1:0] i_bank_ctx,
     input meta_t                        i_meta_rdata,
+    // Code at the head of the rotator's code queue, which an AUTO vector takes
+    input logic     [      KCODE_W-1:0] i_held_code,
 
     input logic    [2*N_ANT:0] i_chain_valid,
     input logic    [2*N_ANT:0] i_chain_half,
@@ -60,6 +62,8 @@ module pipeline_order_sva
     logic                perr;
     logic                mark;
     codes_t              codes;
+    kmode_e              kmode;
+    logic                kauto;
   } tag_t;
 
   localparam int unsigned PERM_W = meta_perm_bits(N_ANT);
@@ -81,6 +85,7 @@ module pipeline_order_sva
     tag_t plain;
     plain       = tag;
     plain.codes = '0;
+    plain.kmode = tag.kauto ? tag.kmode : KMODE_4;
     return plain;
   endfunction
 
@@ -93,6 +98,8 @@ module pipeline_order_sva
     tag.perr   = sb.perr;
     tag.mark   = sb.pilot.mark;
     tag.codes  = sb.pilot.codes;
+    tag.kmode  = sb.kmode;
+    tag.kauto  = sb.kauto;
     return tag;
   endfunction
 
@@ -105,6 +112,8 @@ module pipeline_order_sva
     tag.perr   = sb.flags.perr;
     tag.mark   = sb.pilot;
     tag.codes  = '0;
+    tag.kmode  = kmode_e'(sb.kfield);
+    tag.kauto  = sb.kauto;
     return tag;
   endfunction
 
@@ -134,7 +143,28 @@ module pipeline_order_sva
 
   assign admit_mark = i_bank_ctx[packet_bank_r].cfg.pilot && i_admit_y.pilot;
 
-  assign admit_k16 = kmode_limit(i_bank_ctx[packet_bank_r].cfg.kmode, KMAX) == KMODE_16;
+  // K of the admitted vector: the packet's, or in an AUTO packet the one that
+  // the held code selects
+  kmode_e admit_kmode;
+  logic   admit_kauto;
+
+  assign admit_kauto = i_bank_ctx[packet_bank_r].cfg.kmode == KMODE_AUTO;
+
+  always_comb begin
+    admit_kmode = i_bank_ctx[packet_bank_r].cfg.kmode;
+    if (admit_kauto) begin
+      if ({1'b0, i_held_code} < i_bank_ctx[packet_bank_r].cut) begin
+        admit_kmode = KMODE_16;
+      end else if ({1'b0, i_held_code} >= i_bank_ctx[packet_bank_r].cfg.t4) begin
+        admit_kmode = KMODE_4;
+      end else begin
+        admit_kmode = KMODE_8;
+      end
+    end
+    admit_kmode = kmode_limit(admit_kmode, KMAX);
+  end
+
+  assign admit_k16 = admit_kmode == KMODE_16;
 
   always_comb begin
     admit_tag.bank   = packet_bank_r;
@@ -144,6 +174,8 @@ module pipeline_order_sva
     admit_tag.perr   = i_admit_y.perr || (i_admit_y.apriori && i_admit_prior_perr);
     admit_tag.mark   = admit_mark;
     admit_tag.codes  = admit_mark ? i_admit_y.codes : '0;
+    admit_tag.kmode  = admit_kmode;
+    admit_tag.kauto  = admit_kauto;
   end
 
   always_ff @(posedge i_clk) begin

@@ -9,4 +9,8 @@ dv/formal/rotate_credit/rotate_credit_sva.sv
 dv/formal/rotate_credit/rotate_credit_bind.sv
 dv/formal/pilot_own/pilot_admit_sva.sv
 dv/formal/pilot_own/pilot_admit_bind.sv
+dv/formal/klimit/klimit_sva.sv
+dv/formal/klimit/klimit_bind.sv
+dv/formal/ownership/look_sva.sv
+dv/formal/ownership/look_bind.sv
 dv/unit/rotate/tb_rotate.sv
