@@ -35,26 +35,33 @@ module look_sva
 
   place_t reads[$];
   place_t admitted;
+  logic   order_ok;
 
   assign admitted = '{bank: i_bank, tone: i_tone, symbol: i_symbol};
+
+  always_comb begin
+    order_ok = 1'b0;
+    if (reads.size() > 0) begin
+      order_ok = reads[0] == admitted;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reads.delete();
     end else begin
-      if (i_admit && i_kauto) begin
-        a_look_order :
-        assert (reads.size() != 0 && reads[0] == admitted)
-        else $error("look: AUTO vector of bank %0d tone %0d symbol %0d, next code read for %p",
-                    i_bank, i_tone, i_symbol, reads.size() != 0 ? reads[0] : '0);
-        if (reads.size() != 0) begin
-          void'(reads.pop_front());
-        end
+      if (i_admit && i_kauto && (reads.size() > 0)) begin
+        void'(reads.pop_front());
       end
       if (i_code_rd.re) begin
         reads.push_back('{bank: i_code_rd.bank, tone: i_code_rd.tone, symbol: i_code_rd_symbol});
       end
     end
   end
+
+  a_look_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit && i_kauto |-> order_ok)
+  else $error("look: AUTO vector of bank %0d tone %0d symbol %0d unlike its code read",
+              i_bank, i_tone, i_symbol);
 
 endmodule
