@@ -479,7 +479,8 @@ CPU time per task and at most three hours of wall time, so that a task slowed
 by other jobs on the machine still gets its hour. ``ONLY=`` names some of its
 files, as ``ONLY=ownership/ownership_4ant.sby``. A task's CPU time counts
 every solver process it started, and a task that is stopped has all of them
-killed. ``dv/formal/known_issues.txt`` names the proofs that stay undecided.
+killed. ``dv/formal/known_issues.txt`` names the proofs that stay undecided
+or fail on the present RTL, each with its reason.
 
 Every property below also runs as a concurrent assertion under ``make test``,
 in the benches and from the files of the last column (all under
@@ -505,17 +506,34 @@ out_fifo, out_order no beat lost, duplicated or reordered,      unbounded       
                     release bound, credits                                       ``tb_top_j``: ``out_order/out_order_bind.sv``
                                                                                  into ``ank_out``, and ``ank_out_fifo``'s
                                                                                  own assertions
-ownership           the store writes only a FILLING bank, at    unbounded        ``tb_rstore``, ``tb_top``, ``tb_top_j``:
-                    two antennas                                                 ``ownership/ownership_bind.sv``
+ownership           the store writes only a FILLING bank, code  unbounded        ``tb_rstore``, ``tb_top``, ``tb_top_j``:
+                    words included, a read returns the last                      ``ownership/ownership_bind.sv``
+                    write of the bank's fill (Q^H, R, meta and
+                    the per-tone K codes), and a bank's cut is
+                    the claimed one until done and the one
+                    given with done after it, at two antennas
+ownership/look      the rotator's code look-ahead reads a READY unbounded;       ``tb_rotate``, ``tb_top``, ``tb_top_j``:
+                    bank or the ACTIVE bank whose packet it     fails on the     ``ownership/look_bind.sv`` into
+                    admits, and every AUTO vector is admitted   present RTL, a   ``ank_rotate``
+                    with the code read for its own bank, tone   known issue
+                    and symbol, at two antennas
+klimit              no symbol of a packet carries more K=16     unbounded        ``tb_rotate``, ``tb_top``, ``tb_top_j``:
+                    vectors than LIMIT: the count-and-cut                        ``klimit/klimit_bind.sv`` into
+                    unit at 2-bit codes and four tones with                      ``ank_rotate``, and in ``tb_qrd`` at
+                    free codes, and the rotator's rule                           every size ``ank_qrd_kcut``'s own
+                                                                                 ``a_limit_held``
 rotate_credit       no admission without a credit, also with    unbounded        ``tb_rotate``, ``tb_top``, ``tb_top_j``:
                     the 512 credits of the eight-stream build                    ``rotate_credit/rotate_credit_bind.sv``
 pipeline_order      y input to LLR unit: each vector once, at   unbounded, the   ``tb_top``, ``tb_top_j``:
                     its latency, with its place, bank, pilot    tags by          ``pipeline_order/pipeline_order_bind.sv``
                     mark and codes (in detection order after    k-induction of   into ``ank_core`` and ``ank_ingest_y``,
                     the rotator), K=16 halves paired (2         depth 25, the    with the order at the LLR port and, at
-                    antennas, 16-QAM, K up to 16), and the      prior's place by admission, the prior's packet, place and
-                    prior FIFO and join: framed priors offered  k-induction of   FIFO entry
-                    once, in order, with their fault flags, a   depth 8
+                    antennas, 16-QAM, K up to 16), its K mode   prior's place by admission, the prior's packet, place and
+                    and AUTO flag (in AUTO packets the K that   k-induction of   FIFO entry. The tags carry the K mode
+                    the held code selects, free from vector to  depth 8          and AUTO flag, and the K at admission
+                    vector) and the tuser K code, and the                        is the one the held code selects
+                    prior FIFO and join: framed priors offered
+                    once, in order, with their fault flags, a
                     prior taken with each vector of an APRIORI
                     packet and no other, and that
                     prior framed for the vector's own packet,
@@ -570,6 +588,81 @@ pilot_own           at two antennas: no pilot table entry is    unbounded,      
                                                                                  ``a_no_tap_into_owned``,
                                                                                  ``a_entry_owned``)
 =================== =========================================== ================ ==========================================
+
+Per-tone K
+~~~~~~~~~~
+
+The ownership harness keeps its two-word RAM model and tones below 2 for
+Q^H, R and the meta word. Codes go four to a word, so their tones run up to
+7, which reaches both code words, the word written with its fourth code and
+the part word written at done. The QRD's codes of a fill come in tone order
+from tone 0, and none of a bank comes in its done clock, as the interface
+states. The code reads are free under the store's rule (a READY or ACTIVE
+bank), and the rotator's side of that rule is ownership/look.
+
+ownership/look runs the real rotator with the bank states kept by the
+harness. Claims, done pulses and contexts are free, with any K mode and at
+most two tones and two symbols a packet, the rotator takes the banks, a bank
+is released only after its packet's last vector, and y follows the packet
+order. It fails on the present RTL, after 12 CPU-seconds at step 25. An
+AUTO packet of one vector sits READY on bank 0, not yet taken, and a fixed-K
+packet sits READY on bank 1. The look-ahead reads bank 0's code, passes bank
+1 and, finding bank 0 READY at its first tone, reads the same code again as
+the following packet's, so a later AUTO vector would be admitted with
+another vector's code. In a scratch copy of the rotator that keeps a flag per
+bank, set when the look-ahead starts the bank and cleared when the rotator
+takes it, and starts a bank only with its flag clear, the proof passes
+unbounded in 42 CPU-seconds.
+
+The klimit harness runs ``ank_qrd_kcut`` with two banks, 2-bit codes and
+four tones a packet. Claims, LIMIT (at most the packet's tones), T16 (at most
+the code count) and the codes are free. A bank is claimed only once its cut
+is out, and its codes come between its claim and its last code. Once the cut
+is out, the harness walks the packet's tones symbol by symbol, gives each
+vector K=16 when its code is below the cut, as the rotator does, and asserts
+that no symbol exceeds LIMIT. The vector order proof checks that the
+rotator's K is the one its held code selects, and ownership/look that the
+held code is the vector's own.
+
+The tasks that per-tone K added or changed, as ``make formal
+ONLY=ownership/ownership.sby,ownership/look.sby,pipeline_order/pipeline_order.sby,klimit/klimit.sby``
+ran them two or three at a time on a machine with a load average of about 55
+on 8 processors:
+
+============================= ================================ ======== ======== ==========
+task                          kind                             CPU      wall     verdict
+============================= ================================ ======== ======== ==========
+ownership:prove               unbounded                        182 s    320 s    proved
+ownership:cover               cover, depth 12                  2 s      3 s      covered
+ownership/look:prove          unbounded                        12 s     22 s     refuted
+ownership/look:cover          cover, depth 20                  1 s      3 s      covered
+pipeline_order:order          unbounded                        30 s     68 s     proved
+pipeline_order:tags           unbounded, k-induction depth 25  117 s    209 s    proved
+pipeline_order:prior          unbounded                        7 s      15 s     proved
+pipeline_order:place          unbounded, k-induction depth 8   26 s     52 s     proved
+pipeline_order:place_cover    cover, depth 16                  8 s      15 s     covered
+klimit:prove                  unbounded                        10 s     15 s     proved
+klimit:cover                  cover, depth 16                  1 s      2 s      covered
+============================= ================================ ======== ======== ==========
+
+Each proof was seen to fail on a fault planted in a scratch copy of the RTL
+under ``build``, never in the tree:
+
+========================= ====================================================== ===========================
+proof                     planted fault                                          caught
+========================= ====================================================== ===========================
+ownership                 a code write reaches a bank in any state               step 1, the code word lands
+                                                                                 outside FILLING
+ownership                 the cut is taken at done in any state                  step 3, the cut check
+ownership                 the code read takes a wrong slot of its word           step 10, the code read data
+ownership                 the part word is written at every done                 step 2, the RAM address
+ownership/look            none needed, the present RTL fails                     step 25, the code order
+pipeline_order:order      a code equal to the cut selects K=16                   step 13, K=16 and the K at
+                                                                                 the rotator's output
+pipeline_order:tags       the tuser K code set outside AUTO packets              the induction step, at the
+                                                                                 LLR unit's link
+klimit                    a count one above LIMIT still passes                   step 9, LIMIT exceeded
+========================= ====================================================== ===========================
 
 The pilot ownership proof runs the real rotator, the real tap of each pair's
 first stage and the real ``ank_pilot``. The layer stages between them are
@@ -798,6 +891,8 @@ rows       drawn from                                              test
 52 to 59   lines that exist only or mainly for pilot phase         ``unit_pilot``,
            tracking (``pilot_lines.txt``)                          ``unit_layer_tap`` or
                                                                    ``unit_rotate_pilot``
+60 to 67   lines that exist only or mainly for per-tone K          the unit's full-size bench
+           (``ptk_lines.txt``)
 ========== ======================================================= ==========================
 
 The pilot draw names ``unit_rotate_pilot`` for the rotator's rows and
@@ -812,7 +907,7 @@ run still going after 600 s are not caught. A fault that no test catches
 gets a stronger test in its bench, with expected values from the
 specification or the model, or is proved equivalent with eqy. At most two
 rows of the whole table may instead be waived with a reason in
-``waived.txt``, and row 33 is. ``equivalent.txt`` gives each proof's top
+``waived.txt``, and rows 33 and 65 are. ``equivalent.txt`` gives each proof's top
 module, parameters and options. A proof can read more sources, keep a
 submodule's ports only, meet the two designs at the top's ports alone (for a
 fault that moves registers, or one that is harmless only for what the top's
@@ -881,6 +976,42 @@ assertion alone, because ``unit_rotate_pilot`` did not check the look-ahead.
 The bench now checks each look-ahead against the vector or half that leaves
 ``ROT_PILOT_LAT`` clocks later (valid, half, bank, tone, stream count,
 permutation, tracked flag and parity), and its own checks catch both rows.
+
+The rows on the per-tone K lines, drawn with ``draw.py --lines
+dv/mutants/ptk_lines.txt --count 8`` and run with ``make mutants
+ONLY=60,61,62,63,64,65,66,67``:
+
+=== =============================== ======= ========= ==========================================
+row line                            kind    result    how
+=== =============================== ======= ========= ==========================================
+60  ``ank_rotate.sv:300``           control caught    ``unit_rotate``: no AUTO vector at K=16,
+                                                      so ready comes in the clock that the
+                                                      bench keeps for a K=16 vector's half
+61  ``ank_qrd_kcut.sv:131``         control caught    ``unit_qrd``: busy in the second clock
+                                                      of the reset
+62  ``ank_qrd_kcut.sv:58``          control caught    ``unit_qrd``: the counts stay zero, so
+                                                      the cut differs from the reference and
+                                                      ``a_limit_held`` fails
+63  ``ank_qrd_kcut.sv:94``          control caught    ``unit_qrd``: busy in the second clock
+                                                      of the reset
+64  ``ank_qrd_kcode.sv:103``        data    proved    the sign bits of e_t run past the sum's
+                                                      width and are cut off again, so the
+                                                      value is the same
+65  ``ank_rstore.sv:296``           data    waived    the part-word flag stays set after its
+                                                      flush, but every fill writes a code
+                                                      before its done, which sets the flag
+                                                      afresh, so it is never read
+66  ``ank_out.sv:189``              data    caught    ``unit_out``: a CNT_K16 event in the
+                                                      clock after the reset, without a beat
+67  ``ank_out.sv:188``              data    caught    ``unit_out``: a CNT_K4 event in the
+                                                      clock after the reset, without a beat
+=== =============================== ======= ========= ==========================================
+
+Row 65 is not proved equivalent because the equivalence flow meets the two
+stores at their ports from free states, where a done with no code since
+the claim, which the QRD never sends, shows the difference. The ownership
+proof holds on the faulty copy too, since it checks only codes written in
+the bank's present fill.
 
 Row 41 of the eight-antenna draw survived its bench until ``qrd_eight`` got the
 rank thresholds one above and exactly at ``2 R_mm``. With ``JOBS=3`` on a
