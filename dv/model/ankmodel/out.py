@@ -2,10 +2,13 @@
 
 from .consts import N_ANT_FULL, STD_80211, ant_w, bits_per_dim
 
+O_TUSER_K = 29
 
-def beat(llr, qam, nstreams, std, tone, symbol, flags, last):
+
+def beat(llr, qam, nstreams, std, tone, symbol, flags, last, kfield=0):
     """flags holds rank_def, zsat, ped_sat, llr_clip, perr and, for a vector of an APRIORI
-    packet, extr as booleans, and pilot for a vector taken as a pilot."""
+    packet, extr as booleans, and pilot for a vector taken as a pilot. kfield is the K code of
+    a vector of an AUTO packet and 0 in other packets."""
     tdata = 0
     tkeep = 0
     for j in range(nstreams):
@@ -23,6 +26,7 @@ def beat(llr, qam, nstreams, std, tone, symbol, flags, last):
     for bit, name in enumerate(("rank_def", "zsat", "ped_sat", "llr_clip", "perr", "extr", "pilot")):
         if flags.get(name):
             tuser |= 1 << (22 + bit)
+    tuser |= (kfield & 3) << O_TUSER_K
     return tdata, tkeep, tuser, int(bool(last))
 
 

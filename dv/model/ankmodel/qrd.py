@@ -21,6 +21,7 @@ class QrdResult:
         self.QH_re = np.zeros((width, width), dtype=np.int64)
         self.QH_im = np.zeros((width, width), dtype=np.int64)
         self.perm = []
+        self.diag = []
         self.rank_def = False
         self.slices = []
         self.norms = []
@@ -155,6 +156,7 @@ def qrd_tone(A_re, A_im, X, nstreams, rank_thresh, n_ant=N_ANT_FULL):
 
     # Rank flag in the scale of the four-antenna build
     diag = [int(res.R_re[m][picked[m]]) for m in range(n_ant)]
+    res.diag = diag
     res.rank_def = any(rank_scale(n_ant) * diag[m] < rank_thresh for m in range(nstreams))
 
     # R slices in detection order
