@@ -13,8 +13,8 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import random_case  # noqa: E402
-from ankmodel import drift, framing, ingest, kbest, llr, out, pilot, prior, qrd, top  # noqa: E402
-from ankmodel.consts import COL_SCALE, bits_per_dim, pam_levels  # noqa: E402
+from ankmodel import drift, framing, ingest, kbest, ksel, llr, out, pilot, prior, qrd, top  # noqa: E402
+from ankmodel.consts import COL_SCALE, K_AUTO, bits_per_dim, pam_levels  # noqa: E402
 
 QAM_CODES = {"qpsk": 0, "16qam": 1, "64qam": 2, "256qam": 3}
 STANDARDS = {"802.11": 0, "38.211": 1}
@@ -26,14 +26,15 @@ Y_TUSER_MASK = (1 << 22) - 1
 
 CASE_KEYS = {
     "name", "seed", "build", "comment", "packets", "schedule", "random", "budget", "accuracy", "notes",
-    "apriori_pct", "pilot_pct",
+    "apriori_pct", "pilot_pct", "auto_pct",
 }
 PILOT_PACKET_KEYS = {"pilot", "pilot_amp", "pilot_gain", "pilots", "drift", "decide_from", "scenario"}
 PACKET_KEYS = {
     "streams", "qam", "k", "std", "clip", "rank_thresh", "tones", "symbols", "snr_db", "n0reg",
     "noise", "h_scale", "y_gain", "channel", "zero_tone", "singular_cols", "singular_eps", "perm",
     "faults", "comment", "spare_rows", "rows", "rank_tones", "apriori", "prior", "repeat_of",
-} | PILOT_PACKET_KEYS
+} | PILOT_PACKET_KEYS | {"t16", "t4", "share16", "expect"}
+EXPECT_KEYS = {"codes", "cut", "limit", "k"}
 CASE_NOTES = {"u_boundary"}
 FAULT_KEYS = {"stream", "kind", "beat", "count", "tuser", "tdata"}
 FAULT_STREAMS = ("h", "y", "prior")
@@ -52,7 +53,7 @@ SCENARIO_EXCLUDES = {"snr_db", "noise", "h_scale", "y_gain", "channel", "zero_to
 
 # Keys a repeated packet does not take from the packet it repeats
 NOT_REPEATED = {"faults", "apriori", "prior", "comment", "repeat_of", "pilot", "pilot_amp", "pilot_gain",
-                "decide_from"}
+                "decide_from", "expect"}
 
 # A repeat sends the y beats of its original, pilot marks and drift included
 REPEAT_FIXED = ("pilots", "drift")
@@ -126,6 +127,7 @@ def check_keys(case):
                 raise ValueError(f"unknown fault stream {fault.get('stream')}")
         if spec.get("prior", {}).get("kind", "zero") not in PRIOR_KINDS:
             raise ValueError(f"unknown prior kind {spec['prior']['kind']}")
+        unknown |= set(spec.get("expect", {})) - EXPECT_KEYS
         unknown |= set(spec.get("pilots", {})) - PILOTS_KEYS
         unknown |= set(spec.get("drift", {})) - DRIFT_KEYS
         unknown |= set(spec.get("scenario", {})) - SCENARIO_KEYS
@@ -162,6 +164,11 @@ def qam_code(value):
     return QAM_CODES[value.lower().replace("-", "")]
 
 
+def k_of(value):
+    """K of a packet key: 4, 8, 16, or AUTO as \"auto\" or its code 3."""
+    return K_AUTO if value in (K_AUTO, 3) else value
+
+
 def settings_of(spec, width=4):
     streams = spec.get("streams", 4)
     qam = spec.get("qam", "64qam")
@@ -171,7 +178,7 @@ def settings_of(spec, width=4):
     return top.Settings(
         nstreams=streams,
         qam=codes[:width],
-        k=spec.get("k", 8),
+        k=k_of(spec.get("k", 8)),
         std=STANDARDS[spec.get("std", "802.11")],
         clip=spec.get("clip", 127),
         n0reg=0,
@@ -182,6 +189,9 @@ def settings_of(spec, width=4):
         pilot=bool(spec.get("pilot", False)),
         pilot_amp=int(spec.get("pilot_amp", 0)),
         pilot_gain=int(spec.get("pilot_gain", 0)),
+        t16=int(spec.get("t16", ksel.T16_RESET)),
+        t4=int(spec.get("t4", ksel.T4_RESET)),
+        share16=int(spec.get("share16", ksel.SHARE16_RESET)),
     )
 
 
@@ -698,16 +708,18 @@ def write_schedule(path, case):
                     f"{segment.get('ready', 80)} {segment.get('poll', 0)} "
                     f"{segment.get('stall_at', -1)} {segment.get('stall_len', 0)} "
                     f"{segment.get('stall_every', 0)} {segment.get('release', 0)}\n")
-            for n, (mode, value) in enumerate(segment["commits"]):
-                f.write(f"commit {first + n} {mode} {value:08x}\n")
+            # An illegal commit may name the CFG_KSEL word it commits with its CFG_MODE
+            for n, (mode, value, *word) in enumerate(segment["commits"]):
+                f.write(f"commit {first + n} {mode} {value:08x}" + "".join(f" {w:08x}" for w in word) + "\n")
             first = last + 1
 
 
-def run_packets(part, h_part, y_part, prior_part, sent, keep_debug, n_ant, jobs):
+def run_packets(part, h_part, y_part, prior_part, sent, keep_debug, n_ant, jobs, kmax=16):
     """The model's results of a run of packets. Packets without stream faults frame alone, so
     with several jobs each is run in a process of its own, with the same results."""
     if jobs <= 1 or len(part) == 1:
-        return top.run(part, h_part, y_part, keep_debug=keep_debug, n_ant=n_ant, prior_stream=prior_part)
+        return top.run(part, h_part, y_part, keep_debug=keep_debug, n_ant=n_ant, prior_stream=prior_part,
+                       kmax=kmax)
     pieces = []
     h_pos = 0
     y_pos = 0
@@ -719,12 +731,13 @@ def run_packets(part, h_part, y_part, prior_part, sent, keep_debug, n_ant, jobs)
         y_pos += y_count
         prior_pos += prior_count
     with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(top.run, *piece[:3], keep_debug=keep_debug, n_ant=n_ant, prior_stream=piece[3])
+        futures = [pool.submit(top.run, *piece[:3], keep_debug=keep_debug, n_ant=n_ant, prior_stream=piece[3],
+                               kmax=kmax)
                    for piece in pieces]
         return [future.result()[0] for future in futures]
 
 
-def run_tracked(part, h_part, y_part, prior_part, keep_debug, n_ant, state, jobs=1):
+def run_tracked(part, h_part, y_part, prior_part, keep_debug, n_ant, state, jobs=1, kmax=16):
     """The model's results of a run of packets with PILOT packets among them, as top.run gives
     them, with the tracked-symbol count and PILOT_PHASE carried in state from the run before."""
     h = framing.frame(h_part, [h_beats_per_tone(n_ant) * p.tones for p in part], [p.tones for p in part],
@@ -733,7 +746,7 @@ def run_tracked(part, h_part, y_part, prior_part, keep_debug, n_ant, state, jobs
                       pilot.INDEX_MASK)
     priors = framing.frame_prior(prior_part, part)
     if jobs <= 1 or len(part) == 1:
-        return [top.run_packet(s, hf, yf, keep_debug, n_ant, pf, state)
+        return [top.run_packet(s, hf, yf, keep_debug, n_ant, pf, state, kmax)
                 for s, hf, yf, pf in zip(part, h, y, priors)]
 
     # A packet's detection depends on the state before it only through the tracked-symbol
@@ -744,7 +757,7 @@ def run_tracked(part, h_part, y_part, prior_part, keep_debug, n_ant, state, jobs
         starts.append(state.count)
         state.count += settings.symbols if settings.pilot else 0
     with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_from, s, hf, yf, keep_debug, n_ant, pf, count)
+        futures = [pool.submit(run_from, s, hf, yf, keep_debug, n_ant, pf, count, kmax)
                    for s, hf, yf, pf, count in zip(part, h, y, priors, starts)]
         results = [future.result() for future in futures]
     for result in results:
@@ -757,11 +770,41 @@ def run_tracked(part, h_part, y_part, prior_part, keep_debug, n_ant, state, jobs
     return results
 
 
-def run_from(settings, h_framed, y_framed, keep_debug, n_ant, prior_framed, count):
+def run_from(settings, h_framed, y_framed, keep_debug, n_ant, prior_framed, count, kmax=16):
     """One packet from a tracked-symbol count of count."""
     state = pilot.State(n_ant)
     state.count = count
-    return top.run_packet(settings, h_framed, y_framed, keep_debug, n_ant, prior_framed, state)
+    return top.run_packet(settings, h_framed, y_framed, keep_debug, n_ant, prior_framed, state, kmax)
+
+
+def check_expected(n, expect, res):
+    """Refuses a case whose packet does not give the codes, cut, LIMIT or K it states, so a
+    directed case keeps testing what it was written for."""
+    got = {"codes": res.codes, "cut": res.cut, "limit": res.limit,
+           "k": [v.k for v in res.vectors[:res.settings.tones]]}
+    for key, value in expect.items():
+        if got[key] != value:
+            raise ValueError(f"packet {n}: {key} is {got[key]}, the case expects {value}")
+
+
+def tone_k(res, tone, kmax):
+    """K code of a tone: its selection in an AUTO packet, the packet's K in others."""
+    settings = res.settings
+    k = ksel.select(tone.code, res.cut, settings.t4, kmax) if settings.auto else settings.k
+    return ksel.K_CODE_OF[k]
+
+
+def write_kauto_files(out_dir, results, kmax):
+    """Per packet its derived terms, cut and cumulative counts, and per tone its code and K."""
+    with open(os.path.join(out_dir, "cuts.txt"), "w") as f:
+        for n, res in enumerate(results):
+            counts = " ".join(f"{c:03x}" for c in res.cumulative[1:])
+            f.write(f"{n} {int(res.settings.auto)} {res.l_n0:02x} {res.limit:03x} {res.cut:02x} {counts}\n")
+    with open(os.path.join(out_dir, "codes.txt"), "w") as f:
+        for n, res in enumerate(results):
+            for t, tone in enumerate(res.tones):
+                flags = int(tone.zero_h) | (int(tone.rank_def) << 1)
+                f.write(f"{n} {t:03x} {tone.code:02x} {tone_k(res, tone, kmax)} {flags}\n")
 
 
 def decisions(result, indices, pilots, first_symbol, width):
@@ -832,7 +875,7 @@ def generate(case, out_dir, jobs=1):
     # cut down and replayed as a case file of its own
     if "random" in case:
         case = random_case.draw(case["random"], case.get("budget", random_case.BUDGET), case.get("build", "full"),
-                                limits, case.get("apriori_pct"), case.get("pilot_pct"))
+                                limits, case.get("apriori_pct"), case.get("pilot_pct"), case.get("auto_pct"))
         check_keys(case)
         with open(os.path.join(out_dir, "case.json"), "w") as f:
             json.dump(case, f, indent=1)
@@ -895,14 +938,14 @@ def generate(case, out_dir, jobs=1):
         clean = not any(spec.get("faults") for spec in specs[first:first + count])
         if tracked:
             part_results = run_tracked(part, h_part, y_part, prior_part, boundary, n_ant, state,
-                                       jobs if clean else 1)
+                                       jobs if clean else 1, limits[2])
             if end == "hard":
                 state = pilot.State(n_ant)
             elif end == "soft":
                 state.reset()
         else:
             part_results = run_packets(part, h_part, y_part, prior_part, sent[first:first + count], boundary,
-                                       n_ant, jobs if clean else 1)
+                                       n_ant, jobs if clean else 1, limits[2])
         h_places = error_beats(h_part, [h_beats_per_tone(n_ant) * p.tones for p in part],
                                [p.tones for p in part], h_index_of(n_ant))
         y_places = error_beats(y_part, [p.tones * p.symbols for p in part], [p.tones for p in part],
@@ -930,13 +973,21 @@ def generate(case, out_dir, jobs=1):
                 raise ValueError(f"packet {n}: rank-deficient tones {flagged}, the case expects "
                                  f"{spec['rank_tones']}")
 
+    # Codes, cut and K that a case expects, such as ties at the cut
+    for n, (spec, res) in enumerate(zip(specs, results)):
+        check_expected(n, spec.get("expect", {}), res)
+
     width = ant_w(n_ant)
     priors = any(p.apriori for p in packets)
+    kauto = any(p.auto for p in packets)
     with open(os.path.join(out_dir, "build.txt"), "w") as f:
         f.write(" ".join(str(v) for v in limits) + "\n")
+
+    # CFG_KSEL is a sixth word only in a case with AUTO packets, so other cases keep their files
     with open(os.path.join(out_dir, "packets.txt"), "w") as f:
         for p in packets:
-            f.write(" ".join(f"{v:08x}" for v in p.registers()) + "\n")
+            words = list(p.registers()) + ([p.ksel()] if kauto else [])
+            f.write(" ".join(f"{v:08x}" for v in words) + "\n")
     with open(os.path.join(out_dir, "h.hex"), "w") as f:
         for b in h_beats:
             f.write(f"{b.tdata:0{16 * width}x} {b.tuser:03x} {b.tlast:x}\n")
@@ -962,11 +1013,11 @@ def generate(case, out_dir, jobs=1):
     # The prior stream's columns appear only in a case that has priors, so the summaries of
     # other cases keep their layout
     with open(os.path.join(out_dir, "summary.txt"), "w") as f:
-        names = list(results[0].counts(priors)) if results else []
+        names = list(results[0].counts(priors, kauto)) if results else []
         beats = ["h_beats", "y_beats"] + (["prior_beats"] if priors else [])
         f.write("packet " + " ".join(beats + names) + "\n")
         for n, res in enumerate(results):
-            counts = res.counts(priors)
+            counts = res.counts(priors, kauto)
             row = [str(v) for v in sent[n][:len(beats)]] + [str(counts[k]) for k in names]
             f.write(f"{n} " + " ".join(row) + "\n")
     with open(os.path.join(out_dir, "notes.txt"), "w") as f:
@@ -985,6 +1036,8 @@ def generate(case, out_dir, jobs=1):
             f.write(f"y {place}\n")
         for place in prior_errors:
             f.write(f"prior {place}\n")
+    if kauto:
+        write_kauto_files(out_dir, results, limits[2])
     if tracked:
         write_pilot_files(out_dir, specs, results, drawn, symbols, width)
     if "schedule" in case:

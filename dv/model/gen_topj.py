@@ -11,7 +11,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_top  # noqa: E402
-from ankmodel import framing, pilot, top  # noqa: E402
+from ankmodel import framing, ksel, pilot, top  # noqa: E402
 from ankmodel.consts import K_CODES, ant_w  # noqa: E402
 
 BEAT = 64
@@ -63,7 +63,7 @@ DESCRIPTOR_KEYS = {"h_addr", "y_addr", "llr_addr", "prior_addr", "mode", "qam", 
 PILOT_LIST_KEYS = {"extra"}
 ERROR_KEYS = {"on", "beat", "count"}
 ERROR_PLACES = {"desc", "h", "y", "llr", "status", "prior", "pilot"}
-RANDOM_KEYS = {"jobs", "tones", "symbols", "illegal_pct", "error_pct", "apriori_pct"}
+RANDOM_KEYS = {"jobs", "tones", "symbols", "illegal_pct", "error_pct", "apriori_pct", "auto_pct"}
 
 # Bus errors that random jobs draw from, without priors
 RANDOM_ERROR_PLACES = ("desc", "h", "llr", "status", "y")
@@ -75,6 +75,16 @@ PILOT = 1 << 10
 ENTRY = 8
 ENTRY_VALUES = 4
 LIST_SEED_TAG = 0x9C
+
+# AUTO settings of random jobs come from a generator of their own, so that cases without
+# auto_pct keep their jobs
+AUTO_SEED_TAG = 0x9D
+
+# Per-tone K settings in the descriptor's QAM (T16, T4) and RANK_THRESH (SHARE16) words
+KSEL_T16_SHIFT = 16
+KSEL_T4_SHIFT = 24
+KSEL_SHARE16_SHIFT = 16
+KSEL_FIELD = 0x7F
 
 
 def number(value):
@@ -129,7 +139,10 @@ def illegal(regs, addrs, limits, pilot_count=0):
     k_code = (mode >> 4) & 3
     clip = (mode >> 16) & 0x7F
     bad = nstreams == 0 or nstreams > antennas
-    bad |= k_code == 3 or K_CODES.get(k_code, 0) > k_max
+    if k_code == 3:
+        bad |= not ksel.legal(*descriptor_ksel(regs))
+    else:
+        bad |= K_CODES[k_code] > k_max
     bad |= clip == 0
     bad |= any(((qam >> (4 * j)) & 3) > qam_max for j in range(min(nstreams, 4)))
     bad |= any(a % BEAT != 0 or a >= ADDR_LIMIT for a in addrs)
@@ -154,6 +167,52 @@ class Allocator:
         if start % BEAT or start + size > ADDR_LIMIT:
             raise ValueError(f"buffer at 0x{start:x} of {size} bytes is not placeable")
         return start
+
+
+def descriptor_ksel(regs):
+    """T16, T4 and SHARE16 of a descriptor's QAM and RANK_THRESH words."""
+    qam, rank_thresh = regs[1], regs[4]
+    return ((qam >> KSEL_T16_SHIFT) & KSEL_FIELD, (qam >> KSEL_T4_SHIFT) & KSEL_FIELD,
+            (rank_thresh >> KSEL_SHARE16_SHIFT) & KSEL_FIELD)
+
+
+def descriptor_words(settings):
+    """MODE, QAM, N0, SIZE and RANK_THRESH of a job, with the per-tone K settings of an AUTO job."""
+    regs = list(settings.registers())
+    if settings.auto:
+        regs[1] |= (settings.t16 << KSEL_T16_SHIFT) | (settings.t4 << KSEL_T4_SHIFT)
+        regs[4] |= settings.share16 << KSEL_SHARE16_SHIFT
+    return regs
+
+
+def descriptor_settings(regs, n_ant):
+    """Settings as the block reads a legal descriptor: the per-tone K fields only with K code 3."""
+    settings = top.Settings.from_registers(*regs, n_ant=n_ant)
+    if settings.auto:
+        settings.t16, settings.t4, settings.share16 = descriptor_ksel(regs)
+    return settings
+
+
+def random_auto(seed, jobs, auto_pct):
+    """Makes about auto_pct percent of the legal jobs AUTO, with random T16, T4 and SHARE16."""
+    rng = np.random.default_rng([int(seed) % (1 << 64), AUTO_SEED_TAG])
+    for spec in jobs:
+        if rng.random() * 100 >= auto_pct or "descriptor" in spec:
+            continue
+        spec["k"] = "auto"
+        spec["t16"], spec["t4"], spec["share16"] = (int(v) for v in random_ksel(rng))
+
+
+def random_ksel(rng):
+    """T16, T4 and SHARE16 of a random AUTO packet, the ends 0 and 64 included."""
+    def field(low, high):
+        draw = rng.random()
+        if draw < 0.1:
+            return 0
+        if draw < 0.2:
+            return 64
+        return int(rng.integers(low, high + 1))
+    return field(8, 40), field(20, 56), field(0, 64)
 
 
 def random_jobs(rules, rng, limits):
@@ -183,7 +242,9 @@ def random_jobs(rules, rng, limits):
             elif how == 1:
                 spec["descriptor"] = {"mode": (base & ~7) | int(rng.integers(antennas + 1, 8))}
             elif how == 2:
-                spec["descriptor"] = {"mode": base | (3 << 4)}
+                # K code 3 is legal with settings of at most 64, so T16 is put above
+                qam_word = sum(code << (4 * j) for j, code in enumerate(spec["qam"]))
+                spec["descriptor"] = {"mode": base | (3 << 4), "qam": qam_word | (KSEL_FIELD << KSEL_T16_SHIFT)}
             elif how == 3:
                 spec["descriptor"] = {"mode": base & ~(0x7F << 16)}
             else:
@@ -203,13 +264,16 @@ def random_jobs(rules, rng, limits):
     return jobs
 
 
-def expand_jobs(case, rng, limits):
+def expand_jobs(case, rng, limits, seed=0):
     jobs = []
     for spec in case.get("jobs", []):
         for _ in range(spec.get("repeat", 1)):
             jobs.append(spec)
     if "random" in case:
-        jobs += random_jobs(case["random"], rng, limits)
+        drawn = random_jobs(case["random"], rng, limits)
+        if case["random"].get("auto_pct"):
+            random_auto(seed, drawn, case["random"]["auto_pct"])
+        jobs += drawn
     if not jobs:
         raise ValueError("the case has no jobs")
     return jobs
@@ -299,7 +363,7 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None, p
     """
     settings = gen_top.settings_of(spec)
     settings.n0reg = gen_top.noise_power(spec, settings)[1]
-    regs = list(settings.registers())
+    regs = descriptor_words(settings)
     tones, symbols = settings.tones, settings.symbols
     vectors = tones * symbols
     h_beats = tones
@@ -365,7 +429,7 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None, p
         "prior": (0, 0),
         "memory": [], "errors": [], "counts": None, "legal": not bad,
         "tones": tones, "symbols": symbols, "drawn": None, "agree": [],
-        "list": (0, 0), "phases": None, "estimates": [],
+        "list": (0, 0), "phases": None, "estimates": [], "result": None, "auto": settings.auto,
     }
     if desc_err:
         job["kind"] |= KIND_DESC_ERR
@@ -377,7 +441,7 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None, p
     if bad:
         job["status"] |= STATUS_ILLEGAL
         return job
-    if top.Settings.from_registers(*regs) != settings:
+    if descriptor_settings(regs, 4) != settings:
         raise ValueError(f"job {index}: descriptor overrides change the settings of a legal job")
 
     # Channels, received vectors and priors of a legal job, drawn as build S draws them
@@ -471,14 +535,15 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None, p
     if settings.pilot:
         if pilot_state is None:
             raise ValueError("a PILOT job needs the pilot state of the jobs before it")
-        result = gen_top.run_tracked([settings], h_in, y_in, prior_in, False, limits[0], pilot_state)[0]
+        result = gen_top.run_tracked([settings], h_in, y_in, prior_in, False, limits[0], pilot_state,
+                                     kmax=limits[2])[0]
         job["phases"] = list(pilot_state.phase_regs)
         for update in result.pilot or []:
             for k, theta in enumerate(update["estimate"]):
                 if theta is not None:
                     job["estimates"].append((update["symbol"], k, theta & 0xFFFF))
     else:
-        result = top.run([settings], h_in, y_in, n_ant=limits[0], prior_stream=prior_in)[0]
+        result = top.run([settings], h_in, y_in, n_ant=limits[0], prior_stream=prior_in, kmax=limits[2])[0]
 
     # A failed LLR burst leaves its records unwritten
     llr_failed = set()
@@ -501,7 +566,8 @@ def job_of(spec, index, rng, junk, alloc, idle, limits, seed=0, original=None, p
         job["records"].append((addrs[2] + RECORD * v, vector.tdata, int(v // 2 not in llr_failed)))
         job["agree"].append(vector.agree)
     job["status"] |= flags | (vectors << 32)
-    job["counts"] = result.counts()
+    job["counts"] = result.counts(kauto=True)
+    job["result"] = result
     return job
 
 
@@ -523,6 +589,24 @@ def write_pilot_files(out_dir, jobs):
         for job in jobs:
             for symbol, k, theta in job["estimates"]:
                 f.write(f"{job['index']} {symbol} {k} {theta:04x}\n")
+
+
+def write_kauto_files(out_dir, jobs, kmax):
+    """Per job that moves data its derived terms, cut and cumulative counts, and per tone its
+    code and K, in the formats of gen_top."""
+    with open(os.path.join(out_dir, "cuts.txt"), "w") as f:
+        for job in jobs:
+            res = job["result"]
+            if res is not None:
+                counts = " ".join(f"{c:03x}" for c in res.cumulative[1:])
+                f.write(f"{job['index']} {int(res.settings.auto)} {res.l_n0:02x} {res.limit:03x} {res.cut:02x} "
+                        f"{counts}\n")
+    with open(os.path.join(out_dir, "codes.txt"), "w") as f:
+        for job in jobs:
+            res = job["result"]
+            for t, tone in enumerate(res.tones if res is not None else []):
+                flags = int(tone.zero_h) | (int(tone.rank_def) << 1)
+                f.write(f"{job['index']} {t:03x} {tone.code:02x} {gen_top.tone_k(res, tone, kmax)} {flags}\n")
 
 
 def generate(case, out_dir):
@@ -548,7 +632,7 @@ def generate(case, out_dir):
     }
     idle = Allocator(number(layout.get("idle", "0x9900000000")), junk, 0)
 
-    listed = expand_jobs(case, junk, limits)
+    listed = expand_jobs(case, junk, limits, seed)
     specs = gen_top.repeated(listed)
     jobs = []
     state = pilot.State(limits[0])
@@ -591,8 +675,14 @@ def generate(case, out_dir):
             for zero, one in job["agree"]:
                 f.write(f"{zero:08x} {one:08x}\n")
     write_pilot_files(out_dir, jobs)
+
+    # The per-tone K files and counter columns only in a case with AUTO jobs, so other cases
+    # keep their files
+    kauto = any(job["auto"] for job in jobs)
+    if kauto:
+        write_kauto_files(out_dir, jobs, limits[2])
     with open(os.path.join(out_dir, "summary.txt"), "w") as f:
-        names = ["vectors", "rank_def_tones", "zsat", "ped_sat", "llr_clip", "perr"]
+        names = ["vectors", "rank_def_tones", "zsat", "ped_sat", "llr_clip", "perr"] + (["k4", "k16"] if kauto else [])
         f.write("job legal kind tones symbols " + " ".join(names) + "\n")
         for job in jobs:
             counts = job["counts"] or {name: 0 for name in names}

@@ -28,6 +28,9 @@ PRIOR_SEED_TAG = 0xA9
 PILOT_VALUE_KINDS = ("qpsk", "qpsk", "bpsk", "ternary", "codes")
 PILOT_SEED_TAG = 0xAA
 
+# So is per-tone K
+AUTO_SEED_TAG = 0xAB
+
 
 def _pick(rng, values):
     return values[int(rng.integers(0, len(values)))]
@@ -229,6 +232,39 @@ def _pilots(seed, packets, pilot_pct):
             spec["drift"] = drift
 
 
+def _ksel_field(rng, low, high):
+    draw = rng.random()
+    if draw < 0.1:
+        return 0
+    if draw < 0.2:
+        return 64
+    return int(rng.integers(low, high + 1))
+
+
+def _auto(seed, packets, schedule, auto_pct):
+    """Makes about auto_pct percent of the packets AUTO with random T16, T4 and SHARE16, the
+    ends 0 and 64 included. Now and then an illegal commit of a packet, AUTO or not, becomes
+    an AUTO commit with a CFG_KSEL field above 64."""
+    rng = np.random.default_rng([int(seed), AUTO_SEED_TAG])
+    for spec in packets:
+        if rng.random() * 100 >= auto_pct:
+            continue
+        spec["k"] = "auto"
+        spec["t16"] = _ksel_field(rng, 8, 40)
+        spec["t4"] = _ksel_field(rng, 20, 56)
+        spec["share16"] = _ksel_field(rng, 0, 64)
+    first = 0
+    for segment in schedule:
+        for n, commit in enumerate(segment["commits"]):
+            if commit[0] == "illegal" and rng.random() < 0.5:
+                spec = packets[first + n]
+                mode = spec["streams"] | (3 << 4) | (STANDARDS.index(spec["std"]) << 8) | (spec["clip"] << 16)
+                fields = [int(rng.integers(0, 65)) for _ in range(3)]
+                fields[int(rng.integers(0, 3))] = int(rng.integers(65, 128))
+                commit[1:] = [mode, fields[0] | (fields[1] << 8) | (fields[2] << 16)]
+        first += segment["packets"]
+
+
 def _illegal_mode(rng, spec, limits):
     antennas, _, k_max = limits
 
@@ -266,11 +302,12 @@ def _segment_knobs(rng, vectors):
     return knobs
 
 
-def draw(seed, budget=BUDGET, build="full", limits=(4, 3, 16), apriori_pct=None, pilot_pct=None):
+def draw(seed, budget=BUDGET, build="full", limits=(4, 3, 16), apriori_pct=None, pilot_pct=None,
+         auto_pct=None):
     """A case for gen_top from one seed: packets within a budget of vectors, and the schedule.
 
-    With apriori_pct, about that percentage of the packets take priors, and with pilot_pct
-    about that percentage track pilots.
+    With apriori_pct, about that percentage of the packets take priors, with pilot_pct
+    about that percentage track pilots, and with auto_pct about that percentage run AUTO.
     """
     rng = np.random.default_rng(seed)
     kinds = list(SPECIALS)
@@ -348,5 +385,7 @@ def draw(seed, budget=BUDGET, build="full", limits=(4, 3, 16), apriori_pct=None,
         _priors(seed, packets, schedule, apriori_pct)
     if pilot_pct:
         _pilots(seed, packets, pilot_pct)
+    if auto_pct:
+        _auto(seed, packets, schedule, auto_pct)
     return {"name": f"top_random_{seed}", "seed": int(seed), "build": build, "packets": packets,
             "schedule": schedule}

@@ -26,18 +26,31 @@ class Legality(unittest.TestCase):
     MODE = 4 | (1 << 4) | (127 << 16)
     ADDRS = (0x1000, 0x2000, 0x3000)
 
-    def bad(self, mode=MODE, qam=0x2222, addrs=ADDRS, limits=FULL):
-        return gen_topj.illegal([mode, qam, 0, 0, 0], addrs, limits)
+    def bad(self, mode=MODE, qam=0x2222, addrs=ADDRS, limits=FULL, rank_thresh=0):
+        return gen_topj.illegal([mode, qam, 0, 0, rank_thresh], addrs, limits)
 
     def test_fields(self):
         self.assertFalse(self.bad())
         self.assertTrue(self.bad(mode=self.MODE & ~7))
         self.assertTrue(self.bad(mode=self.MODE | 5))
-        self.assertTrue(self.bad(mode=self.MODE | (3 << 4)))
+        self.assertTrue(self.bad(mode=self.MODE | (3 << 4), qam=0x7F2222))
         self.assertTrue(self.bad(mode=self.MODE & ~(0x7F << 16)))
         self.assertTrue(self.bad(limits=(2, 1, 4)))
         # QAM codes of absent streams are not checked
         self.assertFalse(self.bad(mode=(self.MODE & ~7) | 1, qam=0x3331, limits=(2, 1, 8)))
+
+    def test_auto_settings(self):
+        auto = self.MODE | (3 << 4)
+        self.assertFalse(self.bad(mode=auto))
+        self.assertFalse(self.bad(mode=auto, qam=0x40402222, rank_thresh=0x400000))
+        self.assertFalse(self.bad(mode=(auto & ~7) | 2, qam=0x40401111, limits=(2, 1, 4)))
+        self.assertTrue(self.bad(mode=auto, qam=0x00412222))
+        self.assertTrue(self.bad(mode=auto, qam=0x41002222))
+        self.assertTrue(self.bad(mode=auto, rank_thresh=0x410000))
+        # Bits 31, 23 and 15 beside the fields are ignored
+        self.assertFalse(self.bad(mode=auto, qam=0x80802222, rank_thresh=0xFF80FFFF & ~0x7F0000))
+        # A fixed K ignores the fields
+        self.assertFalse(self.bad(qam=0x7F7F2222, rank_thresh=0x7F0000))
 
     def test_addresses(self):
         self.assertTrue(self.bad(addrs=(0x1020, 0x2000, 0x3000)))
@@ -51,7 +64,7 @@ class Generate(unittest.TestCase):
         "ring": {"slots": 4},
         "jobs": [
             {"streams": 2, "qam": "16qam", "k": 4, "tones": 3, "symbols": 3, "snr_db": 14},
-            {"streams": 4, "tones": 2, "descriptor": {"mode": "0x007F0034"}},
+            {"streams": 4, "tones": 2, "descriptor": {"mode": "0x007F0034", "qam": "0x007F2222"}},
             {"streams": 1, "qam": "qpsk", "k": 8, "tones": 5, "symbols": 1, "snr_db": 10,
              "errors": [{"on": "h", "beat": 1}, {"on": "y", "beat": 0}, {"on": "llr", "beat": 2}]},
             {"streams": 2, "tones": 2, "errors": [{"on": "desc"}]},
