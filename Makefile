@@ -81,6 +81,9 @@ accuracy:
 	SIM="$(SIM)" python3 dv/model/accuracy.py --pilot --vectors 200000 --jobs $(JOBS) \
 		--build $(BUILD)/accuracy_pilot \
 		$(if $(SNR),--snr $(SNR),--snr-from $(BUILD)/accuracy/summary.json)
+	SIM="$(SIM)" python3 dv/model/accuracy.py --kauto --vectors 200000 --jobs $(JOBS) \
+		--build $(BUILD)/accuracy_kauto \
+		$(if $(SNR),--snr $(SNR),--snr-from $(BUILD)/accuracy/summary.json)
 	python3 dv/model/accuracy.py --siso --vectors 20000 --jobs $(JOBS) --build $(BUILD)/accuracy_siso
 
 # Synthesis reads the whole design: no latch, loop, undriven or multiply driven net

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """BER and LLR sign agreement of the RTL, or of the bit-true model, against the floating-point model,
-without and with a priori LLRs and with pilot phase tracking."""
+without and with a priori LLRs, with pilot phase tracking and with per-tone K."""
 
 import argparse
 import concurrent.futures
@@ -18,8 +18,8 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_top  # noqa: E402
-from ankmodel import drift, floating, framing, ingest, kbest, llr, out, prior, qrd, rotate  # noqa: E402
-from ankmodel.consts import K_CODES, ant_w, bits_per_dim, h_beats, pam_levels  # noqa: E402
+from ankmodel import drift, floating, framing, ingest, kbest, ksel, llr, out, prior, qrd, rotate  # noqa: E402
+from ankmodel.consts import K_AUTO, K_CODES, ant_w, bits_per_dim, h_beats, pam_levels  # noqa: E402
 from ankmodel.fixed import to_signed  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -62,6 +62,20 @@ SETTLE_SNR = 50.0
 SETTLE_OFFSETS = tuple(range(5, 50, 5))
 SETTLE_PATTERN = np.array([1.0, -1.0, 1.0, -1.0])
 SETTLE_ORDER = (0, 1, 2, 3)
+
+# Per-tone K: AUTO packets at the reset settings through the RTL, scored against the float
+# K-best at each tone's K. Gain and cost come from the bit-true model on the same vectors:
+# AUTO with T4 = 64 must close at least KAUTO_GAIN of the gap from BER_8 to BER_16, and the
+# reset T4 must put KAUTO_K4_SHARE of the tones at K=4 within KAUTO_COST of the BER with T4 = 64.
+# The model-only run draws its packets from [seed, KAUTO_SEED_TAG, packet], the RTL run from
+# the case seeds accuracy_kauto_SEED_CHUNK, and the threshold study (kauto_study.py) from
+# seeds of its own.
+KAUTO_GAIN = 0.5
+KAUTO_COST = 1.02
+KAUTO_K4_SHARE = 0.25
+KAUTO_SEED_TAG = 0x4B
+KAUTO_COUNTS = ("kauto_bits", "kauto_fixed4", "kauto_fixed8", "kauto_fixed16", "kauto_reset", "kauto_t4_64",
+                "kauto_tones", "kauto_k4", "kauto_k8", "kauto_k16", "kauto_t4_64_k16")
 TONES = 1024
 SYMBOLS = 8
 DUMP = "llr_seen.hex"
@@ -496,7 +510,11 @@ def packet_settings(words, n_ant=4):
     mode, qam_word, n0reg, size = (int(w, 16) for w in words[:4])
     width = ant_w(n_ant)
     nstreams = mode & (0xF if width > 4 else 0x7)
+    t16, t4, share16 = ksel.fields(int(words[5], 16)) if len(words) > 5 else (0, 0, 0)
     return dict(
+        t16=t16,
+        t4=t4,
+        share16=share16,
         nstreams=nstreams,
         k=K_CODES[(mode >> 4) & 0x3],
         std=(mode >> 8) & 0x1,
@@ -557,6 +575,8 @@ def score(folder):
         raise ValueError(f"{folder}: prior beats do not match the APRIORI packets")
 
     stats = dict.fromkeys(COUNTS, 0)
+    if any(p["k"] == K_AUTO for p in packets):
+        stats.update(dict.fromkeys(KAUTO_COUNTS, 0))
     stats["missing"] = max(0, vectors_total - len(seen))
     h_pos = 0
     y_pos = 0
@@ -564,6 +584,7 @@ def score(folder):
     for p in packets:
         qam, nstreams, k, std = p["qam"], p["nstreams"], p["k"], p["std"]
         n0 = p["n0reg"] / 16
+        first_y = y_pos
         keep = out.keep_of(qam, nstreams)
         decompositions = []
         h_ports = []
@@ -581,14 +602,18 @@ def score(folder):
             y_port = (np.array(y_re) + 1j * np.array(y_im))[:n_ant]
             indices = [int(v) for v in sent[y_pos]]
             bits = tx_bits([indices[2 * j:2 * j + 2] for j in range(nstreams)], qam, nstreams, std)
-            plain = float_llr(h_ports[tone], y_port, decompositions[tone], qam, nstreams, n0, k, std)
+
+            # An AUTO vector is detected at the K that the bit-true model chose for its tone
+            model = parse_beat(expected[y_pos])
+            k_vector = K_CODES[(model[2] >> out.O_TUSER_K) & 3] if k == K_AUTO else k
+            plain = float_llr(h_ports[tone], y_port, decompositions[tone], qam, nstreams, n0, k_vector, std)
 
             # An APRIORI vector is decided on L_E + L_A and agrees on L_E
             priors = None
             if p["apriori"]:
                 priors = beat_llrs(int(prior_lines[prior_pos][0], 16), qam, nstreams, std)
                 prior_pos += 1
-                reference = floating.siso(y_port, h_ports[tone], qam, nstreams, n0, k, std, priors,
+                reference = floating.siso(y_port, h_ports[tone], qam, nstreams, n0, k_vector, std, priors,
                                           decomposition=decompositions[tone])
                 count, total = errors(plus(reference, priors), bits)
                 stats["float_plain_errors"] += errors(plain, bits)[0]
@@ -604,7 +629,6 @@ def score(folder):
             def decided(values):
                 return plus(values, priors) if priors else values
 
-            model = parse_beat(expected[y_pos])
             stats["model_errors"] += errors(decided(beat_llrs(model[0], qam, nstreams, std)), bits)[0]
 
             # A missing or unreadable beat counts every bit as an error
@@ -627,8 +651,68 @@ def score(folder):
             stats["ped_sat"] += (tuser >> 24) & 1
             stats["clip"] += (tuser >> 25) & 1
             y_pos += 1
+        if k == K_AUTO:
+            vectors = [(int(y_lines[n][1], 16) & 0x3FF,
+                        complex_port(framing.y_vector(int(y_lines[n][0], 16), width), n_ant),
+                        np.array([[int(v) for v in sent[n][2 * j:2 * j + 2]] for j in range(nstreams)]))
+                       for n in range(first_y, y_pos)]
+            add_counts(stats, kauto_counts(p, h_ports, vectors))
     stats["extra"] = max(0, len(seen) - vectors_total)
     return stats
+
+
+def complex_port(parts, n_ant):
+    return (np.array(parts[0]) + 1j * np.array(parts[1]))[:n_ant]
+
+
+def add_counts(total, counts):
+    for name, value in counts.items():
+        total[name] = total.get(name, 0) + value
+
+
+def kauto_counts(p, h_ports, vectors):
+    """Bit-true counts of one AUTO packet for the gain and cost targets: errors at K=4, 8 and 16,
+    in AUTO at the packet's settings and with T4 = 64, and its tones at each K."""
+    import kauto_study
+    if p["nstreams"] != kauto_study.STREAMS or any(q != kauto_study.QAM for q in p["qam"][:p["nstreams"]]):
+        raise ValueError("the per-tone K figures are taken on 4x4 64-QAM packets")
+    result = kauto_study.figures(p["n0reg"], h_ports, vectors)
+    reset, _, tones = kauto_study.evaluate([result], p["t16"], p["t4"], p["share16"])
+    wide, _, wide_tones = kauto_study.evaluate([result], p["t16"], ksel.KSEL_MAX, p["share16"])
+    return dict(kauto_bits=int(result["bits"].sum()), kauto_fixed4=int(result["errors"][4].sum()),
+                kauto_fixed8=int(result["errors"][8].sum()), kauto_fixed16=int(result["errors"][16].sum()),
+                kauto_reset=reset, kauto_t4_64=wide, kauto_tones=sum(tones.values()), kauto_k4=tones[4],
+                kauto_k8=tones[8], kauto_k16=tones[16], kauto_t4_64_k16=wide_tones[16])
+
+
+def kauto_verdict(stats):
+    """Printed lines and failures of the gain and cost targets, from summed kauto counts."""
+    bits = stats["kauto_bits"]
+    if not bits or not stats["kauto_tones"]:
+        return ["no AUTO vector scored"], ["no AUTO vector scored"]
+    ber = {name: stats[f"kauto_{name}"] / bits for name in ("fixed4", "fixed8", "fixed16", "reset", "t4_64")}
+    tones = stats["kauto_tones"]
+    bound = ber["fixed8"] - KAUTO_GAIN * (ber["fixed8"] - ber["fixed16"])
+    cost = ber["reset"] / ber["t4_64"] if ber["t4_64"] else float("inf")
+    share4 = stats["kauto_k4"] / tones
+    lines = [
+        f"bit-true BER at K=4 {ber['fixed4']:.4g}, K=8 {ber['fixed8']:.4g}, K=16 {ber['fixed16']:.4g} on the same "
+        f"{bits} bits",
+        f"gain: AUTO with T4 = 64 BER {ber['t4_64']:.4g} (K=16 on {stats['kauto_t4_64_k16'] / tones:.2%} of the "
+        f"tones), target at most BER_8 - (BER_8 - BER_16)/2 = {bound:.4g}",
+        f"cost: AUTO at the reset settings BER {ber['reset']:.4g}, {cost:.4f} times that with T4 = 64 "
+        f"(target at most {KAUTO_COST}), K=4 on {share4:.2%} of the tones (target at least {KAUTO_K4_SHARE:.0%})",
+        f"tones at K=4 {share4:.2%}, K=8 {stats['kauto_k8'] / tones:.2%}, K=16 {stats['kauto_k16'] / tones:.2%} "
+        f"of {tones}",
+    ]
+    failures = []
+    if ber["t4_64"] > bound:
+        failures.append(f"gain: AUTO BER with T4 = 64 {ber['t4_64']:.4g} above {bound:.4g}")
+    if cost > KAUTO_COST:
+        failures.append(f"cost: BER ratio of the reset T4 {cost:.4f} above {KAUTO_COST}")
+    if share4 < KAUTO_K4_SHARE:
+        failures.append(f"cost: K=4 on {share4:.2%} of the tones, below {KAUTO_K4_SHARE:.0%}")
+    return lines, failures
 
 
 def byte_mask(keep):
@@ -709,7 +793,7 @@ def build_options(target):
     return options
 
 
-def run_chunk(chunk, folder, packets, n0reg, seed, sim, n_ant=4, apriori=False):
+def run_chunk(chunk, folder, packets, n0reg, seed, sim, n_ant=4, apriori=False, kauto=False):
     """Generates, simulates and scores one simulation's packets. Returns (counts, failure notes)."""
     target = TARGETS[n_ant]
     folder.mkdir(parents=True, exist_ok=True)
@@ -719,6 +803,10 @@ def run_chunk(chunk, folder, packets, n0reg, seed, sim, n_ant=4, apriori=False):
     if apriori:
         spec.update(apriori=True, prior=PRIOR_SPEC)
         case = {"seed": f"accuracy_apriori_{seed}_{chunk}", "accuracy": True, "packets": [spec] * packets}
+    elif kauto:
+        # AUTO at the reset settings, which the generator takes where a packet names none
+        spec.update(k="auto")
+        case = {"seed": f"accuracy_kauto_{seed}_{chunk}", "accuracy": True, "packets": [spec] * packets}
     elif target["build"] == "full":
         case = {"seed": f"accuracy_{seed}_{chunk}", "accuracy": True, "packets": [spec] * packets}
     else:
@@ -794,14 +882,15 @@ def rtl_run(args, qam):
     count = min(packets, -(-count // args.jobs) * args.jobs)
     chunks = [packets // count + (1 if c < packets % count else 0) for c in range(count)]
     kind = f", priors of sigma {PRIOR_SIGMA}" if args.apriori else ""
+    kind = ", AUTO at the reset settings" if args.kauto else kind
     print(f"{n_ant}x{n_ant}{kind}, SNR {snr:.2f} dB (CFG_N0 {n0reg}), {packets} packets of {TONES} tones by "
           f"{SYMBOLS} symbols in {len(chunks)} simulations, {args.jobs} at a time", flush=True)
 
-    total = dict.fromkeys(COUNTS + ("extra",), 0)
+    total = dict.fromkeys(COUNTS + ("extra",) + (KAUTO_COUNTS if args.kauto else ()), 0)
     failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_chunk, c, build / f"sim_{c:03d}", count, n0reg, args.seed + 1, sim, n_ant,
-                               args.apriori): c
+                               args.apriori, args.kauto): c
                    for c, count in enumerate(chunks)}
         for future in concurrent.futures.as_completed(futures):
             chunk = futures[future]
@@ -817,12 +906,16 @@ def rtl_run(args, qam):
                   f"{build / f'sim_{chunk:03d}'}", flush=True)
 
     lines, failures = verdict(total, len(failed))
+    if args.kauto:
+        more_lines, more_failures = kauto_verdict(total)
+        lines += more_lines
+        failures += more_failures
     print(f"SNR {snr:.2f} dB, {len(chunks)} simulations, wall {time.time() - start:.0f} s "
           f"(SNR search {search_time:.0f} s), CPU {cpu_seconds() - cpu_start:.0f} s")
     for line in lines:
         print(line)
     (build / "summary.json").write_text(json.dumps(dict(total, n_ant=n_ant, snr_db=snr, n0reg=n0reg,
-                                                        apriori=args.apriori), indent=1) + "\n")
+                                                        apriori=args.apriori, kauto=args.kauto), indent=1) + "\n")
     for failure in failures:
         print(f"FAIL: {failure}")
     print("accuracy: " + ("FAIL" if failures else "PASS"))
@@ -1129,6 +1222,10 @@ def score_folder(folder):
         return 1
     (Path(folder) / "score.json").write_text(json.dumps(stats, indent=1) + "\n")
     lines, failures = verdict(stats)
+
+    # The gain and cost targets are judged on the run's sums, so a folder only reports them
+    if stats.get("kauto_bits"):
+        lines += kauto_verdict(stats)[0]
     for line in lines:
         print(line)
     for failure in failures:
@@ -1190,6 +1287,68 @@ def model_run(args, qam):
     return 0 if ratio <= BER_RATIO and agree >= AGREEMENT else 1
 
 
+def kauto_packet(packet_seed, snr_db, settings, tones, symbols):
+    """Counts of one model-only AUTO packet: the bit-true model standing in for the RTL."""
+    import kauto_study
+    n0reg, h_ports, vectors = kauto_study.draw(packet_seed, snr_db, tones, symbols)
+    result = kauto_study.figures(n0reg, h_ports, vectors, auto=settings)
+    t16, t4, share16 = settings
+    reset, _, tones_at = kauto_study.evaluate([result], t16, t4, share16)
+    wide, _, wide_tones = kauto_study.evaluate([result], t16, ksel.KSEL_MAX, share16)
+    bits = int(result["bits"].sum())
+    return dict(vectors=len(vectors), bits=bits, float_errors=result["float_errors"],
+                rtl_errors=result["auto_errors"], model_errors=result["auto_errors"],
+                confident=result["confident"], agree=result["agree"], kauto_bits=bits,
+                kauto_fixed4=int(result["errors"][4].sum()), kauto_fixed8=int(result["errors"][8].sum()),
+                kauto_fixed16=int(result["errors"][16].sum()), kauto_reset=reset, kauto_t4_64=wide,
+                kauto_tones=sum(tones_at.values()), kauto_k4=tones_at[4], kauto_k8=tones_at[8],
+                kauto_k16=tones_at[16], kauto_t4_64_k16=wide_tones[16])
+
+
+def kauto_model_run(args):
+    """The per-tone K targets with the bit-true model in place of the RTL, on packets of the
+    accuracy seeds: float K-best at each tone's K, gain and cost."""
+    start = time.time()
+    snr = args.snr
+    if snr is None and args.snr_from and Path(args.snr_from).exists():
+        snr = json.loads(Path(args.snr_from).read_text())["snr_db"]
+    if snr is None:
+        print(f"Searching the SNR of float BER {BER_TARGET} over {args.search_vectors} vectors", flush=True)
+        snr = find_snr(args.search_vectors, [2] * 4, 4, 8, args.seed, args.jobs)
+    settings = (ksel.T16_RESET, ksel.T4_RESET, ksel.SHARE16_RESET)
+    per_packet = TONES * SYMBOLS
+    packets = max(1, -(-args.vectors // per_packet))
+    seeds = [[args.seed + 1, KAUTO_SEED_TAG, n] for n in range(packets)]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(kauto_packet, seeds, [snr] * packets, [settings] * packets, [TONES] * packets,
+                                [SYMBOLS] * packets))
+    stats = summed(results)
+    float_rate, auto_rate, _, ratio, agree = figures(stats)
+    ber8 = stats["kauto_fixed8"] / stats["bits"]
+    print(f"4x4 64-QAM, SNR {snr:.2f} dB, {stats['vectors']} vectors in {packets} packets (seeds [{args.seed + 1}, "
+          f"{KAUTO_SEED_TAG}, 0..{packets - 1}]), AUTO at T16 {settings[0]}, T4 {settings[1]}, SHARE16 "
+          f"{settings[2]}, {time.time() - start:.0f} s")
+    print(f"float BER at each tone's K {float_rate:.4g}, bit-true AUTO BER {auto_rate:.4g}, ratio {ratio:.4f} "
+          f"(RTL target at most {BER_RATIO})")
+    print(f"bit-true sign agreement {agree:.5f} on {stats['confident']} bits over |LLR| {CONFIDENT} "
+          f"(RTL target at least {AGREEMENT})")
+    lines, failures = kauto_verdict(stats)
+    for line in lines:
+        print(line)
+    if ratio > BER_RATIO:
+        failures.append(f"bit-true AUTO BER over float {ratio:.4f} above {BER_RATIO}")
+    if agree < AGREEMENT:
+        failures.append(f"sign agreement {agree:.5f} below {AGREEMENT}")
+    if not BER_TARGET / OPERATING_SPAN <= ber8 <= BER_TARGET * OPERATING_SPAN:
+        failures.append(f"bit-true BER at K=8 {ber8:.4g} is not within a factor {OPERATING_SPAN} of {BER_TARGET}")
+    build = Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    (build / "kauto_model.json").write_text(json.dumps(dict(stats, snr_db=snr, settings=settings), indent=1) + "\n")
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    return 1 if failures else 0
+
+
 def siso_run(args):
     """Reported figures of the float K-best with priors against the exact soft-in soft-out detector."""
     start = time.time()
@@ -1241,6 +1400,8 @@ def main():
     parser.add_argument("--settling", action="store_true",
                         help="with --pilot --float-only, the settling on noiseless constant offsets")
     parser.add_argument("--gains", type=int, nargs="+", choices=PILOT_GAINS, help="tracker gains of --pilot")
+    parser.add_argument("--kauto", action="store_true",
+                        help="per-tone K at the reset settings (4x4 target), with --model-only without the RTL")
     parser.add_argument("--siso", action="store_true",
                         help="float K-best with priors against the exact soft-in soft-out detector, reported")
     parser.add_argument("--n-ant", type=int, choices=sorted(TARGETS), default=4,
@@ -1264,6 +1425,12 @@ def main():
         return pilot_run(args) if args.float_only else pilot_rtl_run(args)
     if args.float_only or args.settling or args.gains:
         parser.error("--float-only, --settling and --gains go with --pilot")
+    if args.kauto:
+        if args.apriori or args.siso or args.n_ant != 4:
+            parser.error("--kauto runs the 4x4 target alone")
+        if args.model_only:
+            return kauto_model_run(args)
+        return rtl_run(args, [2] * ant_w(args.n_ant))
     if args.siso:
         return siso_run(args)
     width = ant_w(args.n_ant)

@@ -320,3 +320,12 @@ def detect_packet(h, y, pilot, values, qam, nstreams, n0, k, std, gain=None, amp
         llrs.append([detect_tone(y[s][t], h[t], decompositions[t], qam, nstreams, n0, k, std, phase)[0]
                      for t in range(tones)])
     return llrs, force, estimate
+
+
+def detect_auto(h, y, ks, qam, nstreams, n0, std, decompositions=None):
+    """Float LLRs of an AUTO packet by [symbol][tone], each tone at its own K, ks[t], as the
+    bit-true model chose it (ksel.select of the tone's code)."""
+    if decompositions is None:
+        decompositions = [sqrd(h_tone, qam, nstreams, n0) for h_tone in h]
+    return [[detect_tone(y[s][t], h[t], decompositions[t], qam, nstreams, n0, ks[t], std)[0]
+             for t in range(len(h))] for s in range(len(y))]

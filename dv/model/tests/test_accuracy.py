@@ -127,6 +127,45 @@ class Scoring(unittest.TestCase):
                 f.write("".join(line + "\n" for line in [beats[0], " ".join(fields)] + beats[2:]))
             self.assertEqual(accuracy.score(folder)["mismatches"], 1)
 
+    def test_kauto_folder(self):
+        # A folder of the per-tone K target, with the model's beats as seen: each AUTO vector is
+        # scored against the float K-best at its own K, and the gain and cost counts are taken
+        n0reg = accuracy.n0reg_of(25.64, 4)
+        case = {"seed": "score_kauto", "accuracy": True, "packets": [
+            {"streams": 4, "qam": "64qam", "k": "auto", "tones": 64, "symbols": 2, "n0reg": n0reg,
+             "t16": 64, "t4": 20, "share16": 16},
+        ]}
+        with tempfile.TemporaryDirectory() as folder:
+            results = gen_top.generate(case, folder)
+            with open(os.path.join(folder, "llr.hex")) as f:
+                beats = [line.strip() for line in f]
+            with open(os.path.join(folder, accuracy.DUMP), "w") as f:
+                f.write("".join(line + "\n" for line in beats))
+            stats = accuracy.score(folder)
+        ks = [v.k for v in results[0].vectors]
+        self.assertEqual(set(ks), {4, 8, 16})
+        self.assertEqual(stats["vectors"], 128)
+        self.assertEqual(stats["rtl_errors"], stats["model_errors"])
+        for name in ("mismatches", "missing", "extra", "misplaced", "keep_errors"):
+            self.assertEqual(stats[name], 0, name)
+        self.assertEqual(stats["kauto_tones"], 64)
+        self.assertEqual(stats["kauto_bits"], 128 * 24)
+        self.assertEqual(stats["kauto_k16"], ks[:64].count(16))
+        self.assertEqual(stats["kauto_k4"], ks[:64].count(4))
+        self.assertEqual(stats["kauto_t4_64_k16"], stats["kauto_k16"])
+        # The study's evaluation at the packet's settings gives the errors of the model's own beats
+        self.assertEqual(stats["kauto_reset"], stats["model_errors"])
+        lines, _ = accuracy.kauto_verdict(stats)
+        self.assertEqual(len(lines), 4)
+
+    def test_kauto_model_packet(self):
+        counts = accuracy.kauto_packet([1, 2, 3], 25.64, (64, 20, 16), 32, 2)
+        self.assertEqual(counts["vectors"], 64)
+        self.assertEqual(counts["kauto_tones"], 32)
+        self.assertEqual(counts["rtl_errors"], counts["kauto_reset"])
+        self.assertGreater(counts["confident"], 1000)
+        self.assertGreaterEqual(counts["agree"], counts["confident"] - 5)
+
     def test_exact_siso_hook(self):
         # The reported figures reach the reference through ankmodel.exact_siso.extrinsic; here a
         # stand-in list detector of K=16 takes its place, so K=16 agrees exactly
