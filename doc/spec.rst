@@ -1202,7 +1202,10 @@ in this order:
 
 No correction is made at eight antennas. That build's ``R_min`` is half the
 four-antenna value and its ``e_t`` one less, so ``lg4(R_min) - 4 e_t`` is the
-same for the same channel (DR31).
+same for the same channel (DR31). The two QRDs round differently, so a tone
+whose ``R_min`` lies within a few LSBs of a step of ``lg4`` can get a code one
+apart on the two builds (about one tone in a hundred of Rayleigh channels at
+25 dB). A test that compares the builds uses channels whose codes agree.
 
 Cut
 ~~~

@@ -302,6 +302,36 @@ topj_pilot_prior_rate_full the same load with APRIORI: at least 97% of clocks
                            from the first read (make long)
 ========================== =====================================================
 
+Per-tone K
+~~~~~~~~~~
+
+The model tests (``dv/model/tests/test_kauto.py``) check ``lg4`` against
+``floor(4 log2 x)`` of the kept mantissa for every 16-bit value, at each power
+of two and at each of 305, 363 and 431 and one below, the code's clamp at 0
+and 63 from raw values -1, 0, 63 and 64, the zero-matrix and rank-flag
+overrides in that order, N0 = 0, LIMIT for every tone count and SHARE16, ties
+at the cut, T16 and SHARE16 at 0 and 64, one-tone packets, the selection at
+codes equal to T4 and to the cut, the small build at K=4, and the same channel
+at four and eight antennas. The AUTO files of both generators and the random
+AUTO draws, which leave the draws of existing seeds as they were, are tested
+there too.
+
+make accuracy runs the per-tone K step on the 4x4 target's SNR: 25 packets of
+1,024 tones by 8 symbols in AUTO at the reset settings through the RTL. The
+RTL's BER must be at most 1.1 times that of the floating-point K-best run at
+each tone's K as the bit-true model chose it, and its sign agreement with it
+where the float LLR exceeds 2 at least 99.5%. On the same vectors the bit-true
+model gives BER_4, BER_8 and BER_16 at a fixed K, the BER with T4 = 64, which
+must be at most BER_8 - (BER_8 - BER_16)/2, and the share of tones at each K,
+of which at least 25% must be at K=4 with a BER at most 1.02 times that with
+T4 = 64.
+
+The reset T16 and T4 come from ``dv/model/kauto_study.py``, which draws its
+packets from the seeds ``[2033, p]``, ``p`` = 0 to 49. make accuracy's AUTO
+packets come from the case seeds ``accuracy_kauto_2027_C`` (C the
+simulation), and ``accuracy.py --kauto --model-only`` draws from
+``[2027, 75, p]``. Neither overlaps the study's.
+
 Cover points
 ------------
 
