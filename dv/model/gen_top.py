@@ -684,7 +684,9 @@ def check_schedule(case):
             raise ValueError(f"unknown segment end {segment['end']}")
         if len(segment["commits"]) != segment["packets"]:
             raise ValueError("a segment needs one commit mode per packet")
-        if any(mode not in COMMIT_MODES for mode, _ in segment["commits"]):
+        # An illegal commit may carry the CFG_KSEL word it commits as a third entry
+        if any(commit[0] not in COMMIT_MODES or len(commit) not in ((2, 3) if commit[0] == "illegal" else (2,))
+               for commit in segment["commits"]):
             raise ValueError(f"unknown commit mode in {segment['commits']}")
         if segment["end"] != "drain":
             if segment["at"] not in SEGMENT_TRIGGERS:
@@ -1056,6 +1058,7 @@ def main():
     source.add_argument("--random", type=int, metavar="SEED", help="constrained-random case")
     parser.add_argument("--budget", type=int, default=random_case.BUDGET,
                         help="vectors of a random case")
+    parser.add_argument("--auto-pct", type=int, help="with --random, the percentage of AUTO packets")
     parser.add_argument("--out", required=True, help="output folder")
     parser.add_argument("--jobs", type=int, default=1,
                         help="processes for the model, each taking whole packets of a case without faults")
@@ -1065,6 +1068,8 @@ def main():
             case = json.load(f)
     else:
         case = {"random": args.random, "budget": args.budget}
+        if args.auto_pct:
+            case["auto_pct"] = args.auto_pct
     results = generate(case, args.out, args.jobs)
     vectors = sum(len(r.vectors) for r in results)
     print(f"{args.case or f'random seed {args.random}'}: {len(results)} packets, {vectors} vectors "

@@ -357,7 +357,8 @@ class Packet(unittest.TestCase):
         near = 0
         for a, b in zip(four.tones, eight.tones):
             self.assertLessEqual(abs(a.code - b.code), 1)
-            clear = all(abs((a.r_min << 8 >> (a.r_min.bit_length() - 1)) - step) > 4 for step in (256, 305, 363, 431, 512))
+            mantissa = (a.r_min << 8) >> (a.r_min.bit_length() - 1)
+            clear = all(abs(mantissa - step) > 4 for step in (256,) + ksel.LG4_STEPS + (512,))
             if clear:
                 self.assertEqual(a.code, b.code)
             near += not clear
