@@ -364,12 +364,18 @@ regs       reset values, access types, W1C and counter races, commit refusals,
            APRIORI in a commit, three protocol errors in one clock, a commit
            set up in the first clock after a soft reset and a reset value read
            in the first clock after a block reset
-ingest     noise derivation, scaling and exponent, framing faults on H, y and
-           priors, priors only for APRIORI packets, a one-thread source
-           alternating y and prior beats, priors idle then late, three faulty
-           beats in one clock, rate with and without priors
+ingest     noise derivation with L_N0 and LIMIT (SHARE16 of 0, 64 and above
+           64, N0 of 0, 1,024 tones), scaling and exponent, framing faults on
+           H, y and priors, priors only for APRIORI packets, a one-thread
+           source alternating y and prior beats, priors idle then late, three
+           faulty beats in one clock, rate with and without priors
 qrd        bit-exact store writes, pivot order 2, 3, 0, 1, singular and zero
-           tones, bank refusal, 1,024-tone speed
+           tones, bank refusal, every tone code and packet cut against the
+           reference of ``dv/unit/qrd/kref.py`` (zero tones with and without
+           their rank flag, rank-flagged tones, codes clamped at 0 and 63,
+           ties at the cut, SHARE16 and T16 at 0 and 64, N0 of 0, a packet
+           claiming its bank while the one before is in the QRD), READY 5
+           clocks after the last store write, 1,024-tone speed to READY
 rstore     bank state sequences, every tone of both banks, read timing
 rotate     admission, credits, K=16 pacing, z saturation, every e_t, the join
            of y and prior, priors taken apart by standard and permuted by
@@ -429,8 +435,8 @@ The eight-antenna build has its own unit benches (``dv/unit/*_eight``):
 ``qrd_eight`` (every Q^H row, R slice and meta word bit-exact on tones of
 every stream count, with picks across the two matrix words, a singular and an
 all-zero tone, ties and a refused first matrix, a rank threshold one above
-and one exactly at ``2 R_mm`` of a tone's least row, the itemized latency and
-the 4,500-clock figure), ``ingest_eight`` (four H beats a tone, the lower octave),
+and one exactly at ``2 R_mm`` of a tone's least row, the tone codes and cuts
+as in ``qrd``, the itemized latency and the 4,500-clock figure to READY), ``ingest_eight`` (four H beats a tone, the lower octave),
 ``regs_eight`` (the fields of streams 4 to 7 and the commit checks at eight
 and below), ``rotate_eight`` (64 products, the 36-bit accumulator, the
 rounding points of the largest shift at ``e_t = -3``), ``rstore_eight``,
@@ -562,6 +568,11 @@ pilot_own           at two antennas: no pilot table entry is    unbounded,      
                     of G                                                         (``a_updates_in_order``,
                                                                                  ``a_no_tap_into_owned``,
                                                                                  ``a_entry_owned``)
+kcut                per-tone K counts and cut at 2-bit codes    unbounded        ``tb_qrd``, ``tb_qrd_small``,
+                    and 5 tones, both banks free within the                      ``tb_qrd_eight``: ``ank_qrd_kcut``'s own
+                    QRD's order: at most LIMIT codes below CUT,                  assertions (``a_limit_held``,
+                    CUT at most T16 and the largest code that                    ``a_cut_t16``, ``a_cut_largest``) on its
+                    fits, done 3 clocks after the last code                      own count of the codes by value
 =================== =========================================== ================ ==========================================
 
 The pilot ownership proof runs the real rotator, the real tap of each pair's
