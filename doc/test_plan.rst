@@ -982,7 +982,7 @@ LLR beat, which leaves out the first job's fetch, H read and QRD, so it
 measures what each job change costs. ``topj_rate_full`` divides them by the
 clocks from the first descriptor read to the last LLR beat, so the first job's
 latency counts against the target as well. Jobs of 1,024 tones with two
-symbols are no CI load, because the next job's QRD (2,193 clocks) outlasts the
+symbols are no CI load, because the next job's QRD (2,197 clocks) outlasts the
 2,048 vectors of the current job that it overlaps.
 
 The DMA's own testbench (``dv/unit/jobdma``) runs ``ank_jobdma`` against the
