@@ -30,10 +30,10 @@ module ank_qrd
     output store_wr_t                              o_meta_wr,
     output meta_t                                  o_meta_wdata,
     output store_wr_t                              o_code_wr,
-    output logic        [     KCODE_W-1:0]         o_code_wdata,
+    output logic        [KCODE_W-1:0]              o_code_wdata,
     output logic                                   o_done,
     output logic                                   o_done_bank,
-    output logic        [      KSEL_W-1:0]         o_done_cut,
+    output logic        [ KSEL_W-1:0]              o_done_cut,
     output logic                                   o_ev_rank_def,
     output logic                                   o_busy
 );

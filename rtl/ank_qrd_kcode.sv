@@ -9,22 +9,22 @@ module ank_qrd_kcode
 #(
     parameter int unsigned N_ANT = 4
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic                                      i_claim,
-    input  logic                                      i_claim_bank,
-    input  logic                    [    KCODE_W-1:0] i_claim_l_n0,
-    input  logic                                      i_valid,
-    input  logic                    [N_ANT-1:0][IQ_W-1:0] i_rmm,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_claim,
+    input  logic                              i_claim_bank,
+    input  logic      [KCODE_W-1:0]           i_claim_l_n0,
+    input  logic                              i_valid,
+    input  logic      [  N_ANT-1:0][IQ_W-1:0] i_rmm,
     // RANK_THRESH of the tag is not needed, the flag comes with it
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qrd_tag_t                                  i_tag,
+    input  qrd_tag_t                          i_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                      i_rank_def,
-    output store_wr_t                                 o_code_wr,
-    output logic                    [    KCODE_W-1:0] o_code_wdata,
-    output logic                                      o_code_last,
-    output logic                                      o_busy
+    input  logic                              i_rank_def,
+    output store_wr_t                         o_code_wr,
+    output logic      [KCODE_W-1:0]           o_code_wdata,
+    output logic                              o_code_last,
+    output logic                              o_busy
 );
 
   localparam int unsigned LEVELS = $clog2(N_ANT);
@@ -101,8 +101,13 @@ module ank_qrd_kcode
   logic signed [SUM_W-1:0] e_t_wide;
 
   assign e_t_wide = {{(SUM_W - EXP_W) {least_e_t_r[EXP_W-1]}}, least_e_t_r};
-  assign sum = $signed(SUM_W'(least_lg4)) - (e_t_wide <<< 2) -
-      $signed(SUM_W'(l_n0_r[least_bank_r])) + $signed(SUM_W'(KCODE_OFF));
+  assign sum = $signed(
+      SUM_W'(least_lg4)
+  ) - (e_t_wide <<< 2) - $signed(
+      SUM_W'(l_n0_r[least_bank_r])
+  ) + $signed(
+      SUM_W'(KCODE_OFF)
+  );
 
   always_comb begin
     if (sum < 0) begin
@@ -162,8 +167,7 @@ module ank_qrd_kcode
   else $error("tone %0d: stream count %0d", i_tag.tone, i_tag.nstreams);
 
   a_rmm_sign :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> !tree[LEVELS][0][IQ_W-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !tree[LEVELS][0][IQ_W-1])
   else $error("tone %0d: least R_mm is negative", i_tag.tone);
 `endif
 

@@ -9,9 +9,9 @@
 module ank_qrd_kcut
   import ank_pkg::*;
 #(
-    parameter int unsigned CODE_W = KCODE_W,
-    parameter int unsigned TONES  = TONES_MAX,
-    localparam int unsigned SEL_W = CODE_W + 1,
+    parameter  int unsigned CODE_W  = KCODE_W,
+    parameter  int unsigned TONES   = TONES_MAX,
+    localparam int unsigned SEL_W   = CODE_W + 1,
     localparam int unsigned COUNT_W = $clog2(TONES + 1)
 ) (
     input  logic               i_clk,
@@ -34,7 +34,7 @@ module ank_qrd_kcut
 
   // Settings of each bank, taken at its claim
   logic [1:0][COUNT_W-1:0] limit_r;
-  logic [1:0][SEL_W-1:0] t16_r;
+  logic [1:0][  SEL_W-1:0] t16_r;
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < 2; b++) begin
@@ -168,8 +168,10 @@ module ank_qrd_kcut
     below_cut = '0;
     upto_cut  = '0;
     for (int c = 0; c < CODES; c++) begin
-      if (SEL_W'(c) < o_done_cut) below_cut = below_cut + (COUNT_W + CODE_W)'(seen_r[o_done_bank][c]);
-      if (SEL_W'(c) <= o_done_cut) upto_cut = upto_cut + (COUNT_W + CODE_W)'(seen_r[o_done_bank][c]);
+      if (SEL_W'(c) < o_done_cut)
+        below_cut = below_cut + (COUNT_W + CODE_W)'(seen_r[o_done_bank][c]);
+      if (SEL_W'(c) <= o_done_cut)
+        upto_cut = upto_cut + (COUNT_W + CODE_W)'(seen_r[o_done_bank][c]);
     end
   end
 
@@ -177,8 +179,14 @@ module ank_qrd_kcut
   a_limit_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_done |-> below_cut <= (COUNT_W + CODE_W)'(limit_r[o_done_bank]))
-  else $error("bank %0d: %0d codes below the cut %0d, limit %0d", o_done_bank, below_cut,
-               o_done_cut, limit_r[o_done_bank]);
+  else
+    $error(
+        "bank %0d: %0d codes below the cut %0d, limit %0d",
+        o_done_bank,
+        below_cut,
+        o_done_cut,
+        limit_r[o_done_bank]
+    );
 
   // CUT is at most T16, and a lesser CUT is the last code that still fits
   a_cut_t16 :
@@ -190,8 +198,14 @@ module ank_qrd_kcut
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_done && o_done_cut < t16_r[o_done_bank] && o_done_cut < SEL_W'(CODES) |->
       upto_cut > (COUNT_W + CODE_W)'(limit_r[o_done_bank]))
-  else $error("bank %0d: cut %0d below T16 %0d with room for code %0d", o_done_bank, o_done_cut,
-               t16_r[o_done_bank], o_done_cut);
+  else
+    $error(
+        "bank %0d: cut %0d below T16 %0d with room for code %0d",
+        o_done_bank,
+        o_done_cut,
+        t16_r[o_done_bank],
+        o_done_cut
+    );
 
   // The counts never fall from one code to the next, so the passing codes
   // are the lowest ones

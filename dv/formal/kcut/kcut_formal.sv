@@ -5,15 +5,15 @@ module kcut_formal #(
     localparam int unsigned SEL_W   = CODE_W + 1,
     localparam int unsigned COUNT_W = $clog2(TONES + 1)
 ) (
-    input logic                  i_clk,
-    input logic                  i_claim_request,
-    input logic                  i_claim_bank,
-    input logic [ COUNT_W-1:0]   i_limit,
-    input logic [   SEL_W-1:0]   i_t16,
-    input logic                  i_code_request,
-    input logic                  i_code_bank,
-    input logic [  CODE_W-1:0]   i_code,
-    input logic                  i_last
+    input logic               i_clk,
+    input logic               i_claim_request,
+    input logic               i_claim_bank,
+    input logic [COUNT_W-1:0] i_limit,
+    input logic [  SEL_W-1:0] i_t16,
+    input logic               i_code_request,
+    input logic               i_code_bank,
+    input logic [ CODE_W-1:0] i_code,
+    input logic               i_last
 );
 
   localparam int unsigned CODES = 1 << CODE_W;
