@@ -219,9 +219,11 @@ def kcut_packets(n_ant, qam_list, bank):
         if kref.limit(len(tones), pkt.share16) != target:
             raise SystemExit(f"{name}: no SHARE16 gives LIMIT {target}")
 
-    # SHARE16 and T16 at 0 and at 64
+    # SHARE16 and T16 at 0 and at 64, and above 64 as a fixed-K packet may
+    # carry them
     for name, share16, t16 in (("share_0", 0, 64), ("share_64", 64, 64), ("t16_0", 64, 0),
-                               ("t16_mid", 64, 20), ("share_over", 100, 64)):
+                               ("t16_mid", 64, 20), ("share_over", 100, 64),
+                               ("t16_over", 64, 100)):
         pkt = new(name, n_ant, noise_for_snr(rng.uniform(5.0, 30.0)))
         pkt.share16 = share16
         pkt.t16 = t16
