@@ -69,8 +69,9 @@ module fv_pipeline_order
     end
   end
 
-  // Committed settings never hold the unused K code, and sizes are pushed
-  // only with room in both queues, as the H side does
+  // Sizes are pushed only with room in both queues, as the H side does. The
+  // contexts hold any K mode, AUTO included, whose K then follows the free
+  // code read data vector by vector.
   logic size_room;
   logic y_size_room;
   logic p_size_room;
@@ -78,9 +79,6 @@ module fv_pipeline_order
   assign size_room = y_size_room && p_size_room;
 
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      assume (i_bank_ctx[b].cfg.kmode != 2'd3);
-    end
     if (i_size_push) begin
       assume (size_room);
     end
@@ -365,7 +363,8 @@ module fv_pipeline_order
   assign admit_tracked  = i_bank_ctx[packet_bank_r].cfg.pilot;
   assign admit_nstreams = STREAMS_W'(i_bank_ctx[packet_bank_r].cfg.nstreams[NSTREAMS_W-1:0]);
 
-  assign admit_k16 = kmode_limit(i_bank_ctx[packet_bank_r].cfg.kmode, KMAX) == KMODE_16;
+  // The K chosen at admission, fixed by the packet or taken from the code
+  assign admit_k16 = u_rotate.kmode == KMODE_16;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

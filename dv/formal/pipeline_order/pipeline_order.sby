@@ -1,7 +1,9 @@
 # Vector order from the y input through the LLR unit, at two antennas, 16-QAM
 # and K up to 16 (the smallest build with K=16 halves). Admission is free: y
 # valid, the prior stream, the APRIORI bit of each packet, bank states, credit
-# returns and resets are free inputs, and the contexts hold any legal K mode.
+# returns and resets are free inputs, and the contexts hold any K mode. In an
+# AUTO packet the code read data is free too, so K changes from vector to
+# vector within a packet.
 # The order task proves valid, half and K mode at every chain position and
 # the LLR unit's output against the admission, unbounded. The tags task
 # proves the tags link by link by k-induction of depth 25, which is

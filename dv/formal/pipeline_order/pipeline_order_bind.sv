@@ -28,6 +28,7 @@ bind ank_core pipeline_order_sva #(
     .i_take_bank         (take_bank),
     .i_admit_y           (yv),
     .i_admit_prior_perr  (pv.perr),
+    .i_admit_kmode       (u_rotate.kmode),
     .i_y_packet_start    (u_ingest.u_ingest_y.size_pop),
     .i_prior_packet_pop  (u_ingest.u_ingest_p.size_pop),
     .i_prior_packet_start(u_ingest.u_ingest_p.size_start),

@@ -15,6 +15,8 @@ module pipeline_order_sva
     input logic   i_take_bank,
     input y_vec_t i_admit_y,
     input logic   i_admit_prior_perr,
+    // K of the admitted vector, fixed by its packet or chosen from its code
+    input kmode_e i_admit_kmode,
 
     input logic                         i_y_packet_start,
     input logic                         i_prior_packet_pop,
@@ -134,7 +136,7 @@ module pipeline_order_sva
 
   assign admit_mark = i_bank_ctx[packet_bank_r].cfg.pilot && i_admit_y.pilot;
 
-  assign admit_k16 = kmode_limit(i_bank_ctx[packet_bank_r].cfg.kmode, KMAX) == KMODE_16;
+  assign admit_k16 = i_admit_kmode == KMODE_16;
 
   always_comb begin
     admit_tag.bank   = packet_bank_r;
