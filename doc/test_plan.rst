@@ -302,6 +302,36 @@ topj_pilot_prior_rate_full the same load with APRIORI: at least 97% of clocks
                            from the first read (make long)
 ========================== =====================================================
 
+Per-tone K
+~~~~~~~~~~
+
+The model tests (``dv/model/tests/test_kauto.py``) check ``lg4`` against
+``floor(4 log2 x)`` of the kept mantissa for every 16-bit value, at each power
+of two and at each of 305, 363 and 431 and one below, the code's clamp at 0
+and 63 from raw values -1, 0, 63 and 64, the zero-matrix and rank-flag
+overrides in that order, N0 = 0, LIMIT for every tone count and SHARE16, ties
+at the cut, T16 and SHARE16 at 0 and 64, one-tone packets, the selection at
+codes equal to T4 and to the cut, the small build at K=4, and the same channel
+at four and eight antennas. The AUTO files of both generators and the random
+AUTO draws, which leave the draws of existing seeds as they were, are tested
+there too.
+
+make accuracy runs the per-tone K step on the 4x4 target's SNR: 25 packets of
+1,024 tones by 8 symbols in AUTO at the reset settings through the RTL. The
+RTL's BER must be at most 1.1 times that of the floating-point K-best run at
+each tone's K as the bit-true model chose it, and its sign agreement with it
+where the float LLR exceeds 2 at least 99.5%. On the same vectors the bit-true
+model gives BER_4, BER_8 and BER_16 at a fixed K, the BER with T4 = 64, which
+must be at most BER_8 - (BER_8 - BER_16)/2, and the share of tones at each K,
+of which at least 25% must be at K=4 with a BER at most 1.02 times that with
+T4 = 64.
+
+The reset T16 and T4 come from ``dv/model/kauto_study.py``, which draws its
+packets from the seeds ``[2033, p]``, ``p`` = 0 to 49. make accuracy's AUTO
+packets come from the case seeds ``accuracy_kauto_2027_C`` (C the
+simulation), and ``accuracy.py --kauto --model-only`` draws from
+``[2027, 75, p]``. Neither overlaps the study's.
+
 Cover points
 ------------
 
@@ -369,12 +399,18 @@ regs       reset values, access types, W1C and counter races, commit refusals,
            an illegal CFG_KSEL against a full queue and a soft reset, CNT_K4
            and CNT_K16 read against an event in either clock and saturated,
            BUILD bit 17, and CFG_KSEL unmapped in build J
-ingest     noise derivation, scaling and exponent, framing faults on H, y and
-           priors, priors only for APRIORI packets, a one-thread source
-           alternating y and prior beats, priors idle then late, three faulty
-           beats in one clock, rate with and without priors
+ingest     noise derivation with L_N0 and LIMIT (SHARE16 of 0, 64 and above
+           64, N0 of 0, 1,024 tones), scaling and exponent, framing faults on
+           H, y and priors, priors only for APRIORI packets, a one-thread
+           source alternating y and prior beats, priors idle then late, three
+           faulty beats in one clock, rate with and without priors
 qrd        bit-exact store writes, pivot order 2, 3, 0, 1, singular and zero
-           tones, bank refusal, 1,024-tone speed
+           tones, bank refusal, every tone code and packet cut against the
+           reference of ``dv/unit/qrd/kref.py`` (zero tones with and without
+           their rank flag, rank-flagged tones, codes clamped at 0 and 63,
+           ties at the cut, SHARE16 and T16 at 0 and 64, N0 of 0, a packet
+           claiming its bank while the one before is in the QRD), READY 5
+           clocks after the last store write, 1,024-tone speed to READY
 rstore     bank state sequences, every tone of both banks, read timing
 rotate     admission, credits, K=16 pacing, z saturation, every e_t, the join
            of y and prior, priors taken apart by standard and permuted by
@@ -436,8 +472,8 @@ The eight-antenna build has its own unit benches (``dv/unit/*_eight``):
 ``qrd_eight`` (every Q^H row, R slice and meta word bit-exact on tones of
 every stream count, with picks across the two matrix words, a singular and an
 all-zero tone, ties and a refused first matrix, a rank threshold one above
-and one exactly at ``2 R_mm`` of a tone's least row, the itemized latency and
-the 4,500-clock figure), ``ingest_eight`` (four H beats a tone, the lower octave),
+and one exactly at ``2 R_mm`` of a tone's least row, the tone codes and cuts
+as in ``qrd``, the itemized latency and the 4,500-clock figure to READY), ``ingest_eight`` (four H beats a tone, the lower octave),
 ``regs_eight`` (the fields of streams 4 to 7 and the commit checks at eight
 and below), ``rotate_eight`` (64 products, the 36-bit accumulator, the
 rounding points of the largest shift at ``e_t = -3``), ``rstore_eight``,
@@ -587,10 +623,15 @@ pilot_own           at two antennas: no pilot table entry is    unbounded,      
                     of G                                                         (``a_updates_in_order``,
                                                                                  ``a_no_tap_into_owned``,
                                                                                  ``a_entry_owned``)
+kcut                per-tone K counts and cut at 2-bit codes    unbounded        ``tb_qrd``, ``tb_qrd_small``,
+                    and 5 tones, both banks free within the                      ``tb_qrd_eight``: ``ank_qrd_kcut``'s own
+                    QRD's order: at most LIMIT codes below CUT,                  assertions (``a_limit_held``,
+                    CUT at most T16 and the largest code that                    ``a_cut_t16``, ``a_cut_largest``) on its
+                    fits, done 3 clocks after the last code                      own count of the codes by value
 =================== =========================================== ================ ==========================================
 
-Per-tone K
-~~~~~~~~~~
+Per-tone K proofs
+~~~~~~~~~~~~~~~~~
 
 The ownership harness keeps its two-word RAM model and tones below 2 for
 Q^H, R and the meta word. Codes go four to a word, so their tones run up to
@@ -620,7 +661,8 @@ the code count) and the codes are free. A bank is claimed only once its cut
 is out, and its codes come between its claim and its last code. Once the cut
 is out, the harness walks the packet's tones symbol by symbol, gives each
 vector K=16 when its code is below the cut, as the rotator does, and asserts
-that no symbol exceeds LIMIT. The vector order proof checks that the
+that no symbol exceeds LIMIT. The kcut proof checks the unit's cut itself at
+five tones. The vector order proof checks that the
 rotator's K is the one its held code selects, and ownership/look that the
 held code is the vector's own.
 
@@ -1109,7 +1151,7 @@ LLR beat, which leaves out the first job's fetch, H read and QRD, so it
 measures what each job change costs. ``topj_rate_full`` divides them by the
 clocks from the first descriptor read to the last LLR beat, so the first job's
 latency counts against the target as well. Jobs of 1,024 tones with two
-symbols are no CI load, because the next job's QRD (2,193 clocks) outlasts the
+symbols are no CI load, because the next job's QRD (2,197 clocks) outlasts the
 2,048 vectors of the current job that it overlaps.
 
 The DMA's own testbench (``dv/unit/jobdma``) runs ``ank_jobdma`` against the

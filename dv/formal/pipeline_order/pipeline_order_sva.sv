@@ -15,6 +15,8 @@ module pipeline_order_sva
     input logic   i_take_bank,
     input y_vec_t i_admit_y,
     input logic   i_admit_prior_perr,
+    // K of the admitted vector, fixed by its packet or chosen from its code
+    input kmode_e i_admit_kmode,
 
     input logic                         i_y_packet_start,
     input logic                         i_prior_packet_pop,
@@ -165,6 +167,11 @@ module pipeline_order_sva
   end
 
   assign admit_k16 = admit_kmode == KMODE_16;
+
+  a_admit_kmode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> (i_admit_kmode == admit_kmode))
+  else $error("pipeline_order: vector admitted at K code %0d, its packet and code give %0d",
+              i_admit_kmode, admit_kmode);
 
   always_comb begin
     admit_tag.bank   = packet_bank_r;
