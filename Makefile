@@ -96,7 +96,7 @@ elab:
 # slowed by other jobs is not cut short, and at most half an hour of wall time.
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal --cpu-timeout 600 --timeout 1800 \
-		--jobs $(JOBS)
+		--jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
 
 # Proofs of dv/formal/long_proofs.txt, outside CI. A task gets an hour of CPU time, so
 # one starved by other jobs is not cut short, and at most three hours of wall time.
