@@ -645,7 +645,7 @@ ownership/look runs the real rotator with the bank states kept by the
 harness. Claims, done pulses and contexts are free, with any K mode and at
 most two tones and two symbols a packet, the rotator takes the banks, a bank
 is released only after its packet's last vector, and y follows the packet
-order. It fails on the present RTL, after 12 CPU-seconds at step 25. An
+order. It fails on the present RTL, after 13 CPU-seconds at step 25. An
 AUTO packet of one vector sits READY on bank 0, not yet taken, and a fixed-K
 packet sits READY on bank 1. The look-ahead reads bank 0's code, passes bank
 1 and, finding bank 0 READY at its first tone, reads the same code again as
@@ -666,25 +666,26 @@ five tones. The vector order proof checks that the
 rotator's K is the one its held code selects, and ownership/look that the
 held code is the vector's own.
 
-The tasks that per-tone K added or changed, as ``make formal
-ONLY=ownership/ownership.sby,ownership/look.sby,pipeline_order/pipeline_order.sby,klimit/klimit.sby``
-ran them two or three at a time on a machine with a load average of about 55
-on 8 processors:
+The tasks that per-tone K added or changed, as ``make formal JOBS=3
+ONLY=ownership/ownership.sby,ownership/look.sby,pipeline_order/pipeline_order.sby,klimit/klimit.sby,kcut/kcut.sby``
+ran them on a machine with a load average of about 55 on 8 processors (470 s
+wall, 8.1 CPU-minutes in all):
 
 ============================= ================================ ======== ======== ==========
 task                          kind                             CPU      wall     verdict
 ============================= ================================ ======== ======== ==========
-ownership:prove               unbounded                        182 s    320 s    proved
-ownership:cover               cover, depth 12                  2 s      3 s      covered
-ownership/look:prove          unbounded                        12 s     22 s     refuted
-ownership/look:cover          cover, depth 20                  1 s      3 s      covered
-pipeline_order:order          unbounded                        30 s     68 s     proved
-pipeline_order:tags           unbounded, k-induction depth 25  117 s    209 s    proved
-pipeline_order:prior          unbounded                        7 s      15 s     proved
-pipeline_order:place          unbounded, k-induction depth 8   26 s     52 s     proved
-pipeline_order:place_cover    cover, depth 16                  8 s      15 s     covered
-klimit:prove                  unbounded                        10 s     15 s     proved
+ownership:prove               unbounded                        230 s    467 s    proved
+ownership:cover               cover, depth 12                  2 s      4 s      covered
+ownership/look:prove          unbounded                        13 s     30 s     refuted
+ownership/look:cover          cover, depth 20                  1 s      4 s      covered
+pipeline_order:order          unbounded                        36 s     85 s     proved
+pipeline_order:tags           unbounded, k-induction depth 25  128 s    288 s    proved
+pipeline_order:prior          unbounded                        7 s      17 s     proved
+pipeline_order:place          unbounded, k-induction depth 8   28 s     57 s     proved
+pipeline_order:place_cover    cover, depth 16                  9 s      18 s     covered
+klimit:prove                  unbounded                        11 s     25 s     proved
 klimit:cover                  cover, depth 16                  1 s      2 s      covered
+kcut                          unbounded                        19 s     42 s     proved
 ============================= ================================ ======== ======== ==========
 
 Each proof was seen to fail on a fault planted in a scratch copy of the RTL
@@ -1053,7 +1054,11 @@ Row 65 is not proved equivalent because the equivalence flow meets the two
 stores at their ports from free states, where a done with no code since
 the claim, which the QRD never sends, shows the difference. The ownership
 proof holds on the faulty copy too, since it checks only codes written in
-the bank's present fill.
+the bank's present fill (it passes on the faulty copy in 180 CPU-seconds).
+Rows 2, 10, 17, 22, 27, 36 and 47 followed their lines after the per-tone K
+changes. ``make mutants JOBS=2 ONLY=60,61,62,63,64,65,66,67,2,10,17,22,27,36,47``
+took 233 seconds wall and 1.8 CPU-minutes on the loaded machine: 12 rows
+caught, row 64 proved equivalent and row 65 waived.
 
 Row 41 of the eight-antenna draw survived its bench until ``qrd_eight`` got the
 rank thresholds one above and exactly at ``2 R_mm``. With ``JOBS=3`` on a
