@@ -846,6 +846,10 @@ sorter/sorter_long           the whole sorter on distinct keys at eight lanes, k
 ownership/ownership_4ant     store ownership at four antennas, unbounded       proved
 ============================ ================================================= ===================================
 
+With the code arrays and the cut, ``make formal-long
+ONLY=ownership/ownership_4ant.sby`` proved the four-antenna task in 1,092
+CPU-seconds (1,729 s wall) on the loaded machine.
+
 The four-antenna ownership property also runs in simulation, in ``tb_top`` and
 ``tb_top_j``, whose full builds have four antennas. Every property bound into
 ``tb_top`` runs in its eight-antenna build as well.
