@@ -49,14 +49,21 @@ module ank_qrd_kcut
   // they hold no state across packets and take no reset.
   logic [1:0][CODES-1:0][COUNT_W-1:0] count_r;
 
+  // One row of raised counts, for the bank of the code
+  logic [CODES-1:0][COUNT_W-1:0] count_up;
+
+  always_comb begin
+    for (int i = 0; i < CODES; i++) begin
+      count_up[i] = count_r[i_code_bank][i] + COUNT_W'(i_code <= CODE_W'(i));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < 2; b++) begin
-      for (int i = 0; i < CODES; i++) begin
-        if (i_claim && i_claim_bank == 1'(b)) begin
-          count_r[b][i] <= '0;
-        end else if (i_code_valid && i_code_bank == 1'(b) && i_code <= CODE_W'(i)) begin
-          count_r[b][i] <= count_r[b][i] + 1'b1;
-        end
+      if (i_claim && i_claim_bank == 1'(b)) begin
+        count_r[b] <= '0;
+      end else if (i_code_valid && i_code_bank == 1'(b)) begin
+        count_r[b] <= count_up;
       end
     end
   end
