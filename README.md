@@ -238,8 +238,8 @@ database of make pnr.
 | clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 6 ps to spare: 1,579,277 cells and 373,218 registers, +5.2% cells and +7.0% registers against the a priori landing's 1,501,903 and 348,756 (pilot tracking adds 4.9%, the rest of this landing 0.2%); on the RTL of the a priori closure alone, before pilot tracking, 1,505,303 cells and +3 ps | make synth |
 | clock, slow corner, small build S | 384 MHz | met with 52 ps to spare: 242,929 cells and 57,098 registers, +10.9% cells against 218,968 (+21 ps) before pilot tracking, with the same RAM macros | make synth |
 | clock, slow corner, full build J and ank_jobdma | 384 MHz | build J met with 0 ps to spare: 1,635,926 cells and 385,085 registers, +6.0% cells against the a priori landing's 1,543,820 (+7 ps then), and 1,549,604 cells +25 ps on the RTL of the a priori closure alone. ank_jobdma alone met with 22 ps to spare: 48,030 cells and 12,080 registers with the pilot list reader, against 40,659 (+7 ps) at the a priori landing and 40,690 (+60 ps) with the prior reader's hold and the H cap of 3 | make synth |
-| clock, slow corner, the other units of make synth | 384 MHz | every unit met: ank_qrd at four and two antennas +50 ps (595,108 cells) and +37 ps (92,042), ank_rotate +13 ps (64,532 cells against 49,775 before pilot tracking), ank_layer stage 7 +9 ps (133,131 against 119,546), ank_pilot +4 ps (20,357 cells, 3,909 registers), ank_llr +76 ps (94,887 cells, after the retiming of its stage 5 difference and stage 3 product), ank_ingest +9, ank_regs +179, ank_mcu stages 1, 2 and 7 +4, +16 and +40, ank_sorter +21, ank_paths +916, ank_rstore +558, ank_prior_line +847, ank_out +443 | make synth |
-| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit. With pilot tracking: ank_rotate 204,589 cells +2 ps (174,213 before), ank_layer stages 1, 2, 15 and 16 at 40,869 +6, 110,516 +20, 192,100 +0 and 110,564 +12 (39,136, 109,759, 155,612 and 109,594 before), ank_pilot 54,461 +0, ank_llr 179,862 +59 (182,614 +42 before), ank_ingest 82,442 +13, ank_rstore 16,756 +526, ank_prior_line 22,439 +596, ank_out 6,000 +496, ank_regs 2,546 +187; ank_qrd at eight antennas 2,489,636 cells and 612,817 registers +23 ps (2,483,636, +8 before). The paths between units were checked by syn/eight_boundaries.rst before pilot tracking; ank_pilot registers the tap records on entry and holds its phasor table in registers, but no split run covers its connections to the rotator and the layer stages | make synth-eight |
+| clock, slow corner, the other units of make synth | 384 MHz | every unit met: ank_qrd at four and two antennas +51 ps (603,628 cells) and +6 ps (100,767) with the codes and cut of per-tone K, against +50 ps (595,108) and +37 ps (92,042) before it, the worst path in the CORDIC passes in both, ank_rotate +13 ps (64,532 cells against 49,775 before pilot tracking), ank_layer stage 7 +9 ps (133,131 against 119,546), ank_pilot +4 ps (20,357 cells, 3,909 registers), ank_llr +76 ps (94,887 cells, after the retiming of its stage 5 difference and stage 3 product), ank_ingest +9, ank_regs +179, ank_mcu stages 1, 2 and 7 +4, +16 and +40, ank_sorter +21, ank_paths +916, ank_rstore +558, ank_prior_line +847, ank_out +443 | make synth |
+| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit. With pilot tracking: ank_rotate 204,589 cells +2 ps (174,213 before), ank_layer stages 1, 2, 15 and 16 at 40,869 +6, 110,516 +20, 192,100 +0 and 110,564 +12 (39,136, 109,759, 155,612 and 109,594 before), ank_pilot 54,461 +0, ank_llr 179,862 +59 (182,614 +42 before), ank_ingest 82,442 +13, ank_rstore 16,756 +526, ank_prior_line 22,439 +596, ank_out 6,000 +496, ank_regs 2,546 +187; ank_qrd at eight antennas 2,519,510 cells and 614,552 registers +35 ps with per-tone K (2,489,636 cells, 612,817 registers and +23 ps before it). The paths between units were checked by syn/eight_boundaries.rst before pilot tracking; ank_pilot registers the tap records on entry and holds its phasor table in registers, but no split run covers its connections to the rotator and the layer stages | make synth-eight |
 
 ## Known issues
 
