@@ -136,7 +136,6 @@ module fv_pilot_own
       assume (i_bank_ctx[b].cfg.tones_m1 <= TONE_W'(TONES_MAX));
       assume (i_bank_ctx[b].cfg.symbols_m1 <= SYMBOL_W'(SYMBOL_MAX));
       assume (!i_bank_ctx[b].cfg.apriori);
-      assume (i_bank_ctx[b].cfg.kmode != 2'd3);
       assume ((i_bank_ctx[b].cfg.nstreams >= STREAMS_W'(1)) &&
               (i_bank_ctx[b].cfg.nstreams <= STREAMS_W'(N_ANT)));
     end

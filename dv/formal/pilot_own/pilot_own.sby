@@ -4,7 +4,9 @@
 # first stage. Between them the chain of layer stages is the fixed-latency
 # delay it is, layer_lat(4) clocks a stage, carrying the rotator's sideband.
 # y follows the framer's order, contexts are free within the sizes and held
-# for their packet, and resets and credit returns are free.
+# for their packet, and resets and credit returns are free. An AUTO packet's
+# vectors also wait for their codes, whose read data is free (at KMAX=4
+# every one of them runs at K=4).
 # The arithmetic is cut: z and its saturation flag are free, and the tap's
 # data fields are zero, so the accumulators, the CORDIC and the phasor data
 # are unused and dropped. The properties read only write, hit, sum and clear
