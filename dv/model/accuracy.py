@@ -1315,7 +1315,8 @@ def kauto_model_run(args):
     if snr is None:
         print(f"Searching the SNR of float BER {BER_TARGET} over {args.search_vectors} vectors", flush=True)
         snr = find_snr(args.search_vectors, [2] * 4, 4, 8, args.seed, args.jobs)
-    settings = (ksel.T16_RESET, ksel.T4_RESET, ksel.SHARE16_RESET)
+    settings = (ksel.T16_RESET if args.t16 is None else args.t16, ksel.T4_RESET if args.t4 is None else args.t4,
+                ksel.SHARE16_RESET)
     per_packet = TONES * SYMBOLS
     packets = max(1, -(-args.vectors // per_packet))
     seeds = [[args.seed + 1, KAUTO_SEED_TAG, n] for n in range(packets)]
@@ -1402,6 +1403,8 @@ def main():
     parser.add_argument("--gains", type=int, nargs="+", choices=PILOT_GAINS, help="tracker gains of --pilot")
     parser.add_argument("--kauto", action="store_true",
                         help="per-tone K at the reset settings (4x4 target), with --model-only without the RTL")
+    parser.add_argument("--t16", type=int, help="with --kauto --model-only, T16 in place of its reset value")
+    parser.add_argument("--t4", type=int, help="with --kauto --model-only, T4 in place of its reset value")
     parser.add_argument("--siso", action="store_true",
                         help="float K-best with priors against the exact soft-in soft-out detector, reported")
     parser.add_argument("--n-ant", type=int, choices=sorted(TARGETS), default=4,
@@ -1430,6 +1433,8 @@ def main():
             parser.error("--kauto runs the 4x4 target alone")
         if args.model_only:
             return kauto_model_run(args)
+        if args.t16 is not None or args.t4 is not None:
+            parser.error("the RTL run takes AUTO at the reset settings")
         return rtl_run(args, [2] * ant_w(args.n_ant))
     if args.siso:
         return siso_run(args)
