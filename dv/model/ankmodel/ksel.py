@@ -47,7 +47,7 @@ def lg4(x):
 
 def derive(sqrt_n0, tones, share16):
     """L_N0 and LIMIT of a context. SQRT_N0 is 0 for N0 = 0, and lg4 gives 0 for it."""
-    return lg4(sqrt_n0), (int(tones) * int(share16)) // 64
+    return lg4(sqrt_n0), (int(tones) * min(int(share16), KSEL_MAX)) // 64
 
 
 def r_min(diag, nstreams):
@@ -59,10 +59,10 @@ def r_min(diag, nstreams):
 
 def code_of(rmin, e_t, l_n0, zero_h=False, rank_def=False):
     """c_t of one tone. A zero matrix gives 63 and then a rank flag gives 0."""
-    if rank_def:
-        return 0
     if zero_h:
         return KCODE_ZERO_H
+    if rank_def:
+        return 0
     raw = lg4(rmin) - 4 * int(e_t) - int(l_n0) + KCODE_OFF
     return min(max(raw, 0), KCODE_MAX)
 

@@ -92,8 +92,14 @@ class Code(unittest.TestCase):
     def test_overrides_in_order(self):
         self.assertEqual(ksel.code_of(0, 30, 0, zero_h=True), 63)
         self.assertEqual(ksel.code_of(1000, 3, 10, rank_def=True), 0)
-        # The rank flag comes after the zero matrix and wins
-        self.assertEqual(ksel.code_of(0, 30, 0, zero_h=True, rank_def=True), 0)
+        # A zero matrix keeps 63 with its rank flag set, as a padded tone of a
+        # zero-forcing packet has it
+        self.assertEqual(ksel.code_of(0, 30, 0, zero_h=True, rank_def=True), 63)
+
+    def test_derive_share_above_limit(self):
+        # A fixed-K context can carry SHARE16 above 64, which counts as 64
+        self.assertEqual(ksel.derive(0, 1024, 127), (0, 1024))
+        self.assertEqual(ksel.derive(0, 1024, 65), (0, 1024))
 
     def test_derive(self):
         # N0 = 0 gives SQRT_N0 = 0, and L_N0 = lg4(1) = 0
