@@ -314,12 +314,12 @@ class Packet(unittest.TestCase):
         self.assertEqual(res.codes[3], 63)
         self.assertEqual(res.codes[7], 63)
         self.assertNotEqual(res.vectors[3].k, 16)
-        # A rank threshold above every R_mm flags every tone, the zero ones too, and the
-        # flag comes last, so every code is 0 and every tone ties at the cut
+        # A rank threshold above every R_mm flags every tone, the zero ones too.
+        # The zero ones keep 63, the others get 0 and tie at the cut
         settings = auto_settings(tones=16, t4=64, share16=16, rank_thresh=65535)
         res = one_packet(settings, zero_tones=(3, 7))
         self.assertTrue(all(t.rank_def for t in res.tones))
-        self.assertEqual(res.codes, [0] * 16)
+        self.assertEqual(res.codes, [63 if t in (3, 7) else 0 for t in range(16)])
         self.assertEqual(res.cut, 0)
         self.assertTrue(all(v.k == 8 for v in res.vectors))
         # With room for every tone they all take K=16
