@@ -1034,12 +1034,12 @@ row line                            kind    result    how
 60  ``ank_rotate.sv:300``           control caught    ``unit_rotate``: no AUTO vector at K=16,
                                                       so ready comes in the clock that the
                                                       bench keeps for a K=16 vector's half
-61  ``ank_qrd_kcut.sv:131``         control caught    ``unit_qrd``: busy in the second clock
+61  ``ank_qrd_kcut.sv:138``         control caught    ``unit_qrd``: busy in the second clock
                                                       of the reset
-62  ``ank_qrd_kcut.sv:58``          control caught    ``unit_qrd``: the counts stay zero, so
+62  ``ank_qrd_kcut.sv:57``          control caught    ``unit_qrd``: the counts stay zero, so
                                                       the cut differs from the reference and
                                                       ``a_limit_held`` fails
-63  ``ank_qrd_kcut.sv:94``          control caught    ``unit_qrd``: busy in the second clock
+63  ``ank_qrd_kcut.sv:101``         control caught    ``unit_qrd``: busy in the second clock
                                                       of the reset
 64  ``ank_qrd_kcode.sv:103``        data    proved    the sign bits of e_t run past the sum's
                                                       width and are cut off again, so the
@@ -1060,7 +1060,9 @@ the claim, which the QRD never sends, shows the difference. The ownership
 proof holds on the faulty copy too, since it checks only codes written in
 the bank's present fill (it passes on the faulty copy in 180 CPU-seconds).
 Rows 2, 10, 17, 22, 27, 36 and 47 followed their lines after the per-tone K
-changes. ``make mutants JOBS=2 ONLY=60,61,62,63,64,65,66,67,2,10,17,22,27,36,47``
+changes, and row 62 followed the count increment into the cut unit's row of
+raised counts with the same fault (``make mutants ONLY=61,62,63`` catches all
+three again). ``make mutants JOBS=2 ONLY=60,61,62,63,64,65,66,67,2,10,17,22,27,36,47``
 took 233 seconds wall and 1.8 CPU-minutes on the loaded machine: 12 rows
 caught, row 64 proved equivalent and row 65 waived.
 
