@@ -645,15 +645,15 @@ ownership/look runs the real rotator with the bank states kept by the
 harness. Claims, done pulses and contexts are free, with any K mode and at
 most two tones and two symbols a packet, the rotator takes the banks, a bank
 is released only after its packet's last vector, and y follows the packet
-order. It fails on the present RTL, after 13 CPU-seconds at step 25. An
-AUTO packet of one vector sits READY on bank 0, not yet taken, and a fixed-K
-packet sits READY on bank 1. The look-ahead reads bank 0's code, passes bank
-1 and, finding bank 0 READY at its first tone, reads the same code again as
-the following packet's, so a later AUTO vector would be admitted with
-another vector's code. In a scratch copy of the rotator that keeps a flag per
-bank, set when the look-ahead starts the bank and cleared when the rotator
-takes it, and starts a bank only with its flag clear, the proof passes
-unbounded in 42 CPU-seconds.
+order. Its first run found a fault in the rotator, after 13 CPU-seconds at
+step 25. An AUTO packet of one vector sat READY on bank 0, not yet taken, and
+a fixed-K packet READY on bank 1. The look-ahead read bank 0's code, passed
+bank 1 and, finding bank 0 READY at its first tone, read the same code again
+as the following packet's, so a later AUTO vector would have been admitted
+with another vector's code. The rotator now keeps a flag per bank, set when
+the look-ahead starts the bank and cleared when the rotator takes it, and
+starts a bank only with its flag clear. The proof then passes unbounded (83
+CPU-seconds in a run of this task alone on the loaded machine).
 
 The klimit harness runs ``ank_qrd_kcut`` with two banks, 2-bit codes and
 four tones a packet. Claims, LIMIT (at most the packet's tones), T16 (at most
@@ -676,7 +676,7 @@ task                          kind                             CPU      wall    
 ============================= ================================ ======== ======== ==========
 ownership:prove               unbounded                        230 s    467 s    proved
 ownership:cover               cover, depth 12                  2 s      4 s      covered
-ownership/look:prove          unbounded                        13 s     30 s     refuted
+ownership/look:prove          unbounded                        83 s     103 s    proved
 ownership/look:cover          cover, depth 20                  1 s      4 s      covered
 pipeline_order:order          unbounded                        36 s     85 s     proved
 pipeline_order:tags           unbounded, k-induction depth 25  128 s    288 s    proved

@@ -228,6 +228,7 @@ module ank_rotate
   logic                       look_pass;
   logic                       look_tone_last;
   logic                       look_symbol_last;
+  logic     [            1:0] look_started_r;
   logic                       code_back_r;
   logic     [    AHEAD_W-1:0] codes_r;
   logic     [    AHEAD_W-1:0] codes_used;
@@ -235,7 +236,8 @@ module ank_rotate
 
   assign look_ctx = i_bank_ctx[look_bank_r];
   assign look_start = (look_tone_r == '0) && (look_symbol_r == '0);
-  assign look_ready = !look_start || (i_bank_state[look_bank_r] == BANK_READY);
+  assign look_ready = !look_start ||
+      ((i_bank_state[look_bank_r] == BANK_READY) && !look_started_r[look_bank_r]);
   assign look_auto = look_ctx.cfg.kmode == KMODE_AUTO;
   assign look_tone_last = look_tone_r == look_ctx.cfg.tones_m1;
   assign look_symbol_last = look_symbol_r == look_ctx.cfg.symbols_m1;
@@ -261,6 +263,23 @@ module ank_rotate
           look_symbol_r <= '0;
           look_bank_r   <= !look_bank_r;
         end
+      end
+    end
+  end
+
+  // A packet is started once. Its bank's flag is set when the look-ahead
+  // starts it and cleared when the rotator takes the bank, so a short packet
+  // still READY behind the other bank's packet is not read a second time. A
+  // take in the same clock as a start wins, because the bank is ACTIVE next.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_started_r <= '0;
+    end else begin
+      if (look_start && (look_pass || look_read)) begin
+        look_started_r[look_bank_r] <= 1'b1;
+      end
+      if (o_take) begin
+        look_started_r[o_take_bank] <= 1'b0;
       end
     end
   end

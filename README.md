@@ -253,7 +253,6 @@ database of make pnr.
 | the ring model gives APRIORI to every other job and pilot lists only to jobs without priors | software in the Murphi ring model may not choose APRIORI and PILOT freely, to keep each run under five minutes (the longest, ring_y_errors, takes 206 s). The model has the list reader's pointers, its reads and read errors, but neither the entries of a list nor the read priority; the list's marks are covered by the jobdma_list proof and the read priority by the proof of the AXI port |
 | the pilot list proof (dv/formal/jobdma_list) is bounded at depth 17 | each step costs about 2.5 times the one before (step 18 took 6 minutes); its covers are reached at steps 10 and 11 and a planted off-by-one fault is caught, and the DMA bench's list tests run the same properties as assertions |
 | the pilot ownership proof (dv/formal/pilot_own) runs at KMAX = 4 and takes the layers' phasor read one clock late | K=16 vectors, whose two halves share one table entry, are checked only by the same properties as assertions in simulation (top_pilot_mixed and the random cases), and the proof counts an entry in use until its vector enters the last pair's first stage, one clock after the real read |
-| the rotator's code look-ahead proof (ownership/look in make formal) fails on the present RTL | with an AUTO packet of one or two vectors READY on one bank and not yet taken, and a fixed-K packet READY on the other, the look-ahead reads the first packet's codes, passes the fixed-K packet and reads the same codes again as the next packet's, so a later AUTO vector would take another vector's code. No top-level test reaches that order yet. With a flag per bank, set when the look-ahead starts the bank and cleared when the rotator takes it, the proof passes in a scratch copy of the rotator; the test plan's section on the per-tone K proofs gives the case |
 | the H burst cap of 3 beside an APRIORI job's y is measured only at 8 symbols a packet | at 5 symbols a packet with priors, the shortest packets with which build J runs at full rate, the next job's H may only just finish inside a job's 5,120 clocks; no make long run covers that load |
 | the LLR unit's timing margin moves with small changes | ank_llr met with 76 ps (94,887 cells) after its stage 5 difference became a carry-select subtraction and its stage 3 product two short products, but close variants of the same change ranged from -111 to +76 ps, because the stage 3 product and the stage 6 scaling are near-critical too. Build J met with 0 ps to spare on the RTL of this commit (make synth) |
 | the random long seeds and the 4x4, 8x8 and a priori accuracy steps were not run again after pilot tracking | packets without PILOT give the same LLRs bit for bit as before in every test of make test, and the throughput rows of make long were run again; the whole make long ran on the RTL before pilot tracking and the H cap of 3, and these accuracy steps at the a priori landing |
