@@ -9,6 +9,7 @@ package tb_pkg;
     logic [31:0] n0;
     logic [31:0] size;
     logic [31:0] rank_thresh;
+    logic [31:0] ksel;
     int          tones;
     int          symbols;
     int          h_first;
@@ -68,6 +69,9 @@ package tb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_PROTO_ERR = 12'h058;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_REFUSED = 12'h05C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_STALL = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_K4 = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_K16 = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_KSEL = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_PILOT_PHASE0 = 12'h0C0;
 
   // Reset values
@@ -76,6 +80,13 @@ package tb_pkg;
   localparam logic [31:0] CFG_QAM_RESET = 32'h0000_2222;
   localparam logic [31:0] CFG_SIZE_RESET = 32'h0007_03FF;
   localparam logic [31:0] STATUS_RESET = 32'h0000_0040;
+
+  // Per-tone K: CFG_KSEL with T16 64, T4 40 and SHARE16 16, its writable bits
+  // and the BUILD bit of the feature
+  localparam logic [31:0] CFG_KSEL_RESET = 32'h0010_2840;
+  localparam logic [31:0] CFG_KSEL_MASK = 32'h007F_7F7F;
+  localparam logic [31:0] BUILD_PTK_BIT = 32'h0002_0000;
+  localparam int K_CODE_AUTO = 3;
 
   // STATUS fields
   localparam int STATUS_QUEUE_LSB = 4;
@@ -102,6 +113,7 @@ package tb_pkg;
   localparam int TUSER_PERR = 26;
   localparam int TUSER_EXTR = 27;
   localparam int TUSER_PILOT = 28;
+  localparam int TUSER_K = 29;
 
   // y tuser fields of pilot tracking
   localparam int Y_INDEX_W = 22;

@@ -179,6 +179,7 @@ task automatic soft_reset_into(int packet, int last = -1, bit keep_sink = 1'b0, 
   check_value(after & 32'h3FF, (RESULT_SOFT_RESET << STATUS_RESULT_LSB) | STATUS_RESET,
               "STATUS in the first clock after the soft reset");
   read_check(REG_CFG_MODE, cfg_shadow[0], "CFG_MODE kept through the soft reset");
+  if (kauto_case) read_check(REG_CFG_KSEL, cfg_shadow[5], "CFG_KSEL kept through the soft reset");
 endtask
 
 // Where the y and prior sources stand, for the log of a reset
@@ -220,12 +221,14 @@ task automatic test_reset();
   else while (expect_index < packets[0].out_first + packets[0].out_count / 2) @(posedge clk);
   $display("i_rst_n asserted at clock %0d after %0d beats, %s", cycle, expect_index,
            source_position());
+  if (kauto_case && (packet_auto(0) || packet_auto(1))) cover_hit("auto_reset");
   hard_reset_into(2);
 
   // First clock after i_rst_n: an APB access and the new packet's H and y
   read_check(REG_STATUS, STATUS_RESET, "STATUS in the first clock after i_rst_n");
   check_first_clock("STATUS read after i_rst_n");
   read_check(REG_CFG_MODE, CFG_MODE_RESET, "CFG_MODE back to its reset value");
+  if (kauto_case) read_check(REG_CFG_KSEL, CFG_KSEL_RESET, "CFG_KSEL back to its reset value");
   read_check(REG_INT_STATUS, 32'h0, "INT_STATUS cleared by i_rst_n");
   read_check(REG_CNT_VECTORS, 32'h0, "CNT_VECTORS cleared by i_rst_n");
   check(h_accepted == 0, "no H beat taken before the commit after i_rst_n");
@@ -239,6 +242,7 @@ task automatic test_reset();
   else while (expect_index < packets[3].out_first + packets[3].out_count / 2) @(posedge clk);
   $display("soft reset written at clock %0d after %0d beats, %s", cycle, expect_index,
            source_position());
+  if (kauto_case && (packet_auto(3) || packet_auto(4))) cover_hit("auto_reset");
   soft_reset_into(5);
 
   commit(5);
@@ -471,6 +475,7 @@ endtask
 segment_t    segments     [$];
 string       commit_mode  [int];
 logic [31:0] commit_value [int];
+logic [31:0] commit_ksel  [int];
 bit          illegal_done [int];
 tb_random    choice_random;
 
@@ -508,9 +513,10 @@ task automatic load_schedule();
       segment.stall_every    = to_int(words[13]);
       segment.release_len    = to_int(words[14]);
       segments.push_back(segment);
-    end else if (words[0] == "commit" && words.size() == 4) begin
+    end else if (words[0] == "commit" && (words.size() == 4 || words.size() == 5)) begin
       commit_mode[to_int(words[1])] = words[2];
       commit_value[to_int(words[1])] = words[3].atohex();
+      if (words.size() == 5) commit_ksel[to_int(words[1])] = words[4].atohex();
     end else begin
       $fatal(1, "schedule.txt: cannot read the line %s", line);
     end
@@ -551,6 +557,15 @@ task automatic random_commit(int n, output bit taken);
     illegal_done[n] = 1'b1;
     apb_write(REG_CFG_MODE, commit_value[n]);
     cfg_shadow[0] = commit_value[n];
+    // K code 3 is legal with T16, T4 and SHARE16 of at most 64, so an illegal
+    // CFG_MODE that names K code 3 without its own CFG_KSEL goes with a field above 64
+    if (!commit_ksel.exists(n) && int'(commit_value[n][5:4]) == K_CODE_AUTO)
+      commit_ksel[n] = CFG_KSEL_MASK;
+    if (commit_ksel.exists(n)) begin
+      apb_write(REG_CFG_KSEL, commit_ksel[n]);
+      cfg_shadow[5] = commit_ksel[n];
+      if (!ksel_legal(commit_ksel[n])) cover_hit("commit_illegal_ksel");
+    end
     apb_write(REG_COMMIT, 32'h1);
     apb_read(REG_STATUS, status);
     check_status(status, $sformatf("commit with CFG_MODE 0x%08h before packet %0d", commit_value[n], n
@@ -597,7 +612,9 @@ endtask
 task automatic idle_step(int poll);
   logic [APB_ADDR_W-1:0] addr;
   if (poll > 0 && choice_random.chance(poll)) begin
-    addr = REG_CNT_VECTORS + APB_ADDR_W'(4 * choice_random.below(9));
+    // CNT_K4 and CNT_K16 follow CNT_STALL after a gap of one word
+    addr = REG_CNT_VECTORS + APB_ADDR_W'(4 * choice_random.below(kauto_case ? 11 : 9));
+    if (addr > REG_CNT_STALL) addr += 4;
     read_counter(addr);
   end else begin
     wait_clocks(1 + choice_random.below(4));
@@ -626,6 +643,7 @@ task automatic account_cut(segment_t segment);
     if (expect_index >= packets[p].out_first + packets[p].out_count) continue;
     cut_packet[p] = 1'b1;
     if (!h_taken.exists(p) && !y_taken.exists(p)) continue;
+    if (kauto_case && packet_auto(p)) cover_hit("auto_reset");
     seen_rank = 0;
     foreach (rank_tones[key]) if (key / TONES_MAX == p) seen_rank++;
     expect_rank_lo += seen_rank;

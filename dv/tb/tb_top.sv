@@ -9,7 +9,8 @@ module tb_top #(
   import tb_pkg::*;
 
   // BUILD register of the build under test
-  localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8);
+  localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8) |
+      BUILD_PTK_BIT;
 
   // Stream formats of the build
   localparam int unsigned H_W = h_tdata_w(N_ANT);
@@ -32,6 +33,9 @@ module tb_top #(
   // takes one update at a time, from the specification's table
   localparam int PILOT_UPD_LAT = (N_ANT == 2) ? 93 : (N_ANT == 8) ? 539 : 248;
   localparam int PILOT_UNIT_LAT = (N_ANT == 2) ? 49 : (N_ANT == 8) ? 202 : 96;
+
+  // Settings registers written before each commit, CFG_KSEL last
+  localparam int CFG_REGS = 6;
 
   typedef struct {
     logic [H_W-1:0]       data;
@@ -101,6 +105,9 @@ module tb_top #(
   string           reset_cut = "out";
   bit              decide_check = 1'b0;
   bit              upd_check = 1'b0;
+
+  // A case with AUTO packets or with CFG_KSEL in its packet settings
+  bit              kauto_case = 1'b0;
 
   // Clock and reset
   logic            clk = 1'b0;
@@ -339,7 +346,8 @@ module tb_top #(
   task automatic load_vectors();
     int fd;
     int items;
-    logic [31:0] regs[5];
+    string line;
+    string words[$];
     int build[3];
     h_beat_t h;
     y_beat_t y;
@@ -355,18 +363,24 @@ module tb_top #(
     if (items != 3 || build[0] != N_ANT || build[1] != QAM_MAX || build[2] != KMAX)
       $fatal(1, "%s/build.txt is for another build than the bench's", vecdir);
 
+    // A case with AUTO packets gives CFG_KSEL as a sixth word, and the others
+    // commit with its reset value
     fd = open_vector_file("packets.txt");
     forever begin
-      items = $fscanf(fd, "%h %h %h %h %h\n", regs[0], regs[1], regs[2], regs[3], regs[4]);
-      if (items != 5) break;
+      if ($fgets(line, fd) == 0) break;
+      split_words(line, words);
+      if (words.size() != 5 && words.size() != 6) break;
       p = '{default: 0};
-      p.mode = regs[0];
-      p.qam = regs[1];
-      p.n0 = regs[2];
-      p.size = regs[3];
-      p.rank_thresh = regs[4];
-      p.tones = int'(regs[3][9:0]) + 1;
-      p.symbols = int'(regs[3][27:16]) + 1;
+      p.mode = words[0].atohex();
+      p.qam = words[1].atohex();
+      p.n0 = words[2].atohex();
+      p.size = words[3].atohex();
+      p.rank_thresh = words[4].atohex();
+      p.ksel = (words.size() == 6) ? words[5].atohex() : CFG_KSEL_RESET;
+      p.tones = int'(p.size[9:0]) + 1;
+      p.symbols = int'(p.size[27:16]) + 1;
+      if (words.size() == 6) kauto_case = 1'b1;
+      if (int'(p.mode[5:4]) == K_CODE_AUTO) kauto_case = 1'b1;
       packets.push_back(p);
     end
     $fclose(fd);
@@ -414,6 +428,7 @@ module tb_top #(
     load_summary();
     split_packets();
     load_pilot_files();
+    load_kauto_files();
     $display("vectors: %0d packets, %0d H beats, %0d y beats, %0d prior beats, %0d LLR beats from %s",
              packets.size(), h_beats.size(), y_beats.size(), prior_beats.size(), llr_expected.size(),
              vecdir);
@@ -843,6 +858,8 @@ module tb_top #(
   longint total_ped_sat = 0;
   longint total_clip = 0;
   longint total_zsat = 0;
+  longint total_k4 = 0;
+  longint total_k16 = 0;
   bit     rank_tones            [int];
 
   // Per-packet counts from the summary, held as ranges, because a packet cut
@@ -894,7 +911,32 @@ module tb_top #(
       "pilot_apriori",
       "pilot_proto",
       "pilot_reset",
-      "pilot_stall"
+      "pilot_stall",
+      "auto_k4",
+      "auto_k8",
+      "auto_k16",
+      "auto_mixed_k",
+      "auto_fixed_switch",
+      "auto_one_tone",
+      "auto_t16_0",
+      "auto_t4_64",
+      "auto_share_0",
+      "auto_share_64",
+      "auto_cut_64",
+      "code_t16",
+      "code_t4",
+      "code_cut",
+      "tie_cut",
+      "cut_binds",
+      "auto_zero_h",
+      "auto_rank",
+      "auto_n0_zero",
+      "auto_apriori",
+      "auto_pilot",
+      "auto_proto",
+      "auto_reset",
+      "k16_last_next",
+      "commit_illegal_ksel"
   };
   int unsigned cover_count[string];
 
@@ -1032,7 +1074,9 @@ module tb_top #(
   // Packets that must give the same LLR bytes, such as a packet with zero
   // priors and the same packet without APRIORI: tdata, tkeep, tlast and tuser
   // but for bit 27. A pair may differ in the pilot fields instead, and then
-  // every tuser bit must match.
+  // every tuser bit must match. A fixed-K pair may differ in CFG_KSEL alone,
+  // with every bit equal, and an AUTO packet with T16 = 0 and T4 = 64 pairs with
+  // the same packet at K=8, whose beats lack only the AUTO packet's K code 1.
   task automatic check_same_llr();
     string items[$];
     string item;
@@ -1042,6 +1086,8 @@ module tb_top #(
     int differ;
     logic [31:0] mode_diff;
     logic [O_TUSER_W-1:0] user_diff;
+    bit ksel_pair;
+    bit k8_pair;
     item = "";
     for (int i = 0; i <= same_llr.len(); i++) begin
       if (i == same_llr.len() || same_llr[i] == ",") begin
@@ -1060,11 +1106,16 @@ module tb_top #(
       if (a >= packets.size() || b >= packets.size()) $fatal(1, "+same_llr names packet %s", items[i]);
       mode_diff = packets[a].mode ^ packets[b].mode;
       user_diff = mode_diff[MODE_APRIORI_BIT] ? O_TUSER_W'(1) << TUSER_EXTR : '0;
+      ksel_pair = mode_diff == 0 && int'(packets[a].mode[5:4]) != K_CODE_AUTO &&
+          packets[a].ksel != packets[b].ksel;
+      k8_pair = mode_diff == 32'h30 && auto_k8_pair(a, b);
+      if (k8_pair) user_diff = O_TUSER_W'(1) << TUSER_K;
       check((mode_diff == (32'h1 << MODE_APRIORI_BIT) ||
-             (mode_diff != 0 && (mode_diff & ~MODE_PILOT_FIELDS) == 0)) &&
+             (mode_diff != 0 && (mode_diff & ~MODE_PILOT_FIELDS) == 0) || ksel_pair || k8_pair) &&
+            (packets[a].ksel == packets[b].ksel || ksel_pair || k8_pair) &&
             packets[a].qam == packets[b].qam && packets[a].n0 == packets[b].n0 &&
             packets[a].size == packets[b].size && packets[a].rank_thresh == packets[b].rank_thresh,
-            $sformatf("packets %0d and %0d differ in APRIORI alone or in the pilot fields alone", a, b));
+            $sformatf("packets %0d and %0d differ in APRIORI alone, in the pilot fields alone, in CFG_KSEL alone at a fixed K or as AUTO with T16 = 0 and T4 = 64 against K=8", a, b));
       differ = 0;
       if (seen_llr[a].size() != packets[a].out_count || seen_llr[b].size() != packets[b].out_count) begin
         check(1'b0, $sformatf("packets %0d and %0d: %0d and %0d of %0d beats seen", a, b,
@@ -1083,7 +1134,7 @@ module tb_top #(
         end
       end
       check(differ == 0, $sformatf(
-            "packets %0d and %0d give the same LLR beats but for tuser bit 27 of APRIORI (%0d of %0d differ)",
+            "packets %0d and %0d give the same LLR beats but for tuser bit 27 of APRIORI or the K code of AUTO (%0d of %0d differ)",
             a, b, differ, seen_llr[a].size()));
     end
   endtask
@@ -1124,6 +1175,7 @@ module tb_top #(
                seen.user[TUSER_PILOT], expected.user[TUSER_PILOT]);
     end
     if (expect_index < decide_mask.size()) check_decisions(seen, expect_index);
+    kauto_beat(seen, expected, packet);
     if (seen.data === expected.data && seen.keep === expected.keep &&
         seen.user === expected.user && seen.last === expected.last) begin
       passed++;
@@ -1165,6 +1217,7 @@ module tb_top #(
     if (expect_index == packets[packet].out_first + packets[packet].out_count - 1) begin
       packet_complete(packet);
       phase_done(packet);
+      kauto_packet_done(packet);
     end
     expect_index++;
   endtask
@@ -1307,7 +1360,7 @@ module tb_top #(
   end
 
   // APB master
-  logic   [31:0] cfg_shadow            [5];
+  logic   [31:0] cfg_shadow            [CFG_REGS];
   longint        last_commit_cycle = 0;
   int            refused = 0;
   bit            check_pslverr = 1'b1;
@@ -1360,7 +1413,8 @@ module tb_top #(
       1: return REG_CFG_QAM;
       2: return REG_CFG_N0;
       3: return REG_CFG_SIZE;
-      default: return REG_CFG_RANK_THRESH;
+      4: return REG_CFG_RANK_THRESH;
+      default: return REG_CFG_KSEL;
     endcase
   endfunction
 
@@ -1370,7 +1424,8 @@ module tb_top #(
       1: return packets[n].qam;
       2: return packets[n].n0;
       3: return packets[n].size;
-      default: return packets[n].rank_thresh;
+      4: return packets[n].rank_thresh;
+      default: return packets[n].ksel;
     endcase
   endfunction
 
@@ -1380,11 +1435,12 @@ module tb_top #(
     cfg_shadow[2] = 32'h0;
     cfg_shadow[3] = CFG_SIZE_RESET;
     cfg_shadow[4] = 32'h0;
+    cfg_shadow[5] = CFG_KSEL_RESET;
   endtask
 
   // Only changed settings are written, so equal packets commit back to back
   task automatic write_settings(int n);
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < CFG_REGS; i++) begin
       if (cfg_value(n, i) !== cfg_shadow[i]) begin
         apb_write(cfg_address(i), cfg_value(n, i));
         cfg_shadow[i] = cfg_value(n, i);
@@ -1432,18 +1488,20 @@ module tb_top #(
   bit          commit_check = 1'b0;
   int          queue_model = 0;
   longint      soft_reset_last = -1;
-  logic [31:0] cfg_model             [5];
+  logic [31:0] cfg_model             [CFG_REGS];
   int          commit_predicted = RESULT_TAKEN;
   int          commits_modelled = 0;
   int          status_queue_expected = 0;
   bit          status_soft_expected = 1'b0;
   longint      full_take_cycle = -10;
 
-  function automatic bit settings_legal(logic [31:0] mode, logic [31:0] qam);
+  // K code 3 is legal in every build, with T16, T4 and SHARE16 of at most 64
+  function automatic bit settings_legal(logic [31:0] mode, logic [31:0] qam, logic [31:0] ksel);
     int streams = mode_streams(mode);
     int k_code = int'(mode[5:4]);
     if (streams == 0 || streams > int'(N_ANT)) return 1'b0;
-    if (k_code == 3 || (4 << k_code) > int'(KMAX)) return 1'b0;
+    if (k_code == K_CODE_AUTO && !ksel_legal(ksel)) return 1'b0;
+    if (k_code != K_CODE_AUTO && (4 << k_code) > int'(KMAX)) return 1'b0;
     for (int j = 0; j < streams; j++) if (int'(qam[4*j+:2]) > int'(QAM_MAX)) return 1'b0;
     return mode[22:16] != 0;
   endfunction
@@ -1467,6 +1525,7 @@ module tb_top #(
       cfg_model[2] = 32'h0;
       cfg_model[3] = CFG_SIZE_RESET;
       cfg_model[4] = 32'h0;
+      cfg_model[5] = CFG_KSEL_RESET;
     end else begin
       access = psel && penable && pready === 1'b1;
       commit_now = access && pwrite && paddr == REG_COMMIT;
@@ -1480,7 +1539,7 @@ module tb_top #(
       result = RESULT_TAKEN;
       if (commit_now) begin
         if (longint'(cycle) <= soft_reset_last) result = RESULT_SOFT_RESET;
-        else if (!settings_legal(cfg_model[0], cfg_model[1])) result = RESULT_ILLEGAL;
+        else if (!settings_legal(cfg_model[0], cfg_model[1], cfg_model[5])) result = RESULT_ILLEGAL;
         else if (queue_model >= int'(CTX_QUEUE_DEPTH)) result = RESULT_FULL;
         commit_predicted = result;
         commits_modelled++;
@@ -1509,7 +1568,8 @@ module tb_top #(
       if (commit_now && result == RESULT_TAKEN) queue_model++;
 
       if (access && pwrite) begin
-        for (int i = 0; i < 5; i++) if (paddr == cfg_address(i)) cfg_model[i] = pwdata;
+        for (int i = 0; i < CFG_REGS; i++) if (paddr == cfg_address(i)) cfg_model[i] = pwdata;
+        if (paddr == REG_CFG_KSEL) cfg_model[5] = pwdata & CFG_KSEL_MASK;
         if (paddr == REG_CTRL && pwdata[0]) begin
           queue_model = 0;
           soft_reset_last = longint'(cycle) + SOFT_RESET_CYCLES;
@@ -1638,6 +1698,8 @@ module tb_top #(
     total_clip = 0;
     total_zsat = 0;
     rank_tones.delete();
+    total_k4 = 0;
+    total_k16 = 0;
     refused = 0;
     expect_rank_lo = 0;
     expect_rank_hi = 0;
@@ -1680,6 +1742,10 @@ module tb_top #(
     check_counter_range(REG_CNT_ZSAT, total_zsat, total_zsat + slack_zsat, "CNT_ZSAT");
     check_counter(REG_CNT_REFUSED, refused, "CNT_REFUSED");
     check_counter(REG_CNT_STALL, total_stalls, "CNT_STALL");
+    if (kauto_case) begin
+      check_counter(REG_CNT_K4, total_k4, "CNT_K4");
+      check_counter(REG_CNT_K16, total_k16, "CNT_K16");
+    end
   endtask
 
   // Cover counts in the log, and the ones a test must reach. A name may carry
@@ -1747,6 +1813,7 @@ module tb_top #(
 `endif
     prior_checks();
     pilot_checks();
+    kauto_checks();
   endtask
 
   // Every prior beat taken, tuser bit 27 as the packets' APRIORI, and the
@@ -1826,6 +1893,7 @@ module tb_top #(
 
   `include "tb_pilot.svh"
   `include "tb_tests.svh"
+  `include "tb_kauto.svh"
 
   // Main
   initial begin
@@ -1888,6 +1956,7 @@ module tb_top #(
     if (test_name.len() > 10 && test_name.substr(0, 9) == "top_eight_")
       test_name = {"top_", test_name.substr(10, test_name.len() - 1)};
     if (test_name.len() > 10 && test_name.substr(0, 9) == "top_random") test_name = "top_random";
+    if (test_name.len() > 16 && test_name.substr(0, 15) == "top_kauto_random") test_name = "top_random";
     h_hold = test_name == "top_regs";
     y_hold = h_hold;
     prior_hold = h_hold;
@@ -1922,6 +1991,13 @@ module tb_top #(
       "top_pilot_each": test_pilot_each();
       "top_pilot_regs": test_pilot_regs();
       "top_pilot_sched": test_random();
+      "top_kregs": test_kregs();
+      "top_kauto_reset": test_reset();
+      "top_kauto_dr35": test_proto();
+      "top_kauto_k8", "top_kauto_ends", "top_kauto_dr32", "top_kauto_dr31", "top_kauto_dr29",
+      "top_kauto_stall", "top_kauto_b2b", "top_kauto_alternate", "top_kauto_prior",
+      "top_kauto_pilot", "top_kauto_mixed", "top_kauto", "top_kauto_rate_full":
+      test_stream();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

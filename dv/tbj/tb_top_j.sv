@@ -15,7 +15,8 @@ module tb_top_j #(
   localparam int CH_WRITE = 1;
   localparam int RECORD_BYTES = 32;
   localparam logic [31:0] INT_ALL = 32'h7F;
-  localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8);
+  localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8) |
+      BUILD_PTK_BIT;
   localparam int PILOT_UPD_LAT = (N_ANT == 2) ? 93 : (N_ANT == 8) ? 539 : 248;
 
   // Knobs
@@ -41,6 +42,9 @@ module tb_top_j #(
   string           same_records = "";
   bit              agree_check = 1'b0;
   bit              order_check = 1'b0;
+
+  // A case with AUTO jobs, whose summary counts the vectors at K=4 and K=16
+  bit              kauto_case = 1'b0;
 
   // Clock and reset
   logic            clk = 1'b0;
@@ -248,6 +252,9 @@ module tb_top_j #(
     int number;
     int values[11];
     string channel;
+    string names[$];
+    string words[$];
+    int column[string];
     int loaded = 0;
 
     fd = open_vector_file("ring.txt");
@@ -318,6 +325,11 @@ module tb_top_j #(
 
     fd = open_vector_file("summary.txt");
     if ($fgets(line, fd) == 0) $fatal(1, "empty %s/summary.txt", vecdir);
+
+    // The K=4 and K=16 columns come last, in a case with AUTO jobs only
+    words_of(line, names);
+    foreach (names[i]) column[names[i]] = i;
+    kauto_case = column.exists("k4") && column.exists("k16");
     forever begin
       if ($fgets(line, fd) == 0) break;
       items = $sscanf(
@@ -345,6 +357,12 @@ module tb_top_j #(
       jobs[number].zsat = values[7];
       jobs[number].ped_sat = values[8];
       jobs[number].llr_clip = values[9];
+      if (kauto_case) begin
+        words_of(line, words);
+        if (words.size() != names.size()) $fatal(1, "summary.txt: a row without the K columns");
+        jobs[number].k4  = words[column["k4"]].atoi();
+        jobs[number].k16 = words[column["k16"]].atoi();
+      end
     end
     $fclose(fd);
 
@@ -385,6 +403,20 @@ module tb_top_j #(
         "vectors: %0d jobs, %0d LLR records, %0d memory beats, %0d error ranges, ring of %0d at 0x%010h",
         jobs.size(), records.size(), loaded, data_errors.size(), ring_slots, ring_base);
   endtask
+
+  function automatic void words_of(string line, ref string words[$]);
+    string word = "";
+    words.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == 8'd13) begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(line[i])};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+  endfunction
 
   function automatic tb_addr_t slot_addr(int slot);
     return ring_base + tb_addr_t'(BEAT_BYTES * slot);
@@ -480,6 +512,10 @@ module tb_top_j #(
       "topj_pilot_rate_full", "topj_pilot_prior_rate_full":
       test_pilot_jobs();
       "topj_pilot_reset": test_pilot_reset();
+      "topj_kauto", "topj_kauto_errors", "topj_kauto_random", "topj_small_kauto",
+      "topj_small_kauto_random":
+      test_kauto_jobs();
+      "topj_kauto_reset": test_kauto_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -78,6 +78,8 @@ package tbj_pkg;
     int          zsat;
     int          ped_sat;
     int          llr_clip;
+    int          k4;
+    int          k16;
     bit          legal;
     job_state_e  state;
     int          slot;

@@ -91,6 +91,8 @@ longint total_rank = 0;
 longint total_ped_sat = 0;
 longint total_clip = 0;
 longint total_zsat = 0;
+longint total_k4 = 0;
+longint total_k16 = 0;
 longint counter_sum[int];
 bit counters_exact = 1'b1;
 
@@ -104,7 +106,13 @@ endtask
 task automatic clear_counters();
   for (int a = int'(REG_CNT_VECTORS); a <= int'(REG_CNT_STALL); a += 4)
     read_counter(a[APB_ADDR_W-1:0]);
+  if (kauto_case) begin
+    read_counter(REG_CNT_K4);
+    read_counter(REG_CNT_K16);
+  end
   counter_sum.delete();
+  total_k4 = 0;
+  total_k16 = 0;
   total_vectors = 0;
   total_packets = 0;
   total_rank = 0;
@@ -128,6 +136,10 @@ task automatic check_all_counters();
   check_counter(REG_CNT_ZSAT, total_zsat, "CNT_ZSAT");
   check_counter(REG_CNT_PROTO_ERR, 0, "CNT_PROTO_ERR");
   check_counter(REG_CNT_REFUSED, 0, "CNT_REFUSED");
+  if (kauto_case) begin
+    check_counter(REG_CNT_K4, total_k4, "CNT_K4");
+    check_counter(REG_CNT_K16, total_k16, "CNT_K16");
+  end
 endtask
 
 task automatic clear_interrupts();
@@ -284,6 +296,8 @@ task automatic check_retired(int n);
     total_ped_sat += jobs[n].ped_sat;
     total_clip += jobs[n].llr_clip;
     total_zsat += jobs[n].zsat;
+    total_k4 += jobs[n].k4;
+    total_k16 += jobs[n].k16;
     int_must[INT_PACKET_DONE] = 1'b1;
     int_must[INT_CTX_TAKEN]   = 1'b1;
     if (phase_after.exists(n)) phase_done(n);

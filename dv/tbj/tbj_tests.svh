@@ -650,3 +650,110 @@ task automatic test_pilot_reset();
   finish_checks();
   $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong", test_name, phase_reads, phase_failures);
 endtask
+
+// Per-tone K
+
+function automatic bit job_auto(int n);
+  return int'(jobs[n].desc[8*DESC_MODE+4+:2]) == K_CODE_AUTO;
+endfunction
+
+// The settings bits of a descriptor: T16 and T4 in QAM bits 30:16, SHARE16 in
+// RANK_THRESH bits 22:16, with the other upper bits ignored
+function automatic logic [31:0] job_ksel_bits(int n);
+  return {jobs[n].desc[8*DESC_QAM+16+:16] & 16'h7F7F, jobs[n].desc[8*DESC_RANK_THRESH+16+:16] & 16'h007F};
+endfunction
+
+// AUTO jobs among fixed-K ones. The case must hold what its name promises:
+// an illegal AUTO descriptor and a fixed-K one with those bits set, or an
+// AUTO job with an H read error.
+task automatic test_kauto_jobs();
+  int auto_jobs = 0;
+  int illegal_auto = 0;
+  int fixed_junk = 0;
+  int auto_h_error = 0;
+
+  foreach (jobs[n]) begin
+    if (job_auto(n) && (jobs[n].kind & KIND_DATA)) auto_jobs++;
+    if (job_auto(n) && !jobs[n].legal && (jobs[n].kind & KIND_DESC_ERR) == 0) illegal_auto++;
+    if (!job_auto(n) && jobs[n].legal && job_ksel_bits(n) != 0) fixed_junk++;
+    if (job_auto(n) && jobs[n].status[STATUS_H_ERR_BIT]) auto_h_error++;
+  end
+  $display("STAT %s: %0d AUTO jobs with data, %0d illegal AUTO descriptors, %0d fixed-K with settings bits, %0d AUTO with an H read error",
+           test_name, auto_jobs, illegal_auto, fixed_junk, auto_h_error);
+  check(kauto_case && auto_jobs > 0, "the case has AUTO jobs and the K=4 and K=16 counts");
+  if (test_name == "topj_kauto")
+    check(illegal_auto > 0 && fixed_junk > 0,
+          "an illegal AUTO descriptor and a fixed-K descriptor with settings bits set");
+  if (test_name == "topj_kauto_errors") check(auto_h_error > 0, "an AUTO job with an H read error");
+  program_ring();
+  enable_ring();
+  run_jobs(0, jobs.size() - 1);
+  finish_checks();
+endtask
+
+// A soft reset and then i_rst_n, each while an AUTO job is half written, each
+// followed by an access in the first clock after it
+task automatic test_kauto_reset();
+  longint first_clock;
+
+  if (jobs.size() < 8 || !job_auto(1) || !job_auto(5))
+    $fatal(1, "topj_kauto_reset needs eight jobs, jobs 1 and 5 AUTO");
+  program_ring();
+  enable_ring();
+  post_next = 0;
+  post_jobs(3, 2);
+  while (jobs[1].records_seen < jobs[1].records / 2) begin
+    wait_clocks(poll_gap);
+    poll_tail();
+  end
+  $display("soft reset at clock %0d, AUTO job 1 at %0d of %0d records", cycle,
+           jobs[1].records_seen, jobs[1].records);
+  soft_reset();
+  clear_counters();
+  enable_ring();
+  run_jobs(3, 3);
+
+  post_next = 4;
+  post_jobs(2, 5);
+  while (jobs[5].records_seen < jobs[5].records / 2) begin
+    wait_clocks(poll_gap);
+    poll_tail();
+  end
+  $display("i_rst_n asserted at clock %0d, AUTO job 5 at %0d of %0d records", cycle,
+           jobs[5].records_seen, jobs[5].records);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  foreach (jobs[n]) if (jobs[n].state == JOB_POSTED) posted_live--;
+  monitor_cancel();
+  sw_head = 0;
+  sw_tail = 0;
+  wraps   = 0;
+  counter_sum.delete();
+  total_vectors = 0;
+  total_packets = 0;
+  total_rank = 0;
+  total_ped_sat = 0;
+  total_clip = 0;
+  total_zsat = 0;
+  total_k4 = 0;
+  total_k16 = 0;
+  int_must = '0;
+  int_may = '0;
+  errors_at_clear = error_responses;
+  no_issue = 1'b1;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  first_clock = cycle + 1;
+
+  read_check(REG_CNT_K4, 32'h0, "CNT_K4 in the first clock after i_rst_n");
+  check(u_apb.setup_cycle == first_clock, $sformatf(
+        "APB setup at clock %0d, the first clock after i_rst_n is %0d", u_apb.setup_cycle, first_clock));
+  read_check(REG_CNT_K16, 32'h0, "CNT_K16 cleared by i_rst_n");
+  read_check(REG_STATUS, STATUS_RESET, "STATUS reset");
+  ring_start = 0;
+  program_ring();
+  enable_ring();
+  run_jobs(6, jobs.size() - 1);
+  finish_checks();
+endtask
