@@ -684,7 +684,7 @@ def check_schedule(case):
             raise ValueError(f"unknown segment end {segment['end']}")
         if len(segment["commits"]) != segment["packets"]:
             raise ValueError("a segment needs one commit mode per packet")
-        if any(mode not in COMMIT_MODES for mode, _ in segment["commits"]):
+        if any(commit[0] not in COMMIT_MODES for commit in segment["commits"]):
             raise ValueError(f"unknown commit mode in {segment['commits']}")
         if segment["end"] != "drain":
             if segment["at"] not in SEGMENT_TRIGGERS:
