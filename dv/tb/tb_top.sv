@@ -1108,7 +1108,7 @@ module tb_top #(
       user_diff = mode_diff[MODE_APRIORI_BIT] ? O_TUSER_W'(1) << TUSER_EXTR : '0;
       ksel_pair = mode_diff == 0 && int'(packets[a].mode[5:4]) != K_CODE_AUTO &&
           packets[a].ksel != packets[b].ksel;
-      k8_pair = mode_diff == 32'h30 && auto_k8_pair(a, b);
+      k8_pair = mode_diff != 0 && (mode_diff & ~32'h30) == 0 && auto_k8_pair(a, b);
       if (k8_pair) user_diff = O_TUSER_W'(1) << TUSER_K;
       check((mode_diff == (32'h1 << MODE_APRIORI_BIT) ||
              (mode_diff != 0 && (mode_diff & ~MODE_PILOT_FIELDS) == 0) || ksel_pair || k8_pair) &&
