@@ -302,6 +302,136 @@ topj_pilot_prior_rate_full the same load with APRIORI: at least 97% of clocks
                            from the first read (make long)
 ========================== =====================================================
 
+Per-tone K
+~~~~~~~~~~
+
+The per-tone K tests run AUTO packets (K code 3) with T16, T4 and SHARE16
+from CFG_KSEL in build S and from the descriptor in build J. Every LLR beat,
+tuser bits 30:29 included, is compared with the bit-true model, which also
+writes each tone's code and K and each packet's LIMIT and CUT for the
+bench. The bench checks the K code of every beat against the model's
+selection for its tone, zero in every packet that is not AUTO (DR33), no
+more K=16 tones in a packet than LIMIT, no admission in the clock after a
+K=16 vector, and CNT_K4 and CNT_K16 against the beats seen. A directed case
+may pin its codes, cut, LIMIT or K in ``expect``, and the generator refuses
+the case when the model gives other values, so a case keeps testing the
+corner it was written for. The full-build tests also run at the small size
+where marked with an asterisk and at eight antennas where marked with a
+plus. ``top_eight_kauto``, ``top_eight_kauto_dr31`` and every full-build and
+small test run in make test, the other eight-antenna tests and
+``top_kauto_random_2`` and ``top_kauto_random_3`` in make long.
+
+===================== ==========================================================
+test                  corner
+===================== ==========================================================
+top_kauto_ends        T16, T4 and SHARE16 at 0 and at 64, CUT 64, codes equal to
+                      T16, to T4 and to the cut, five tones tied at the cut and
+                      left out, one-tone packets with LIMIT 1 and 0, K=4, 8 and
+                      16 in one packet
+top_kauto_k8          AUTO with T16 = 0 and T4 = 64 equal to the same packets
+                      at K=8 but for the K code 1 (DR30), and fixed-K packets
+                      with CFG_KSEL fields above 64 equal to the same packets
+                      at the reset value
+top_kauto_dr32        N0 = 0, rank-flagged tones of near-singular, singular and
+                      Rayleigh channels (DR32)
+top_kauto_zero_rank   a tone with H all zero and its rank flag set keeps code 63
+                      (DR35)
+top_kauto_dr35        an early H tlast that pads 24 of 64 tones, padded tones at
+                      code 63 and no K=16 place (DR35)
+top_kauto_dr31+       one channel on four rows and four columns with the same
+                      cut and K on both builds (DR31)
+top_kauto_dr29        a one-tone packet, a 200-tone packet whose H is followed
+                      at once by the next packet's H, every tone's K (DR29)
+top_kauto_stall+      K mixed within packets, output stalls in mid-packet while
+                      the next QRD runs
+top_kauto_b2b         packets ending with a K=16 tone, each followed by the next
+                      packet's first vector 2 clocks after its admission
+top_kauto_alternate   AUTO and fixed-K packets in turn
+top_kauto_prior       AUTO with APRIORI
+top_kauto_pilot       AUTO with PILOT and with PILOT and APRIORI
+top_kauto_mixed       mixed constellations, both standards, 1 to 4 streams,
+                      zero forcing
+top_kauto_reset*+     block reset and soft reset in mid-packet of AUTO packets,
+                      each followed by an access in the first clock after it,
+                      CFG_KSEL after each
+top_kregs*+           CFG_KSEL reset value, writable bits and readback, CNT_K4 and
+                      CNT_K16, BUILD bit 17, AUTO commits with a field from 65
+                      to 127 refused, a fixed-K commit with fields above 64
+                      taken, CFG_KSEL kept by a soft reset and restored by
+                      ``i_rst_n``
+top_small_kauto       every AUTO tone at K=4 whatever the settings, CNT_K4
+                      counting every AUTO beat
+top_eight_kauto       8x8 AUTO packets with K mixed, CUT 64 and zero forcing
+top_kauto_random_N*+  random cases with about half the packets AUTO, T16, T4 and
+                      SHARE16 drawn with their ends, illegal AUTO commits
+topj_kauto            build J, AUTO jobs with settings at 0 and 64, illegal AUTO
+                      descriptors (T16 of 100, T4 of 127) and fixed-K
+                      descriptors with the settings bits set
+topj_kauto_errors     build J, H read errors that zero-fill 4 and 10 tones of
+                      AUTO jobs, a y read error (DR35)
+topj_kauto_reset      build J, soft reset and then ``i_rst_n`` while an AUTO job
+                      is half written, each followed by an access in the first
+                      clock after it
+topj_kauto_random     build J, random jobs with about half of them AUTO
+topj_small_kauto      build J at the small size, every AUTO tone at K=4
+===================== ==========================================================
+
+The design review's per-tone K cases are covered as follows.
+
+====== ===================================================================
+case   covered by
+====== ===================================================================
+DR29   top_kauto_dr29 (every tone's K against the model, LIMIT checked per
+       packet), the QRD unit bench and the assertion on LIMIT
+DR30   top_kauto_k8 and top_kauto_ends (T16, T4 and SHARE16 at 0 and 64)
+DR31   top_kauto_dr31 and top_eight_kauto_dr31
+DR32   top_kauto_dr32, and N0 = 0 in top_kauto_k8, top_kauto_mixed and
+       top_small_kauto
+DR33   every existing test unchanged, and the K code of every beat in every
+       per-tone K test
+DR34   the store ownership proof and its assertion with the look-ahead read
+DR35   top_kauto_dr35, top_kauto_zero_rank and topj_kauto_errors
+====== ===================================================================
+
+The QRD time of an AUTO packet, with its cut, is measured by the QRD unit
+benches, not at the top level.
+
+The cover points of per-tone K count in the top-level bench when an AUTO
+packet's last beat has been checked, and each test requires the points of
+its corner:
+
+=================== ========================================================= ==============================
+point               counted for                                               required by
+=================== ========================================================= ==============================
+auto_k4, auto_k8,   a checked beat of an AUTO packet at that K                top_kauto_ends, the random
+auto_k16                                                                      tests and others
+auto_mixed_k        an AUTO packet with beats at two K or more                top_kauto_ends, top_kauto_stall
+auto_fixed_switch   a packet whose K mode (AUTO or fixed) differs from the    top_kauto_alternate (6),
+                    one before                                                top_kauto_b2b, random tests
+code_t16, code_t4   a tone whose code equals T16, or T4                       top_kauto_ends
+code_cut            a tone whose code equals a cut above 0                    top_kauto_ends
+tie_cut             two tones or more at a cut below T16, left out with room  top_kauto_ends
+                    below LIMIT
+cut_binds           a cut below T16                                           top_kauto_ends, top_kauto_dr29
+auto_cut_64         CUT of 64                                                 top_kauto_ends, top_kregs
+auto_t16_0,         T16 of 0, T4 of 64, SHARE16 of 0 or 64                    top_kauto_ends, top_kauto_k8
+auto_t4_64,
+auto_share_0,
+auto_share_64
+auto_one_tone       an AUTO packet of one tone                                top_kauto_ends, top_kauto_dr29
+auto_zero_h         a tone with H all zero in an AUTO packet                  top_kauto_dr35,
+                                                                              top_kauto_zero_rank
+auto_rank           a rank-flagged tone in an AUTO packet                     top_kauto_dr32
+auto_n0_zero        an AUTO packet with N0 = 0                                top_kauto_dr32
+auto_apriori,       an AUTO packet with APRIORI, with PILOT                   top_kauto_prior,
+auto_pilot                                                                    top_kauto_pilot
+auto_proto          an AUTO packet with a faulty beat                         top_kauto_dr35
+auto_reset          a reset that cuts an AUTO packet                          top_kauto_reset (2)
+k16_last_next       a packet ending with a K=16 vector whose successor is     top_kauto_b2b (3)
+                    admitted 2 clocks after it
+commit_illegal_ksel an AUTO commit refused for a CFG_KSEL field above 64      top_kregs (5), random tests
+=================== ========================================================= ==============================
+
 Cover points
 ------------
 
