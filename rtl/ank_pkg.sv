@@ -260,7 +260,8 @@ package ank_pkg;
     cplx16_t [ANT_MAX-2:0][ANT_MAX-1:0] rrow;
   } qrd_sb_t;
 
-  // Per-matrix tag through the QRD stages, the same for every antenna count
+  // Per-matrix tag through the QRD stages, the same for every antenna count.
+  // zero_h marks a matrix that came from ingest zero in its active columns.
   typedef struct packed {
     logic [TONE_W-1:0]       tone;
     logic                    bank;
@@ -268,6 +269,7 @@ package ank_pkg;
     logic signed [EXP_W-1:0] e_t;
     logic [STREAMS_W-1:0]              nstreams;
     logic [15:0]             rank_thresh;
+    logic                    zero_h;
   } qrd_tag_t;
 
   // Received vector, ingest to rotator; apriori marks a vector that waits for its prior
@@ -494,6 +496,8 @@ package ank_pkg;
     llr_std_e            llr_std;
     logic                extr;
     logic                pilot;
+    // Per-tone K: kfield is the tuser K code, zero unless kauto
+    logic                kauto;
     logic [1:0]          kfield;
     vec_flags_t          flags;
   } llr_sb_t;
@@ -699,6 +703,10 @@ package ank_pkg;
   localparam int unsigned DESC_SIZE = 36;
   localparam int unsigned DESC_RANK_THRESH = 40;
   localparam int unsigned DESC_PILOT_COUNT = 44;
+  // Per-tone K settings in the QAM and RANK_THRESH words, bit offsets
+  localparam int unsigned DESC_T16_LSB = 16;
+  localparam int unsigned DESC_T4_LSB = 24;
+  localparam int unsigned DESC_SHARE16_LSB = 16;
   localparam int unsigned DESC_STATUS = 48;
   localparam int unsigned DESC_PRIOR_ADDR = 56;
 
@@ -720,12 +728,18 @@ package ank_pkg;
     logic        done;
   } job_status_t;
 
-  // Settings that a commit or a descriptor may not carry
+  // Settings that a commit or a descriptor may not carry. AUTO is legal in
+  // every build, with its three settings checked, and only there.
   function automatic logic ctx_illegal(ctx_t ctx, int unsigned n_ant, int unsigned qam_max,
                                        int unsigned kmax);
     logic bad;
     bad = (ctx.nstreams == '0) || (32'(ctx.nstreams) > n_ant);
-    bad |= (ctx.kmode == 2'd3) || (k_value(ctx.kmode) > kmax);
+    if (ctx.kmode == KMODE_AUTO) begin
+      bad |= (32'(ctx.t16) > KSEL_MAX) || (32'(ctx.t4) > KSEL_MAX) ||
+             (32'(ctx.share16) > KSEL_MAX);
+    end else begin
+      bad |= (k_value(ctx.kmode) > kmax);
+    end
     bad |= (ctx.clip == '0);
     for (int j = 0; j < ANT_MAX; j++) begin
       if ((j < 32'(ctx.nstreams)) && (32'(ctx.qam[j]) > qam_max)) begin

@@ -80,12 +80,14 @@ package tb_pkg;
   localparam logic [31:0] CFG_QAM_RESET = 32'h0000_2222;
   localparam logic [31:0] CFG_SIZE_RESET = 32'h0007_03FF;
   localparam logic [31:0] STATUS_RESET = 32'h0000_0040;
-
-  // Per-tone K: CFG_KSEL with T16 64, T4 40 and SHARE16 16, its writable bits
-  // and the BUILD bit of the feature
   localparam logic [31:0] CFG_KSEL_RESET = 32'h0010_2840;
+  // CFG_KSEL with T16, T4 and SHARE16 at 127, which makes an AUTO commit illegal
+  localparam logic [31:0] CFG_KSEL_ILLEGAL = 32'h007F_7F7F;
+  // BUILD bit 17: per-tone K, in every build
+  localparam logic [31:0] BUILD_KAUTO_BIT = 32'h0002_0000;
+
+  // Writable bits of CFG_KSEL and the K code of AUTO
   localparam logic [31:0] CFG_KSEL_MASK = 32'h007F_7F7F;
-  localparam logic [31:0] BUILD_PTK_BIT = 32'h0002_0000;
   localparam int K_CODE_AUTO = 3;
 
   // STATUS fields

@@ -287,6 +287,7 @@ task automatic test_regs();
   read_check(REG_CFG_N0, 32'h0, "CFG_N0 reset");
   read_check(REG_CFG_SIZE, CFG_SIZE_RESET, "CFG_SIZE reset");
   read_check(REG_CFG_RANK_THRESH, 32'h0, "CFG_RANK_THRESH reset");
+  read_check(REG_CFG_KSEL, CFG_KSEL_RESET, "CFG_KSEL reset");
   read_check(REG_COMMIT, 32'h0, "COMMIT reads zero");
   for (int a = int'(REG_CNT_VECTORS); a <= int'(REG_CNT_STALL); a += 4)
     read_check(a[APB_ADDR_W-1:0], 32'h0, $sformatf("counter 0x%03h reset", a));
@@ -350,11 +351,14 @@ task automatic test_regs();
 
   // Illegal fields
   write_settings(0);
+  // K code 3 is AUTO, which CFG_KSEL above 64 makes illegal
   foreach (illegal_mode[i]) begin
+    apb_write(REG_CFG_KSEL, (illegal_mode[i][5:4] == 2'd3) ? CFG_KSEL_ILLEGAL : CFG_KSEL_RESET);
     apb_write(REG_CFG_MODE, illegal_mode[i]);
     cfg_shadow[0] = illegal_mode[i];
     commit_expect(RESULT_ILLEGAL, $sformatf("commit with CFG_MODE 0x%08h", illegal_mode[i]));
   end
+  apb_write(REG_CFG_KSEL, CFG_KSEL_RESET);
   apb_read(REG_STATUS, value);
   check(value[STATUS_QUEUE_LSB+:2] == 2'd0, "no context queued by illegal commits");
   read_counter(REG_CNT_REFUSED);
@@ -560,7 +564,7 @@ task automatic random_commit(int n, output bit taken);
     // K code 3 is legal with T16, T4 and SHARE16 of at most 64, so an illegal
     // CFG_MODE that names K code 3 without its own CFG_KSEL goes with a field above 64
     if (!commit_ksel.exists(n) && int'(commit_value[n][5:4]) == K_CODE_AUTO)
-      commit_ksel[n] = CFG_KSEL_MASK;
+      commit_ksel[n] = CFG_KSEL_ILLEGAL;
     if (commit_ksel.exists(n)) begin
       apb_write(REG_CFG_KSEL, commit_ksel[n]);
       cfg_shadow[5] = commit_ksel[n];

@@ -10,7 +10,7 @@ module tb_top #(
 
   // BUILD register of the build under test
   localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8) |
-      BUILD_PTK_BIT;
+      BUILD_KAUTO_BIT;
 
   // Stream formats of the build
   localparam int unsigned H_W = h_tdata_w(N_ANT);
