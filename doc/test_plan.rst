@@ -427,7 +427,7 @@ auto_apriori,       an AUTO packet with APRIORI, with PILOT                   to
 auto_pilot                                                                    top_kauto_pilot
 auto_proto          an AUTO packet with a faulty beat                         top_kauto_dr35
 auto_reset          a reset that cuts an AUTO packet                          top_kauto_reset (2)
-k16_last_next       a packet ending with a K=16 vector whose successor is     top_kauto_b2b (3)
+k16_last_next       a packet ending with a K=16 vector whose successor is     top_kauto_b2b (2)
                     admitted 2 clocks after it
 commit_illegal_ksel an AUTO commit refused for a CFG_KSEL field above 64      top_kregs (5), random tests
 =================== ========================================================= ==============================
