@@ -24,13 +24,16 @@ QAM = 2
 STREAMS = 4
 TONES = 1024
 SYMBOLS = 8
-PACKETS = 25
+PACKETS = 30
 KS = (4, 8, 16)
 SHARE16 = 16
 
-# Margins on the study's seeds, so that other seeds still meet the targets
+# Targets: AUTO with T4 = 64 closes GAIN_SHARE of the gap from BER_8 to BER_16, and the reset
+# T4 puts COST_SHARE of the tones at K=4 within COST_RATIO of the BER with T4 = 64. T4 is
+# chosen within half of that allowance, so that other seeds still meet it.
 GAIN_SHARE = 0.5
 COST_RATIO = 1.02
+COST_CHOICE = 1.01
 COST_SHARE = 0.25
 
 
@@ -141,10 +144,10 @@ def fixed(packets, k):
 def choose(packets):
     """Reset T16 and T4 by the study's rules, with the figures of every candidate.
 
-    T16 is the smallest value whose AUTO BER with T4 = 64 is at most BER_8 - GAIN_SHARE
-    (BER_8 - BER_16); T4 is the smallest value whose BER is at most COST_RATIO times that of
-    T4 = 64 with at least COST_SHARE of the tones at K=4. The smallest T4 takes the most
-    tones to K=4 within those bounds."""
+    T16 stays at 64, so that SHARE16 alone sets the cut, provided its AUTO BER with T4 = 64 is
+    at most BER_8 - GAIN_SHARE (BER_8 - BER_16). The BER over every T16 is reported. T4 is the
+    smallest value whose BER is at most COST_CHOICE times that of T4 = 64 with at least
+    COST_SHARE of the tones at K=4, which takes the most tones to K=4 within those bounds."""
     e8, bits = fixed(packets, 8)
     e16, _ = fixed(packets, 16)
     e4, _ = fixed(packets, 4)
@@ -154,7 +157,7 @@ def choose(packets):
     for t16 in range(0, 65):
         errors, _, tones = evaluate(packets, t16, 64)
         gain[t16] = dict(ber=errors / bits, k16=tones[16] / sum(tones.values()))
-    t16 = next((t for t in range(0, 65) if gain[t]["ber"] <= gain_limit), None)
+    t16 = ksel.KSEL_MAX if gain[ksel.KSEL_MAX]["ber"] <= gain_limit else None
     cost = {}
     chosen_t4 = None
     if t16 is not None:
@@ -165,7 +168,7 @@ def choose(packets):
             cost[t4] = dict(ber=errors / bits, ratio=(errors / bits) / reference if reference else float("inf"),
                             k4=tones[4] / total, k8=tones[8] / total, k16=tones[16] / total)
         chosen_t4 = next((t for t in range(0, 65)
-                          if cost[t]["ratio"] <= COST_RATIO and cost[t]["k4"] >= COST_SHARE), None)
+                          if cost[t]["ratio"] <= COST_CHOICE and cost[t]["k4"] >= COST_SHARE), None)
     return dict(bits=bits, ber4=ber4, ber8=ber8, ber16=ber16, gain_limit=gain_limit, t16=t16, t4=chosen_t4,
                 gain=gain, cost=cost)
 
@@ -181,6 +184,13 @@ def main():
     start = time.time()
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         packets = list(pool.map(packet, [[args.seed, p] for p in range(args.packets)], [args.snr] * args.packets))
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+
+    # The codes and errors of every tone, so that other rules can be tried without a new run
+    np.savez_compressed(out / "tones.npz", codes=np.array([p["codes"] for p in packets]),
+                        bits=np.array([p["bits"] for p in packets]),
+                        **{f"errors{k}": np.array([p["errors"][k] for p in packets]) for k in KS})
     figures = choose(packets)
     vectors = args.packets * TONES * SYMBOLS
     print(f"{STREAMS}x{STREAMS} 64-QAM Rayleigh, SNR {args.snr:.2f} dB, {vectors} vectors in {args.packets} packets "
@@ -189,18 +199,16 @@ def main():
           f"gain bound {figures['gain_limit']:.4g}")
     print("T16  BER(T4=64)  K=16 share")
     for t16, row in figures["gain"].items():
-        if t16 % 4 == 0 or t16 == figures["t16"]:
+        if t16 % 4 == 0 or 12 <= t16 <= 20:
             print(f"{t16:3d}  {row['ber']:.4g}  {row['k16']:.3f}")
     print(f"chosen T16 {figures['t16']}")
     if figures["cost"]:
         print("T4   BER        ratio   K=4    K=8    K=16")
         for t4, row in figures["cost"].items():
-            if t4 % 2 == 0 or t4 == figures["t4"]:
+            if t4 % 4 == 0 or 14 <= t4 <= 22:
                 print(f"{t4:3d}  {row['ber']:.4g}  {row['ratio']:.4f}  {row['k4']:.3f}  {row['k8']:.3f}  "
                       f"{row['k16']:.3f}")
     print(f"chosen T4 {figures['t4']}")
-    out = Path(args.out)
-    out.mkdir(parents=True, exist_ok=True)
     (out / "study.json").write_text(json.dumps(dict(figures, snr_db=args.snr, seed=args.seed, packets=args.packets),
                                                indent=1) + "\n")
     return 0 if figures["t16"] is not None and figures["t4"] is not None else 1
