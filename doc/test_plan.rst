@@ -338,7 +338,7 @@ top_kauto_zero_rank   a tone with H all zero and its rank flag set keeps code 63
 top_kauto_dr35        an early H tlast that pads 24 of 64 tones, padded tones at
                       code 63 and no K=16 place (DR35)
 top_kauto_dr31+       one channel on four rows and four columns with the same
-                      cut and K on both builds (DR31)
+                      codes, cut and K on both builds (DR31)
 top_kauto_dr29        a one-tone packet, a 200-tone packet whose H is followed
                       at once by the next packet's H, every tone's K (DR29)
 top_kauto_stall+      K mixed within packets, output stalls in mid-packet while
