@@ -9,6 +9,7 @@ package tb_pkg;
     logic [31:0] n0;
     logic [31:0] size;
     logic [31:0] rank_thresh;
+    logic [31:0] ksel;
     int          tones;
     int          symbols;
     int          h_first;
@@ -85,6 +86,10 @@ package tb_pkg;
   // BUILD bit 17: per-tone K, in every build
   localparam logic [31:0] BUILD_KAUTO_BIT = 32'h0002_0000;
 
+  // Writable bits of CFG_KSEL and the K code of AUTO
+  localparam logic [31:0] CFG_KSEL_MASK = 32'h007F_7F7F;
+  localparam int K_CODE_AUTO = 3;
+
   // STATUS fields
   localparam int STATUS_QUEUE_LSB = 4;
   localparam int STATUS_IDLE_BIT = 6;
@@ -110,6 +115,7 @@ package tb_pkg;
   localparam int TUSER_PERR = 26;
   localparam int TUSER_EXTR = 27;
   localparam int TUSER_PILOT = 28;
+  localparam int TUSER_K = 29;
 
   // y tuser fields of pilot tracking
   localparam int Y_INDEX_W = 22;
