@@ -1994,7 +1994,7 @@ module tb_top #(
       "top_kregs": test_kregs();
       "top_kauto_reset": test_reset();
       "top_kauto_dr35": test_proto();
-      "top_kauto_k8", "top_kauto_ends", "top_kauto_dr32", "top_kauto_dr31", "top_kauto_dr29",
+      "top_kauto_k8", "top_kauto_ends", "top_kauto_dr32", "top_kauto_zero_rank", "top_kauto_dr31", "top_kauto_dr29",
       "top_kauto_stall", "top_kauto_b2b", "top_kauto_alternate", "top_kauto_prior",
       "top_kauto_pilot", "top_kauto_mixed", "top_kauto", "top_kauto_rate_full":
       test_stream();
