@@ -6,8 +6,8 @@ only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second reading of the plan against the
 requirements added four cases (R1 to R4). The eight-stream build was reviewed
 the same way before its design began, which gave DR14 to DR18, and so was
-the a priori input, which gave DR19 to DR23, and pilot phase tracking, which
-gave DR24 to DR28. Each fault below has its failing
+the a priori input, which gave DR19 to DR23, pilot phase tracking, which
+gave DR24 to DR28, and per-tone K, which gave DR29 to DR35. Each fault below has its failing
 case, its severity, the fix now in the design and the test or run that covers
 it. Where that test has not landed or does not pass yet, the last column says
 so.
@@ -297,6 +297,67 @@ Findings
      - Model tests test_pilot (Phasors, and PILOT set without marks bit-exact
        with PILOT clear at 2, 4 and 8 antennas), top_pilot_zero,
        top_small_pilot_zero and top_eight_pilot_zero
+   * - DR29
+     - A one-tone packet, then a 200-tone packet whose H is followed at once
+       by a third packet's H. The first packet frees its bank while the
+       second's last tones are still in the CORDIC array, the third claims
+       it, and a single histogram mixes the two packets' codes, so more than
+       LIMIT tones of the second get K=16.
+     - serious
+     - The QRD keeps the counts per bank, indexed by the bank bit of each
+       matrix and cleared when the bank is claimed.
+     - top_kauto_dr29, the QRD benches' sequence of three packets, the kcut
+       and klimit proofs
+   * - DR30
+     - T4 = 64, or T16 = SHARE16 = 64 (a cut of 64), held in 6 bits as 0,
+       sends every tone not at K=16 to K=4, or none to K=16.
+     - serious
+     - T16, T4 and the cut are 7-bit values wherever they are held or
+       compared.
+     - top_kauto_k8 (T16 = 0 and T4 = 64 against K=8), top_kauto_ends
+       (T16, T4 and SHARE16 at 0 and 64), the QRD and rotator benches
+   * - DR31
+     - The same channel at four and at eight antennas. The eight-antenna
+       R_min is half and its e_t one less, so a planned correction of +4
+       would put every eight-antenna code about 6 dB high.
+     - serious
+     - No correction at eight antennas.
+     - top_kauto_dr31 and top_eight_kauto_dr31 (one channel with the same
+       codes, cut and K), the model test of the two builds
+   * - DR32
+     - An AUTO packet with N0 = 0 and a near-singular tone gives every tone
+       code 63, so all tie, none gets K=16 and the weakest runs at K=4.
+     - serious
+     - With N0 = 0, L_N0 takes the value of the smallest nonzero N0, and a
+       rank-flagged tone gets code 0.
+     - top_kauto_dr32, N0 = 0 in top_kauto_k8 and top_kauto_mixed, the QRD
+       benches
+   * - DR33
+     - The K code at LLR tuser bits 30:29 in every packet would change the
+       beats of fixed-K packets.
+     - serious
+     - The field carries the K code in AUTO packets only and is zero in the
+       others.
+     - every earlier test passing unchanged, and the K code of every beat
+       checked in every top-level test of build S
+   * - DR34
+     - At a packet change in AUTO the look-ahead reads tone 0's code from a
+       READY bank, against the store's rule that readers read only an ACTIVE
+       bank.
+     - minor
+     - The rule is that the QRD writes only a FILLING bank and the readers
+       read only a READY or ACTIVE bank, the look-ahead only the bank that
+       the next vector will take.
+     - the ownership proof with the code arrays, ownership/look on the
+       rotator, and their assertions in the benches
+   * - DR35
+     - An AUTO packet of 1,024 tones whose H tlast comes 300 tones early. The
+       padded tones share the lowest code, CUT falls to it, and none of the
+       real tones gets K=16. A build J H read error does the same.
+     - serious
+     - A tone whose H is all zero gets code 63, ahead of the rank-flag rule.
+     - top_kauto_dr35, top_kauto_zero_rank, topj_kauto_errors, the QRD
+       benches
    * - R1
      - The final PED holds ``N0 sum |s_j|^2 / E_j`` from the extension rows. Four
        16-QAM streams with nearly cancelling columns give an LLR of the wrong
