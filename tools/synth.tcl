@@ -2,6 +2,8 @@
 #   gatesyn tools/synth.tcl TOP OUT_DIR [PARAM=VALUE ..]
 # With SYNTH_LAYOUT=1 the netlist is built for the layout flow and eqcheck,
 # with the modules of SYNTH_KEEP_MODULES and SYNTH_SHARED_MODULES kept.
+# SYNTH_SPLIT_SDC names constraints that are read after the release ones, as
+# the split runs across unit boundaries do.
 
 lassign $argv top out_dir
 set params [lrange $argv 2 end]
@@ -11,6 +13,7 @@ set threads [expr {[info exists env(SYNTH_THREADS)] ? $env(SYNTH_THREADS) : 2}]
 set for_layout [expr {[info exists env(SYNTH_LAYOUT)] && $env(SYNTH_LAYOUT) eq "1"}]
 set units [expr {[info exists env(SYNTH_KEEP_MODULES)] ? $env(SYNTH_KEEP_MODULES) : ""}]
 set shared [expr {[info exists env(SYNTH_SHARED_MODULES)] ? $env(SYNTH_SHARED_MODULES) : ""}]
+set split_sdc [expr {[info exists env(SYNTH_SPLIT_SDC)] ? $env(SYNTH_SPLIT_SDC) : ""}]
 
 file mkdir $out_dir
 set_thread_count $threads
@@ -49,6 +52,9 @@ read_rtl {*}$read_options $sources
 set_reset_inputs i_rst_n
 
 read_sdc $sdc_file
+if {$split_sdc ne ""} {
+  read_sdc $split_sdc
+}
 # The stages guide the proof of a block that is taken whole. They follow the
 # flat design, so they are of no use to the proof of a kept unit.
 if {$for_layout && [llength $units] + [llength $shared] == 0} {
@@ -64,6 +70,24 @@ report_design_area > $out_dir/area.txt
 report_estimate -path_count 1 > $out_dir/estimate.txt
 report_checks -path_count 1 > $out_dir/worst_path.txt
 report_checks -path_count 20 -format end > $out_dir/worst_ends.txt
+
+# Worst slack at each port bus, by ideal clock, for the split runs
+if {$split_sdc ne ""} {
+  set port_slack [dict create]
+  foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+    set bus [regsub {\[\d+\]$} [get_full_name $port] ""]
+    set slack [get_property $port slack_max]
+    if {![dict exists $port_slack $bus] || $slack < [dict get $port_slack $bus]} {
+      dict set port_slack $bus $slack
+    }
+  }
+  set channel [open $out_dir/port_slack.txt w]
+  dict for {bus slack} $port_slack {
+    puts $channel [format "%-24s %s" $bus [expr {$slack > 1e29 ? "untimed" : [format %.0f $slack]}]]
+  }
+  close $channel
+}
+
 if {$for_layout} {
   write_netlist $out_dir/netlist_hier.v
   write_netlist -flat -paths $out_dir/netlist.v
