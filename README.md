@@ -169,6 +169,7 @@ make long         # throughput runs and long random seeds (outside CI)
 make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4, 8x8, 4x4 with priors, 4x4 with drifting phases and pilot tracking, then the float K-best against the exact soft-in soft-out detector (outside CI)
 make synth        # slow-corner synthesis of units and tops (outside CI)
 make synth-eight  # slow-corner synthesis of the eight-stream build, unit by unit (outside CI)
+make synth-split-E # the eight-stream units of split E, with the port shares of syn/split/E_*.sdc (outside CI)
 make pnr          # layout, equivalence and the gate-level run (outside CI)
 make gatesim      # the gate-level run on the synthesized small build alone (outside CI)
 make gatesim-routed # the same on the routed small build, after make pnr (outside CI)
@@ -239,7 +240,7 @@ database of make pnr.
 | clock, slow corner, small build S | 384 MHz | met with 52 ps to spare: 242,929 cells and 57,098 registers, +10.9% cells against 218,968 (+21 ps) before pilot tracking, with the same RAM macros | make synth |
 | clock, slow corner, full build J and ank_jobdma | 384 MHz | build J met with 0 ps to spare: 1,635,926 cells and 385,085 registers, +6.0% cells against the a priori landing's 1,543,820 (+7 ps then), and 1,549,604 cells +25 ps on the RTL of the a priori closure alone. ank_jobdma alone met with 22 ps to spare: 48,030 cells and 12,080 registers with the pilot list reader, against 40,659 (+7 ps) at the a priori landing and 40,690 (+60 ps) with the prior reader's hold and the H cap of 3 | make synth |
 | clock, slow corner, the other units of make synth | 384 MHz | every unit met: ank_qrd at four and two antennas +50 ps (595,108 cells) and +37 ps (92,042), ank_rotate +13 ps (64,532 cells against 49,775 before pilot tracking), ank_layer stage 7 +9 ps (133,131 against 119,546), ank_pilot +4 ps (20,357 cells, 3,909 registers), ank_llr +76 ps (94,887 cells, after the retiming of its stage 5 difference and stage 3 product), ank_ingest +9, ank_regs +179, ank_mcu stages 1, 2 and 7 +4, +16 and +40, ank_sorter +21, ank_paths +916, ank_rstore +558, ank_prior_line +847, ank_out +443 | make synth |
-| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit. With pilot tracking: ank_rotate 204,589 cells +2 ps (174,213 before), ank_layer stages 1, 2, 15 and 16 at 40,869 +6, 110,516 +20, 192,100 +0 and 110,564 +12 (39,136, 109,759, 155,612 and 109,594 before), ank_pilot 54,461 +0, ank_llr 179,862 +59 (182,614 +42 before), ank_ingest 82,442 +13, ank_rstore 16,756 +526, ank_prior_line 22,439 +596, ank_out 6,000 +496, ank_regs 2,546 +187; ank_qrd at eight antennas 2,489,636 cells and 612,817 registers +23 ps (2,483,636, +8 before). The paths between units were checked by syn/eight_boundaries.rst before pilot tracking; ank_pilot registers the tap records on entry and holds its phasor table in registers, but no split run covers its connections to the rotator and the layer stages | make synth-eight |
+| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit. With pilot tracking: ank_rotate 204,589 cells +2 ps (174,213 before), ank_layer stages 1, 2, 15 and 16 at 40,869 +6, 110,516 +20, 192,100 +0 and 110,564 +12 (39,136, 109,759, 155,612 and 109,594 before), stage 3 at 128,864 +4, ank_pilot 54,461 +0, ank_llr 179,862 +59 (182,614 +42 before), ank_ingest 82,442 +13, ank_rstore 16,756 +526, ank_prior_line 22,439 +596, ank_out 6,000 +496, ank_regs 2,546 +187; ank_qrd at eight antennas 2,489,636 cells and 612,817 registers +23 ps (2,483,636, +8 before). The paths between units are checked in syn/eight_boundaries.rst. Split E covers the tap records, the phasor table and the update count of ank_pilot, and the rotator's ports whose timing pilot tracking moved; its seven unit runs meet with +2 to +44 ps | make synth-eight, make synth-split-E |
 
 ## Known issues
 
