@@ -796,13 +796,26 @@ address       name               access reset  content
 The estimate is the ``theta_k`` of the specification, a 16-bit binary angle
 of ``2^16`` to a turn in two's complement, so 0x4000 is +90 degrees and
 0xC000 is -90 degrees. Bits 31:16 read as zero. The register takes a new value
-at the end of each update of a tracked symbol in which stream ``k`` had pilot
-energy, and keeps its value otherwise. A read returns the value held in its
-setup clock. Soft reset keeps the registers and ``i_rst_n`` clears them. The
+in each update of a tracked symbol in which stream ``k`` had pilot energy, and
+keeps its value otherwise. The update writes its streams one at a time, in the
+clocks that the specification gives (Update latency and admission stall), and
+a read returns the value held in its setup clock. The
 eight registers are mapped in every build, in build J as well, and streams
 from the build's antenna count up read zero.
 STATUS.IDLE stays low while an update runs, so once IDLE is set the
 registers hold the estimates of every tracked symbol detected.
+
+Soft reset keeps the registers and ``i_rst_n`` clears them. The data path
+reset ends the update that is running. A write that falls in the first clock
+of the data path reset or earlier takes effect. A write that would fall later
+is dropped, together with the rest of its update and the updates behind it,
+and the accumulated taps are discarded. The first clock of the data path
+reset is ``A + 1`` in build S, with ``A`` the access clock of the CTRL write,
+and ``D + 1`` in build J, after the drain. Updates therefore run on while the
+DMA drains. For example, in the full build of build S a CTRL write with its
+access clock at 100 keeps stream 1's write in clock 101. PILOT_PHASE1 then
+holds the new estimate, and PILOT_PHASE2 and PILOT_PHASE3 keep their old
+values, because their writes would have fallen in clocks 121 and 141.
 
 Build J
 -------

@@ -1014,6 +1014,17 @@ vector of ``G + 2`` one clock inside the budget, 92, 247 and 538 clocks after
 ``G`` ends waits for it, so updates queue when a symbol takes fewer clocks
 than that.
 
+The end of an update is the first clock in which the first vector of
+``G + 2`` can be admitted. For ``a`` the admission clock of ``G``'s last
+vector, it is ``a + PILOT_UPD_LAT - 1``, or the end of the update before plus
+``3 + 20 N_ANT + P`` clocks if that is later, where ``P`` is the phasor count
+(3, 10 and 36, so 46, 93 and 199 clocks). The PILOT_PHASE write of stream
+``k`` falls ``P + 20 (N_ANT - 1 - k)`` clocks before the end, and a read set
+up in the next clock returns it. In the full build an update that ends in
+clock 500 writes streams 0 to 3 in clocks 430, 450, 470 and 490. A stream
+with ``c_k = 0`` has no write. The interface gives which writes a soft reset
+keeps.
+
 When updates do not queue, a symbol of ``T`` vectors at ``c`` clocks a vector
 (1, or 2 at K=16) stalls the admission of symbol ``G + 2`` by
 ``max(0, PILOT_UPD_LAT - c (T + 1))`` clocks, with the input always valid and
