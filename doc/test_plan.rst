@@ -218,10 +218,13 @@ top_pilot_step+       a phase step in mid-packet, decisions right again 2N
 top_pilot_mixed*+     mixed constellations, both standards, K of 4, 8 and 16,
                       stream counts below the antennas, zero values, silent and
                       absent streams, reserved codes, a symbol of pilots alone
-top_pilot_short*+     tracked packets shorter than the update at full rate:
-                      tracked symbol G + 2 admitted no later than
-                      ``PILOT_UPD_LAT`` clocks after G's last vector, measured
-                      on the admissions and at the y port (DR25)
+top_pilot_short*+     tracked packets shorter than the update at full rate,
+                      and a long packet whose QRD ends after the update: every
+                      tracked symbol G + 2 admitted in the first clock with
+                      its slot free, G's update ended (``PILOT_UPD_LAT - 1``
+                      clocks after G's last vector) and, at a packet change,
+                      its bank READY as STATUS shows it, checked on the
+                      admissions and at the y port (DR25)
 top_pilot_alternate   tracked and untracked packets in turn, marks ignored
                       on the untracked ones
 top_pilot_b2b         tracked packets of one to four tones back to back

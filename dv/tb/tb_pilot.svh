@@ -247,88 +247,188 @@ function automatic void list_tracked_symbols();
   end
 endfunction
 
-// Admission of the first vector of tracked symbol G + 2 against the last of G.
-// With y always valid and every credit free, symbol G + 1 of T vectors at c
-// clocks each lets G + 2 start c (T + 1) clocks after G's last, and the update
-// of G holds it until that update ends: PILOT_UPD_LAT clocks after G's last
-// when updates do not queue, later when the update before still runs
-// (update_end). Across a packet change we check only where the next packet's
-// QRD had ended before G's last vector, so that it cannot be the cause of a
-// wait. At the port, y's output register takes the next beat in the clock its
-// vector is admitted, so the same gap shows between the transfers of the beats
-// after the two vectors.
+// STATUS reads with their setup clocks, kept while status_log is set, so that
+// the bank states of a run can be set against its admissions
+bit status_log = 1'b0;
+longint status_read_cycle[$];
+logic [2*STATUS_BANK_W-1:0] status_read_banks[$];
+
+function automatic void log_status_read(longint at, logic [31:0] value);
+  if (!status_log) return;
+  status_read_cycle.push_back(at);
+  status_read_banks.push_back(value[2*STATUS_BANK_W-1:0]);
+endfunction
+
+// One fill of a bank as STATUS showed it: the last read with the bank FILLING,
+// the first read after that, the last read that showed it READY and the first
+// that showed it ACTIVE, -1 where there was none. Packets take the banks in
+// turn from bank 0 after reset, so packet p is fill p / 2 of bank p mod 2.
+typedef struct {
+  longint filling_last;
+  longint after_filling;
+  longint ready_last;
+  longint active_first;
+} bank_fill_t;
+
+function automatic bit bank_fill(int packet, output bank_fill_t fill);
+  int bank;
+  int fills;
+  logic [STATUS_BANK_W-1:0] state;
+  logic [STATUS_BANK_W-1:0] previous;
+
+  bank = packet % 2;
+  fills = -1;
+  previous = STATUS_BANK_FREE;
+  fill = '{-1, -1, -1, -1};
+  foreach (status_read_cycle[i]) begin
+    state = status_read_banks[i][STATUS_BANK_W*bank+:STATUS_BANK_W];
+    if (state == STATUS_BANK_FILLING && previous != STATUS_BANK_FILLING) fills++;
+    previous = state;
+    if (fills != packet / 2) continue;
+    if (state == STATUS_BANK_FILLING) begin
+      fill.filling_last = status_read_cycle[i];
+      continue;
+    end
+    if (fill.after_filling < 0) fill.after_filling = status_read_cycle[i];
+    if (state == STATUS_BANK_READY) fill.ready_last = status_read_cycle[i];
+    if (state == STATUS_BANK_ACTIVE && fill.active_first < 0) fill.active_first = status_read_cycle[i];
+  end
+  return fill.filling_last >= 0 && fill.after_filling >= 0;
+endfunction
+
+function automatic longint later(longint first, longint second);
+  return first > second ? first : second;
+endfunction
+
+// Admission of the first vector of tracked symbol G + 2. With y always valid
+// and every credit free, the rotator admits it in the first clock in which
+// all of these hold:
+//
+// * its slot: the clock after the vector before it, two after a K=16 vector;
+// * the update of G has ended: PILOT_UPD_LAT - 1 clocks after G's last
+//   admission while updates do not queue. An update that queues behind the
+//   one before (update_end) is bounded by the budget alone, so the window then
+//   runs from the unqueued clock to the budget's;
+// * at a packet change, the next packet's bank is READY. STATUS is read every
+//   other clock, so READY begins after the last read that showed the bank
+//   FILLING and no later than the read after it. A read that shows it READY
+//   puts the admission no earlier, and one that shows it ACTIVE later.
+//
+// Every boundary is checked, packet changes included. y's output register
+// takes the next beat in the clock its vector is admitted, so the transfer of
+// the beat after the first vector of G + 2 must fall in the same clock.
 int unsigned upd_checked = 0;
+int unsigned upd_exact = 0;
 int unsigned upd_bound = 0;
 int unsigned upd_queued = 0;
-int unsigned upd_early = 0;
-int unsigned upd_skipped = 0;
+int unsigned upd_bank = 0;
+int unsigned upd_change = 0;
+int unsigned upd_port = 0;
 
 task automatic check_update_stall();
   int a;
   int b;
+  int packet;
   int c;
-  int tones;
-  longint natural;
-  longint limit;
-  longint gap;
-  longint port_gap;
-  bit same_packet;
-  bit port;
+  longint seen;
+  longint slot;
+  longint beat;
+  longint update_least;
+  longint update_most;
+  longint bank_least;
+  longint bank_most;
+  longint least;
+  longint most;
   longint ended;
-  longint update;
+  bit port;
+  bit change;
+  bit queued;
+  bank_fill_t fill;
+  string decided;
 
+  if (status_read_cycle.size() == 0) $fatal(1, "the admission check needs the STATUS reads of the run");
   list_tracked_symbols();
   port = y_error_beat.num() == 0;
   ended = -1;
   for (int g = 0; g + 2 < tracked_first.size(); g++) begin
     a = tracked_last[g];
     b = tracked_first[g+2];
-    c = packets[tracked_packet[g+1]].mode[5:4] == 2'd2 ? 2 : 1;
-    tones = packets[tracked_packet[g+1]].tones;
-    natural = c * (tones + 1);
-    same_packet = tracked_packet[g] == tracked_packet[g+2];
+    packet = tracked_packet[g+2];
     if (b >= admit_cycle.size()) begin
       check(1'b0, $sformatf("%0d admissions seen, tracked symbol %0d needs vector %0d", admit_cycle.size(),
                             g + 2, b));
       break;
     end
+    seen = admit_cycle[b];
+
+    // Slot after the vector before
+    c = packets[out_beat_packet[b-1]].mode[5:4] == 2'd2 ? 2 : 1;
+    slot = admit_cycle[b-1] + c;
+    beat = (port && y_take_at.exists(b)) ? y_take_at[b] + 1 : -1;
+
+    // End of the update of G. The update of G - 1 had ended by the admission
+    // of G + 1's first vector, which bounds the wait of a queued update.
+    if (g > 0 && ended > admit_cycle[tracked_first[g+1]]) ended = admit_cycle[tracked_first[g+1]];
     ended = update_end(admit_cycle[a], ended);
-    update = ended - admit_cycle[a];
-    if (!same_packet && !(h_done_cycle.exists(tracked_packet[g+2]) &&
-                          h_done_cycle[tracked_packet[g+2]] + QRD_TAIL + 16 <= admit_cycle[a])) begin
-      upd_skipped++;
-      continue;
+    queued = ended > admit_cycle[a] + PILOT_UPD_LAT;
+    update_least = admit_cycle[a] + PILOT_UPD_LAT - 1;
+    update_most = queued ? ended : update_least;
+
+    // Bank of the next packet
+    change = tracked_packet[g] != packet;
+    if (change) upd_change++;
+    bank_least = -1;
+    bank_most = -1;
+    if (b == packets[packet].out_first) begin
+      if (!bank_fill(packet, fill)) begin
+        check(1'b0, $sformatf("packet %0d: STATUS never showed its bank %0d FILLING and then past it", packet,
+                              packet % 2));
+        continue;
+      end
+      bank_least = later(fill.filling_last + 1, fill.ready_last);
+      bank_most = fill.after_filling;
+      check(seen > fill.filling_last && seen >= fill.ready_last && fill.active_first > seen, $sformatf(
+            "packet %0d: first vector admitted at clock %0d, STATUS showed bank %0d FILLING last at %0d, READY last at %0d, ACTIVE first at %0d",
+            packet, seen, packet % 2, fill.filling_last, fill.ready_last, fill.active_first));
     end
-    if (!same_packet && natural >= update) begin
-      upd_skipped++;
-      continue;
-    end
-    limit = natural > update ? natural : update;
-    gap = admit_cycle[b] - admit_cycle[a];
+
+    least = later(later(slot, beat), later(update_least, bank_least));
+    most = later(later(slot, beat), later(update_most, bank_most));
     upd_checked++;
-    if (natural < update) begin
+    if (least == most) upd_exact++;
+    if (queued) upd_queued++;
+    if (bank_least > later(later(slot, beat), update_most)) begin
+      decided = "the bank";
+      upd_bank++;
+      cover_hit("pilot_bank");
+    end else if (update_least > later(later(slot, beat), bank_most)) begin
+      decided = queued ? "the queued update" : "the update";
       upd_bound++;
-      if (update > PILOT_UPD_LAT) upd_queued++;
       cover_hit("pilot_stall");
-    end
-    if (gap < limit) upd_early++;
-    check(gap <= limit, $sformatf(
-          "tracked symbol %0d: first vector admitted %0d clocks after the last of symbol %0d, at most %0d",
-          g + 2, gap, g, limit));
-    if (port && y_take_at.exists(a + 1) && y_take_at.exists(b + 1)) begin
-      port_gap = y_take_at[b+1] - y_take_at[a+1];
-      check(port_gap <= limit, $sformatf(
-            "tracked symbol %0d: y beat %0d taken %0d clocks after beat %0d, at most %0d", g + 2,
-            b + 1, port_gap, a + 1, limit));
+    end else if (later(update_most, bank_most) <= later(slot, beat)) begin
+      decided = "the slot";
     end else begin
-      port_gap = -1;
+      decided = queued ? "the queued update or the slot" : "the update or the bank";
     end
-    $display("STAT %s: tracked symbol %0d of packet %0d admitted %0d clocks after symbol %0d's last (y port %0d), limit %0d, %0d without the update",
-             test_name, g + 2, tracked_packet[g+2], gap, g, port_gap, limit, natural);
+    check(least <= seen && seen <= most, $sformatf(
+          "tracked symbol %0d (vector %0d, packet %0d): admitted at clock %0d, expected %0d to %0d (slot %0d, update %0d to %0d, bank %0d to %0d)",
+          g + 2, b, packet, seen, least, most, slot, update_least, update_most, bank_least, bank_most));
+    if (port && y_take_at.exists(b + 1) && out_beat_packet[b+1] == packet) begin
+      upd_port++;
+      check(y_take_at[b+1] == seen, $sformatf(
+            "tracked symbol %0d: y beat %0d taken at clock %0d, its vector before admitted at %0d", g + 2, b + 1,
+            y_take_at[b+1], seen));
+    end
+    $display("STAT %s: tracked symbol %0d of packet %0d admitted %0d clocks after symbol %0d's last, expected %0d to %0d, set by %s%s",
+             test_name, g + 2, packet, seen - admit_cycle[a], g, least - admit_cycle[a],
+             most - admit_cycle[a], decided, bank_least < 0 ? (change ? " (packet change)" : "") :
+             $sformatf(" (first of the packet, bank READY from %0d to %0d)", bank_least - admit_cycle[a],
+                       bank_most - admit_cycle[a]));
   end
-  $display("STAT %s: %0d symbol boundaries checked, %0d where the update sets the limit (%0d behind a queued update), %0d below the limit, %0d across a packet change not checked",
-           test_name, upd_checked, upd_bound, upd_queued, upd_early, upd_skipped);
+  $display("STAT %s: %0d symbol boundaries checked, %0d at a packet change, %0d to the clock, %0d held by the update (%0d queued updates in all), %0d by the next packet's bank, %0d also at the y port",
+           test_name, upd_checked, upd_change, upd_exact, upd_bound, upd_queued, upd_bank, upd_port);
   check(upd_bound > 0, "some tracked symbol was short enough for the update to hold the next but one");
+  check(upd_bank > 0, "some packet change where the next packet's bank became READY after the update had ended");
 endtask
 
 // Checks at the end of every test

@@ -83,6 +83,13 @@ package tb_pkg;
   localparam int STATUS_SOFT_RESET_BIT = 7;
   localparam int STATUS_RESULT_LSB = 8;
 
+  // Bank states in STATUS, bank b at bits 2b+1:2b
+  localparam int STATUS_BANK_W = 2;
+  localparam logic [1:0] STATUS_BANK_FREE = 2'd0;
+  localparam logic [1:0] STATUS_BANK_FILLING = 2'd1;
+  localparam logic [1:0] STATUS_BANK_READY = 2'd2;
+  localparam logic [1:0] STATUS_BANK_ACTIVE = 2'd3;
+
   localparam int RESULT_TAKEN = 0;
   localparam int RESULT_ILLEGAL = 1;
   localparam int RESULT_FULL = 2;

@@ -844,11 +844,25 @@ endtask
 
 // Pilot tracking
 
-// Short tracked packets at full rate: every boundary where the update holds
-// the next but one symbol is measured (check_update_stall)
+// Short tracked packets at full rate, with the admission of every tracked
+// symbol checked against its update and bank (check_update_stall). Each packet
+// is committed once the queue has room, and STATUS is read back to back
+// throughout, so that its bank states bracket every READY.
 task automatic test_pilot_short();
+  logic [31:0] status;
+  int next;
+
   if (ready_pct != 100 || y_gap != 0) $fatal(1, "top_pilot_short needs +ready_pct=100 and +y_gap=0");
-  run_packets(0, packets.size() - 1);
+  next = 0;
+  status_log = 1'b1;
+  while (expect_index < expect_end) begin
+    apb_read(REG_STATUS, status);
+    if (next < packets.size() && int'(status[STATUS_QUEUE_LSB+:2]) < 2) begin
+      commit(next);
+      next++;
+    end
+  end
+  status_log = 1'b0;
   if (upd_check) check_update_stall();
   finish_checks();
 endtask

@@ -894,7 +894,8 @@ module tb_top #(
       "pilot_apriori",
       "pilot_proto",
       "pilot_reset",
-      "pilot_stall"
+      "pilot_stall",
+      "pilot_bank"
   };
   int unsigned cover_count[string];
 
@@ -1330,6 +1331,7 @@ module tb_top #(
   task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
                             input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
     u_apb.access(write, addr, wdata, rdata, err);
+    if (!write && addr == REG_STATUS) log_status_read(u_apb.setup_cycle, rdata);
     if (check_pslverr && err !== 1'b0) begin
       failed++;
       $error("PSLVERR on %s of 0x%03h", write ? "write" : "read", addr);
