@@ -222,7 +222,8 @@ top_pilot_short*+     tracked packets shorter than the update at full rate,
                       and a long packet whose QRD ends after the update: every
                       tracked symbol G + 2 admitted in the first clock with
                       its slot free, G's update ended (``PILOT_UPD_LAT - 1``
-                      clocks after G's last vector) and, at a packet change,
+                      clocks after G's last vector, or later behind a queued
+                      update) and, at a packet change,
                       its bank READY as STATUS shows it, checked on the
                       admissions and at the y port (DR25)
 top_pilot_alternate   tracked and untracked packets in turn, marks ignored
@@ -233,14 +234,17 @@ top_pilot_stall       output stalls in mid-packet while the next tracked
                       packet's QRD runs
 top_pilot_reset*+     block reset and soft reset in mid-tracking, each followed
                       by an access in the first clock after it, also from a
-                      random register state
+                      random register state, and PILOT_PHASE right after the
+                      soft reset with exactly the writes up to the first clock
+                      of the data path reset
 top_pilot_prior       APRIORI and PILOT together
-top_pilot_each        PILOT_PHASE after each packet, read ``PILOT_UPD_LAT``
-                      clocks after its last admission or once STATUS.IDLE is set
+top_pilot_each        PILOT_PHASE after each packet, read in the clock its last
+                      update ends or once STATUS.IDLE is set
 top_pilot_regs*+      CFG_MODE pilot fields, PILOT_PHASE reset, read-only, kept
                       by soft reset, cleared by ``i_rst_n``
 top_pilot_sched       random packets with tracking, marks, drift and resets
-                      that cut tracked packets
+                      that cut tracked packets, PILOT_PHASE as for
+                      top_pilot_reset
 ===================== ==========================================================
 
 ========================== =====================================================
@@ -286,7 +290,9 @@ topj_pilot_prior      build J, APRIORI and PILOT together
 topj_pilot_reset      build J, soft reset with list reads outstanding and
                       ENABLE taken in the first clock after it, then a block
                       reset with list reads outstanding and PILOT_PHASE read in
-                      its first clock
+                      its first clock, then a soft reset in mid-packet of a
+                      tracked job, with PILOT_PHASE holding exactly the writes
+                      up to the first clock of the data path reset
 topj_small_pilot      build J at the small size, skipped entries, a list read
                       error, a count above ``V`` and APRIORI with PILOT
 ===================== ==========================================================

@@ -41,7 +41,7 @@ task automatic load_pilot_files();
   forever begin
     items = $fscanf(fd, "%d %d %d %h\n", packet, symbol, stream, value);
     if (items != 4) break;
-    phase_estimates[8*packet+stream].push_back(value);
+    phase_estimates[(longint'(packet) * 4096 + symbol) * 8 + stream] = value;
   end
   $fclose(fd);
 
@@ -78,49 +78,28 @@ function automatic void check_decisions(llr_beat_t seen, int index);
   end
 endfunction
 
-// Candidate values of the phase registers
-function automatic void phase_allow(int stream, logic [15:0] value);
-  for (int i = 0; i < phase_allowed[stream].size(); i++) if (phase_allowed[stream][i] === value) return;
-  phase_allowed[stream].push_back(value);
-endfunction
-
+// Expected PILOT_PHASE registers
 function automatic void phase_reset_all();
   for (int k = 0; k < 8; k++) begin
-    phase_allowed[k].delete();
-    phase_allowed[k].push_back(16'h0);
+    phase_expected[k] = 16'h0;
+    phase_at_reset[k] = 16'h0;
   end
   phase_pending.delete();
-  phase_pending_cycle.delete();
+  phase_reset_clock = cycle;
 endfunction
 
 function automatic void phase_settle(int packet);
   if (!pilot_files) return;
-  for (int k = 0; k < 8; k++) begin
-    if (!phase_touched[packet][k]) continue;
-    phase_allowed[k].delete();
-    phase_allowed[k].push_back(phase_after[packet][16*k+:16]);
-  end
-endfunction
-
-function automatic void phase_partial(int packet);
-  if (!pilot_files || phase_cut_seen.exists(packet)) return;
-  phase_cut_seen[packet] = 1'b1;
   for (int k = 0; k < 8; k++)
-    if (phase_estimates.exists(8 * packet + k))
-      for (int i = 0; i < phase_estimates[8*packet+k].size(); i++)
-        phase_allow(k, phase_estimates[8*packet+k][i]);
+    if (phase_touched[packet][k]) phase_expected[k] = phase_after[packet][16*k+:16];
 endfunction
 
 function automatic void phase_done(int packet);
   phase_pending.push_back(packet);
-  phase_pending_cycle.push_back(cycle);
 endfunction
 
 function automatic void phase_settle_pending();
-  while (phase_pending.size() > 0) begin
-    phase_settle(phase_pending.pop_front());
-    void'(phase_pending_cycle.pop_front());
-  end
+  while (phase_pending.size() > 0) phase_settle(phase_pending.pop_front());
 endfunction
 
 function automatic bit pilot_in_flight();
@@ -137,27 +116,99 @@ function automatic void phase_hard_reset();
   phase_reset_all();
 endfunction
 
-// A soft reset keeps the registers. A packet done within PILOT_UPD_LAT clocks
-// of the reset may have lost its last updates, and a packet cut by it may have
-// made any of its own.
-function automatic void phase_soft_reset(longint at);
+// PILOT_PHASE writes of the tracked symbols whose last vector was admitted
+// since the last reset, in the order of their updates, each with its clock.
+// Admissions are taken after the first clock of the last reset only, so an
+// admission in the CTRL write's access clock that the monitor logs after the
+// soft reset was taken stays with the updates before it.
+typedef struct {
+  longint clock;
   int packet;
-  if (pilot_in_flight()) cover_hit("pilot_reset");
-  while (phase_pending.size() > 0) begin
-    packet = phase_pending.pop_front();
-    if (phase_pending_cycle.pop_front() + PILOT_UPD_LAT < at) phase_settle(packet);
-    else phase_partial(packet);
+  int symbol;
+  int stream;
+  logic [15:0] value;
+} phase_write_t;
+
+function automatic void phase_writes(ref phase_write_t writes[$]);
+  typedef struct {
+    longint last_admit;
+    int packet;
+    int symbol;
+  } tracked_t;
+  tracked_t tracked[$];
+  longint ended;
+  longint key;
+  int last;
+
+  writes.delete();
+  foreach (packets[p]) begin
+    if (!mode_pilot(packets[p].mode)) continue;
+    for (int s = 0; s < packets[p].symbols; s++) begin
+      last = packets[p].out_first + (s + 1) * packets[p].tones - 1;
+      if (admit_vector_cycle.exists(last) && admit_vector_cycle[last] > phase_reset_clock)
+        tracked.push_back('{admit_vector_cycle[last], p, s});
+    end
   end
-  foreach (packets[p])
-    if ((y_taken.exists(p) || h_taken.exists(p)) && expect_index < packets[p].out_first + packets[p].out_count)
-      phase_partial(p);
+  tracked.sort() with (item.last_admit);
+  ended = -1;
+  foreach (tracked[g]) begin
+    ended = update_end(tracked[g].last_admit, ended);
+    for (int k = 0; k < int'(N_ANT); k++) begin
+      key = (longint'(tracked[g].packet) * 4096 + tracked[g].symbol) * 8 + k;
+      if (phase_estimates.exists(key))
+        writes.push_back('{phase_write_clock(ended, k), tracked[g].packet, tracked[g].symbol, k,
+                           phase_estimates[key]});
+    end
+  end
 endfunction
 
-function automatic string phase_text(int stream);
-  string text = "";
-  for (int i = 0; i < phase_allowed[stream].size(); i++)
-    text = {text, $sformatf("%s0x%04h", i ? " or " : "", phase_allowed[stream][i])};
-  return text;
+// A soft reset keeps the registers. The data path reset, from the clock after
+// the CTRL write's access clock, ends the update that runs: its writes up to
+// that clock take effect, and its later writes and every update behind it are
+// dropped. So each register holds the last write of its stream in that clock
+// or earlier since the last reset, or its value from before.
+int unsigned phase_writes_kept = 0;
+int unsigned phase_writes_dropped = 0;
+int unsigned phase_updates_split = 0;
+
+function automatic void phase_soft_reset(longint at);
+  phase_write_t writes[$];
+  int kept;
+  int dropped;
+  int split_symbol;
+  int split_packet;
+
+  if (pilot_in_flight()) cover_hit("pilot_reset");
+  if (!pilot_files) return;
+  phase_writes(writes);
+  phase_expected = phase_at_reset;
+  kept = 0;
+  dropped = 0;
+  split_packet = -1;
+  foreach (writes[i]) begin
+    if (writes[i].clock <= at + 1) begin
+      phase_expected[writes[i].stream] = writes[i].value;
+      kept++;
+      split_packet = writes[i].packet;
+      split_symbol = writes[i].symbol;
+    end else begin
+      dropped++;
+      if (writes[i].packet == split_packet && writes[i].symbol == split_symbol) begin
+        phase_updates_split++;
+        split_packet = -1;
+      end
+      if (dropped <= 8)
+        $display("soft reset at clock %0d drops the PILOT_PHASE%0d write of packet %0d symbol %0d at clock %0d",
+                 at, writes[i].stream, writes[i].packet, writes[i].symbol, writes[i].clock);
+    end
+  end
+  $display("soft reset at clock %0d: %0d PILOT_PHASE writes since the last reset kept, %0d dropped",
+           at, kept, dropped);
+  phase_writes_kept += kept;
+  phase_writes_dropped += dropped;
+  phase_at_reset = phase_expected;
+  phase_pending.delete();
+  phase_reset_clock = at + 1;
 endfunction
 
 // Reads PILOT_PHASE0 to 7, the first read set up no earlier than clock from
@@ -172,12 +223,10 @@ task automatic phase_check(string when, longint from = -1);
       $display("PILOT_PHASE read %s set up at clock %0d, %0d after the settling clock %0d", when,
                u_apb.setup_cycle, u_apb.setup_cycle - from, from);
     end
-    ok = 1'b0;
-    if (value[31:16] == 0)
-      for (int i = 0; i < phase_allowed[k].size(); i++) ok |= value[15:0] === phase_allowed[k][i];
+    ok = value === {16'h0, phase_expected[k]};
     phase_reads++;
     if (!ok) phase_failures++;
-    check(ok, $sformatf("PILOT_PHASE%0d %s: expected %s, seen 0x%08h", k, when, phase_text(k), value));
+    check(ok, $sformatf("PILOT_PHASE%0d %s: expected 0x%04h, seen 0x%08h", k, when, phase_expected[k], value));
   end
 endtask
 
@@ -200,15 +249,21 @@ task automatic phase_check_idle(string when);
   phase_check(when);
 endtask
 
-// The update of a tracked symbol is ready PILOT_UPD_LAT - PILOT_UNIT_LAT clocks
-// after the admission of its last vector, starts once the update before it has
-// ended, and ends PILOT_UNIT_LAT clocks later, when symbol G + 2 may start. This
-// gives the end of the update of a symbol from its last admission and the end
-// of the update before it.
+// End of the update of a tracked symbol, the first clock in which the first
+// vector of G + 2 can be admitted: PILOT_UPD_LAT - 1 clocks after the admission
+// of G's last vector, or PILOT_QUEUE_LAT after the end of the update before if
+// that is later
 function automatic longint update_end(longint last_admit, longint previous_end);
-  longint ready;
-  ready = last_admit + PILOT_UPD_LAT - PILOT_UNIT_LAT;
-  return (ready > previous_end ? ready : previous_end) + PILOT_UNIT_LAT;
+  longint unqueued;
+  unqueued = last_admit + PILOT_UPD_LAT - 1;
+  if (previous_end >= 0 && previous_end + PILOT_QUEUE_LAT > unqueued) return previous_end + PILOT_QUEUE_LAT;
+  return unqueued;
+endfunction
+
+// Clock of the PILOT_PHASE write of a stream in an update that ends at end_clock.
+// A read set up in the clock after it returns the new value.
+function automatic longint phase_write_clock(longint end_clock, int stream);
+  return end_clock - PILOT_PHASORS - 20 * (int'(N_ANT) - 1 - stream);
 endfunction
 
 // After one packet alone: PILOT_PHASE read in the first clock at which the
@@ -305,10 +360,7 @@ endfunction
 // all of these hold:
 //
 // * its slot: the clock after the vector before it, two after a K=16 vector;
-// * the update of G has ended: PILOT_UPD_LAT - 1 clocks after G's last
-//   admission while updates do not queue. An update that queues behind the
-//   one before (update_end) is bounded by the budget alone, so the window then
-//   runs from the unqueued clock to the budget's;
+// * the update of G has ended (update_end);
 // * at a packet change, the next packet's bank is READY. STATUS is read every
 //   other clock, so READY begins after the last read that showed the bank
 //   FILLING and no later than the read after it. A read that shows it READY
@@ -333,8 +385,6 @@ task automatic check_update_stall();
   longint seen;
   longint slot;
   longint beat;
-  longint update_least;
-  longint update_most;
   longint bank_least;
   longint bank_most;
   longint least;
@@ -366,13 +416,9 @@ task automatic check_update_stall();
     slot = admit_cycle[b-1] + c;
     beat = (port && y_take_at.exists(b)) ? y_take_at[b] + 1 : -1;
 
-    // End of the update of G. The update of G - 1 had ended by the admission
-    // of G + 1's first vector, which bounds the wait of a queued update.
-    if (g > 0 && ended > admit_cycle[tracked_first[g+1]]) ended = admit_cycle[tracked_first[g+1]];
+    // End of the update of G
     ended = update_end(admit_cycle[a], ended);
-    queued = ended > admit_cycle[a] + PILOT_UPD_LAT;
-    update_least = admit_cycle[a] + PILOT_UPD_LAT - 1;
-    update_most = queued ? ended : update_least;
+    queued = ended > admit_cycle[a] + PILOT_UPD_LAT - 1;
 
     // Bank of the next packet
     change = tracked_packet[g] != packet;
@@ -392,27 +438,27 @@ task automatic check_update_stall();
             packet, seen, packet % 2, fill.filling_last, fill.ready_last, fill.active_first));
     end
 
-    least = later(later(slot, beat), later(update_least, bank_least));
-    most = later(later(slot, beat), later(update_most, bank_most));
+    least = later(later(slot, beat), later(ended, bank_least));
+    most = later(later(slot, beat), later(ended, bank_most));
     upd_checked++;
     if (least == most) upd_exact++;
     if (queued) upd_queued++;
-    if (bank_least > later(later(slot, beat), update_most)) begin
+    if (bank_least > later(later(slot, beat), ended)) begin
       decided = "the bank";
       upd_bank++;
       cover_hit("pilot_bank");
-    end else if (update_least > later(later(slot, beat), bank_most)) begin
+    end else if (ended > later(later(slot, beat), bank_most)) begin
       decided = queued ? "the queued update" : "the update";
       upd_bound++;
       cover_hit("pilot_stall");
-    end else if (later(update_most, bank_most) <= later(slot, beat)) begin
+    end else if (later(ended, bank_most) <= later(slot, beat)) begin
       decided = "the slot";
     end else begin
-      decided = queued ? "the queued update or the slot" : "the update or the bank";
+      decided = "the update or the bank";
     end
     check(least <= seen && seen <= most, $sformatf(
-          "tracked symbol %0d (vector %0d, packet %0d): admitted at clock %0d, expected %0d to %0d (slot %0d, update %0d to %0d, bank %0d to %0d)",
-          g + 2, b, packet, seen, least, most, slot, update_least, update_most, bank_least, bank_most));
+          "tracked symbol %0d (vector %0d, packet %0d): admitted at clock %0d, expected %0d to %0d (slot %0d, update %0d, bank %0d to %0d)",
+          g + 2, b, packet, seen, least, most, slot, ended, bank_least, bank_most));
     if (port && y_take_at.exists(b + 1) && out_beat_packet[b+1] == packet) begin
       upd_port++;
       check(y_take_at[b+1] == seen, $sformatf(
@@ -441,6 +487,7 @@ task automatic pilot_checks();
           decide_wrong));
   if (pilot_case) phase_check_idle("at the end");
   if (pilot_files)
-    $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong, %0d hard decisions checked, %0d wrong",
-             test_name, phase_reads, phase_failures, decide_checked, decide_wrong);
+    $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong, %0d hard decisions checked, %0d wrong, %0d writes kept and %0d dropped by soft resets, %0d updates split",
+             test_name, phase_reads, phase_failures, decide_checked, decide_wrong, phase_writes_kept,
+             phase_writes_dropped, phase_updates_split);
 endtask

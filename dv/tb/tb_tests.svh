@@ -240,6 +240,7 @@ task automatic test_reset();
   $display("soft reset written at clock %0d after %0d beats, %s", cycle, expect_index,
            source_position());
   soft_reset_into(5);
+  if (pilot_files) phase_check("after the soft reset");
 
   commit(5);
   wait_outputs(expect_end);
@@ -701,6 +702,7 @@ task automatic run_segment(int s);
   end else begin
     cover_hit("soft_reset_cut");
     soft_reset_into(segments[s+1].first, segments[s+1].last, keep_sink, twice);
+    if (pilot_files) phase_check("after the soft reset");
 
     // Counters are kept, and the flushed block makes no event until the next commit
     check_all_counters();

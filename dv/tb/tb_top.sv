@@ -33,6 +33,11 @@ module tb_top #(
   localparam int PILOT_UPD_LAT = (N_ANT == 2) ? 93 : (N_ANT == 8) ? 539 : 248;
   localparam int PILOT_UNIT_LAT = (N_ANT == 2) ? 49 : (N_ANT == 8) ? 202 : 96;
 
+  // Phasors of an update, and the clocks from the end of one update to the end
+  // of the next when it queued: 46, 93 and 199
+  localparam int PILOT_PHASORS = N_ANT + N_ANT * (N_ANT - 1) / 2;
+  localparam int PILOT_QUEUE_LAT = 3 + 20 * N_ANT + PILOT_PHASORS;
+
   typedef struct {
     logic [H_W-1:0]       data;
     logic [H_TUSER_W-1:0] user;
@@ -961,7 +966,7 @@ module tb_top #(
   // is checked with the bit that was sent
   logic [127:0]      phase_after   [$];
   logic [7:0]        phase_touched [$];
-  logic [15:0]       phase_estimates[int][$];
+  logic [15:0]       phase_estimates[longint];
   logic [KEEP_W-1:0] decide_mask   [$];
   logic [KEEP_W-1:0] decide_ones   [$];
   bit                pilot_case = 1'b0;
@@ -973,13 +978,12 @@ module tb_top #(
   int unsigned       phase_reads = 0;
   int unsigned       phase_failures = 0;
 
-  // Values each PILOT_PHASE register may hold. After a reset cuts a tracked packet
-  // the register holds whichever of the packet's estimates came last, so every
-  // estimate of a cut packet is allowed until a later packet settles the stream.
-  logic [15:0]       phase_allowed [8][$];
+  // PILOT_PHASE as the bench expects it, the packets done whose updates are
+  // still to be taken into it, and the registers as they were at the last reset
+  logic [15:0]       phase_expected[8];
   int                phase_pending [$];
-  longint            phase_pending_cycle[$];
-  bit                phase_cut_seen[int];
+  logic [15:0]       phase_at_reset[8];
+  longint            phase_reset_clock = -1;
 
   // Bits without a counter-hypothesis in the model's search: agree.txt gives
   // per expected beat the bytes whose bit no path has at 1 and those whose bit
@@ -1257,13 +1261,20 @@ module tb_top #(
     end
   end
 
-  // Admissions as the vector order checker in the core sees them. A netlist
-  // has no core to bind into.
+  // Admissions as the vector order checker in the core sees them, in order and,
+  // since the last reset, by vector. The sources are aimed at the vector that
+  // comes next. A netlist has no core to bind into.
   longint admit_cycle[$];
+  longint admit_vector_cycle[int];
+  int admit_next_vector = 0;
 
 `ifndef GATE_LEVEL
   always @(posedge clk) begin : admission_monitor
-    if (rst_n && u_dut.u_core.u_pipeline_order_sva.i_admit === 1'b1) admit_cycle.push_back(cycle);
+    if (rst_n && u_dut.u_core.u_pipeline_order_sva.i_admit === 1'b1) begin
+      admit_cycle.push_back(cycle);
+      admit_vector_cycle[admit_next_vector] = cycle;
+      admit_next_vector++;
+    end
   end
 `endif
 
@@ -1592,6 +1603,7 @@ module tb_top #(
     y_packet_accepted = first - 1;
     expect_index = packets[first].out_first;
     expect_end = packets[last].out_first + packets[last].out_count;
+    admit_next_vector = packets[first].out_first;
   endtask
 
   task automatic run_packets(int first, int last);

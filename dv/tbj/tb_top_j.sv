@@ -18,6 +18,11 @@ module tb_top_j #(
   localparam logic [31:0] BUILD_VALUE = 32'(N_ANT) | (32'(QAM_MAX) << 4) | (32'(KMAX) << 8);
   localparam int PILOT_UPD_LAT = (N_ANT == 2) ? 93 : (N_ANT == 8) ? 539 : 248;
 
+  // Phasors of an update, and the clocks from the end of one update to the end
+  // of the next when it queued: 46, 93 and 199
+  localparam int PILOT_PHASORS = N_ANT + N_ANT * (N_ANT - 1) / 2;
+  localparam int PILOT_QUEUE_LAT = 3 + 20 * N_ANT + PILOT_PHASORS;
+
   // Knobs
   string           vecdir = ".";
   string           test_name = "topj_basic";

@@ -4,12 +4,16 @@ bit pilot_case = 1'b0;
 bit pilot_files = 1'b0;
 logic [7:0] phase_touched[int];
 logic [127:0] phase_after[int];
-logic [15:0] phase_estimates[int][$];
-logic [15:0] phase_allowed[8][$];
-int phase_pending[$];
-bit phase_cut_seen[int];
+logic [15:0] phase_estimates[longint];
 int unsigned phase_reads = 0;
 int unsigned phase_failures = 0;
+
+// PILOT_PHASE as the bench expects it, the jobs retired whose updates are
+// still to be taken into it, and the registers as they were at the last reset
+logic [15:0] phase_expected[8];
+logic [15:0] phase_at_reset[8];
+longint phase_reset_clock = -1;
+int phase_pending[$];
 
 function automatic bit job_pilot(int n);
   return jobs[n].desc[8*DESC_MODE+MODE_PILOT_BIT];
@@ -90,45 +94,51 @@ task automatic load_pilot_files();
   forever begin
     items = $fscanf(fd, "%d %d %d %h\n", n, symbol, stream, value);
     if (items != 4) break;
-    phase_estimates[8*n+stream].push_back(value);
+    phase_estimates[(longint'(n) * 4096 + symbol) * 8 + stream] = value;
   end
   $fclose(fd);
   pilot_files = 1'b1;
   phase_reset_all();
 endtask
 
-// Values each PILOT_PHASE register may hold
-function automatic void phase_allow(int stream, logic [15:0] value);
-  for (int i = 0; i < phase_allowed[stream].size(); i++)
-  if (phase_allowed[stream][i] === value) return;
-  phase_allowed[stream].push_back(value);
+// Admissions as the vector order checker in the core sees them, given in turn
+// to the legal data jobs in the order of their fetch
+longint job_admit_cycle[int][$];
+int admit_job = 0;
+int unsigned admit_unplaced = 0;
+
+function automatic bit job_takes_admission(int n);
+  return jobs[n].fetched && jobs[n].state != JOB_CANCELLED && (jobs[n].kind & KIND_DATA) != 0 &&
+      jobs[n].legal && (!job_admit_cycle.exists(n) || job_admit_cycle[n].size() < jobs[n].tones * jobs[n].symbols);
 endfunction
 
+always @(posedge clk) begin : admission_monitor
+  int n;
+  if (rst_n && u_dut.u_core.u_pipeline_order_sva.i_admit === 1'b1) begin
+    n = admit_job;
+    while (n < jobs.size() && !job_takes_admission(n)) n++;
+    if (n < jobs.size()) begin
+      job_admit_cycle[n].push_back(cycle);
+      admit_job = n;
+    end else begin
+      admit_unplaced++;
+    end
+  end
+end
+
+// Expected PILOT_PHASE registers
 function automatic void phase_reset_all();
   for (int k = 0; k < 8; k++) begin
-    phase_allowed[k].delete();
-    phase_allowed[k].push_back(16'h0);
+    phase_expected[k] = 16'h0;
+    phase_at_reset[k] = 16'h0;
   end
   phase_pending.delete();
+  phase_reset_clock = cycle;
 endfunction
 
 function automatic void phase_settle(int n);
-  for (int k = 0; k < 8; k++) begin
-    if (!phase_touched[n][k]) continue;
-    phase_allowed[k].delete();
-    phase_allowed[k].push_back(phase_after[n][16*k+:16]);
-  end
-endfunction
-
-// A job cut by a reset, or retired just before one, may have made any of its
-// estimates or none
-function automatic void phase_partial(int n);
-  if (phase_cut_seen.exists(n)) return;
-  phase_cut_seen[n] = 1'b1;
   for (int k = 0; k < 8; k++)
-  if (phase_estimates.exists(8 * n + k))
-    for (int i = 0; i < phase_estimates[8*n+k].size(); i++)
-    phase_allow(k, phase_estimates[8*n+k][i]);
+    if (phase_touched[n][k]) phase_expected[k] = phase_after[n][16*k+:16];
 endfunction
 
 function automatic void phase_done(int n);
@@ -139,26 +149,76 @@ function automatic void phase_settle_pending();
   while (phase_pending.size() > 0) phase_settle(phase_pending.pop_front());
 endfunction
 
-// A soft reset keeps the registers. The last updates of a job retired less
-// than two update latencies before it may be lost, which covers an update
-// that queued behind the one before it.
-function automatic void phase_soft_reset(longint at);
-  int n;
-  if (!pilot_files) return;
-  while (phase_pending.size() > 0) begin
-    n = phase_pending.pop_front();
-    if (jobs[n].status_b_cycle + 2 * PILOT_UPD_LAT < at) phase_settle(n);
-    else phase_partial(n);
-  end
-  foreach (jobs[j])
-  if (jobs[j].state == JOB_POSTED && phase_after.exists(j) && jobs[j].fetched) phase_partial(j);
+// End of the update of a tracked symbol: PILOT_UPD_LAT - 1 clocks after the
+// admission of its last vector, or PILOT_QUEUE_LAT after the end of the update
+// before if that is later. Stream k's write falls PILOT_PHASORS + 20 (N_ANT - 1
+// - k) clocks before the end.
+function automatic longint update_end(longint last_admit, longint previous_end);
+  longint unqueued;
+  unqueued = last_admit + PILOT_UPD_LAT - 1;
+  if (previous_end >= 0 && previous_end + PILOT_QUEUE_LAT > unqueued) return previous_end + PILOT_QUEUE_LAT;
+  return unqueued;
 endfunction
 
-function automatic string phase_text(int stream);
-  string text = "";
-  for (int i = 0; i < phase_allowed[stream].size(); i++)
-  text = {text, $sformatf("%s0x%04h", i ? " or " : "", phase_allowed[stream][i])};
-  return text;
+// A soft reset keeps the registers. The data path reset ends the update that
+// runs: its writes up to the reset's first clock take effect, and its later
+// writes and every update behind it are dropped. Each register holds the last
+// write of its stream in that clock or earlier since the last reset, or its
+// value from before. Admissions are taken after the first clock of the last
+// reset only.
+int unsigned phase_writes_kept = 0;
+int unsigned phase_writes_dropped = 0;
+
+function automatic void phase_soft_reset(longint first_reset_clock);
+  typedef struct {
+    longint last_admit;
+    int job;
+    int symbol;
+  } tracked_t;
+  tracked_t tracked[$];
+  longint ended;
+  longint written;
+  longint key;
+  int last;
+  int kept;
+  int dropped;
+
+  if (!pilot_files) return;
+  foreach (jobs[n]) begin
+    if (!(jobs[n].kind & KIND_DATA) || !job_pilot(n) || !job_admit_cycle.exists(n)) continue;
+    for (int s = 0; s < jobs[n].symbols; s++) begin
+      last = (s + 1) * jobs[n].tones - 1;
+      if (last < job_admit_cycle[n].size() && job_admit_cycle[n][last] > phase_reset_clock)
+        tracked.push_back('{job_admit_cycle[n][last], n, s});
+    end
+  end
+  tracked.sort() with (item.last_admit);
+
+  phase_expected = phase_at_reset;
+  kept = 0;
+  dropped = 0;
+  ended = -1;
+  foreach (tracked[g]) begin
+    ended = update_end(tracked[g].last_admit, ended);
+    for (int k = 0; k < int'(N_ANT); k++) begin
+      key = (longint'(tracked[g].job) * 4096 + tracked[g].symbol) * 8 + k;
+      if (!phase_estimates.exists(key)) continue;
+      written = ended - PILOT_PHASORS - 20 * (int'(N_ANT) - 1 - k);
+      if (written <= first_reset_clock) begin
+        phase_expected[k] = phase_estimates[key];
+        kept++;
+      end else begin
+        dropped++;
+      end
+    end
+  end
+  $display("soft reset from clock %0d: %0d PILOT_PHASE writes of %0d tracked symbols since the last reset kept, %0d dropped",
+           first_reset_clock, kept, tracked.size(), dropped);
+  phase_writes_kept += kept;
+  phase_writes_dropped += dropped;
+  phase_at_reset = phase_expected;
+  phase_pending.delete();
+  phase_reset_clock = first_reset_clock;
 endfunction
 
 task automatic phase_check(string when);
@@ -166,13 +226,11 @@ task automatic phase_check(string when);
   bit ok;
   for (int k = 0; k < 8; k++) begin
     apb_read(REG_PILOT_PHASE0 + APB_ADDR_W'(4 * k), value);
-    ok = 1'b0;
-    if (value[31:16] == 0)
-      for (int i = 0; i < phase_allowed[k].size(); i++) ok |= value[15:0] === phase_allowed[k][i];
+    ok = value === {16'h0, phase_expected[k]};
     phase_reads++;
     if (!ok) phase_failures++;
-    check(ok, $sformatf("PILOT_PHASE%0d %s: expected %s, seen 0x%08h", k, when, phase_text(k), value
-          ));
+    check(ok, $sformatf("PILOT_PHASE%0d %s: expected 0x%04h, seen 0x%08h", k, when, phase_expected[k],
+                        value));
   end
 endtask
 

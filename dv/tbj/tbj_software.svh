@@ -487,7 +487,7 @@ task automatic after_soft_reset();
       end
     end
   end
-  phase_soft_reset(soft_write_cycle);
+  phase_soft_reset(soft_end_cycle - SOFT_RESET_CYCLES);
   monitor_cancel();
   sw_tail = sw_head;
   read_check(REG_RING_TAIL, 32'(sw_head), "RING_TAIL equal to RING_HEAD after the soft reset");

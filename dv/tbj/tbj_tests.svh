@@ -71,6 +71,10 @@ task automatic soft_reset_then_job(int job, string cut);
   if (cut == "a write burst")
     check(w_owed > 0 && !w_queue[0].status && w_queue[0].sent > 0,
           "soft reset lands inside an LLR write burst");
+  else if (cut == "a tracked job in mid-packet")
+    check(jobs[job-1].records_seen < jobs[job-1].records, $sformatf(
+          "soft reset lands with job %0d at %0d of %0d records", job - 1, jobs[job-1].records_seen,
+          jobs[job-1].records));
   else check(reads_out > 0, "soft reset lands with reads in flight");
   write_refused(REG_RING_CTRL, 32'h1, "ENABLE during the soft reset");
   wait_soft_reset_end();
@@ -96,11 +100,14 @@ task automatic soft_reset_then_job(int job, string cut);
       end
     end
   end
-  phase_soft_reset(soft_write_cycle);
+  phase_soft_reset(soft_end_cycle - SOFT_RESET_CYCLES);
   monitor_cancel();
   sw_tail   = sw_head;
   post_next = job;
   post_jobs(1, job);
+
+  // The next job's first update is hundreds of clocks away
+  if (pilot_files) phase_check("after the soft reset");
 endtask
 
 task automatic test_dr4();
@@ -569,17 +576,21 @@ task automatic test_pilot_jobs();
   endcase
   $display("%0d list bursts cut short by a 4 KB boundary", list_page_splits);
   finish_checks();
-  $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong", test_name, phase_reads, phase_failures);
+  check(admit_unplaced == 0, $sformatf("%0d admissions beyond the vectors of the jobs fetched", admit_unplaced));
+  $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong, %0d writes kept and %0d dropped by soft resets",
+           test_name, phase_reads, phase_failures, phase_writes_kept, phase_writes_dropped);
 endtask
 
 // Soft reset with pilot list reads in flight at the longest latency and ENABLE
 // in the first clock after it, then i_rst_n with list reads in flight and
-// PILOT_PHASE read in the first clock after it
+// PILOT_PHASE read in the first clock after it, then a soft reset in the third
+// symbol of a tracked job
 task automatic test_pilot_reset();
   int first;
+  int cut;
   longint first_clock;
 
-  if (jobs.size() < 7) $fatal(1, "topj_pilot_reset needs seven jobs");
+  if (jobs.size() < 9) $fatal(1, "topj_pilot_reset needs nine jobs");
   program_ring();
   enable_ring();
 
@@ -646,7 +657,25 @@ task automatic test_pilot_reset();
   ring_start = 0;
   program_ring();
   enable_ring();
-  run_jobs(first + 2, jobs.size() - 1);
+  run_jobs(first + 2, first + 3);
+
+  // The updates run on through the drain, and PILOT_PHASE keeps the writes up
+  // to the first clock of the data path reset. The cut job's vectors that
+  // left are counted, so the counters are checked before it and cleared after.
+  if (check_counters) check_all_counters();
+  cut = first + 4;
+  post_next = cut;
+  post_jobs(1, cut);
+  while (!(job_admit_cycle.exists(cut) && job_admit_cycle[cut].size() >= 5 * jobs[cut].tones / 2)) begin
+    @(posedge clk);
+    if (jobs[cut].state != JOB_POSTED) $fatal(1, "job %0d retired before the soft reset", cut);
+  end
+  soft_reset_then_job(cut + 1, "a tracked job in mid-packet");
+  clear_counters();
+  wait_retired();
+  phase_check_idle($sformatf("after the soft reset and job %0d", cut + 1));
   finish_checks();
-  $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong", test_name, phase_reads, phase_failures);
+  check(admit_unplaced == 0, $sformatf("%0d admissions beyond the vectors of the jobs fetched", admit_unplaced));
+  $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong, %0d writes kept and %0d dropped by soft resets",
+           test_name, phase_reads, phase_failures, phase_writes_kept, phase_writes_dropped);
 endtask
