@@ -462,8 +462,8 @@ task automatic check_update_stall();
     if (port && y_take_at.exists(b + 1) && out_beat_packet[b+1] == packet) begin
       upd_port++;
       check(y_take_at[b+1] == seen, $sformatf(
-            "tracked symbol %0d: y beat %0d taken at clock %0d, its vector before admitted at %0d", g + 2, b + 1,
-            y_take_at[b+1], seen));
+            "tracked symbol %0d: y beat %0d taken at clock %0d, vector %0d admitted at %0d", g + 2, b + 1,
+            y_take_at[b+1], b, seen));
     end
     $display("STAT %s: tracked symbol %0d of packet %0d admitted %0d clocks after symbol %0d's last, expected %0d to %0d, set by %s%s",
              test_name, g + 2, packet, seen - admit_cycle[a], g, least - admit_cycle[a],
