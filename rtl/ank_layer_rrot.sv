@@ -3,11 +3,10 @@
 // The slice is read ROT_PILOT_LAT clocks ahead of its vector. We register the
 // vector's look-ahead, pick each off-diagonal entry's phasor from the table
 // entry of its parity in the next clock, Q_ab for a < b and conj(Q_ba) for
-// a > b with a = perm[m] and b = perm[m+k], and register its Booth digits
-// beside the store data. The clock after turns, rounds and saturates every
-// entry, so the slice leaves in the clock the store data used to arrive. R_mm
-// is not turned, and an untracked vector takes the phasor (1, 0), which returns
-// every entry exactly.
+// a > b with a = perm[m] and b = perm[m+k], and register it beside the store
+// data. The clock after turns, rounds and saturates every entry, so the slice
+// leaves in the clock the store data used to arrive. R_mm is not turned, and an
+// untracked vector takes the phasor (1, 0), which returns every entry exactly.
 module ank_layer_rrot
   import ank_pkg::*;
 #(
@@ -33,6 +32,10 @@ module ank_layer_rrot
   localparam int unsigned SUM_W = PROD_W + 1;
   localparam int unsigned ROW_W = $clog2(ANT_MAX);
   localparam int unsigned PERM_MASK = (1 << perm_bits(N_ANT)) - 1;
+  localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1) <<< (PH_FRAC - 1);
+  localparam int unsigned BYTE_W = PH_W / 2;
+  localparam int unsigned SLICE_W = IQ_W + BYTE_W;
+  localparam int unsigned PRODUCTS = 4;
 
   if (PAIR < 1 || PAIR > N_ANT || N_ANT > ANT_MAX || ROT_PILOT_LAT != 2) begin : g_bad_config
     $error("ank_layer_rrot: unsupported PAIR or rotation latency");
@@ -48,62 +51,6 @@ module ank_layer_rrot
       return {1'b1, {(IQ_W - 1) {1'b0}}};
     end
     return IQ_W'(rounded);
-  endfunction
-
-  // Radix-4 Booth digits of a phasor part, so that the store data only feeds
-  // the digit selects and the sum tree. A digit is 0, 1 or 2 times the entry,
-  // inverted when neg is set. The inversions' carries are added as one more
-  // term, with the rounding constant in its odd bits.
-  localparam int unsigned DIGITS = PH_W / 2;
-
-  typedef struct packed {
-    logic neg;
-    logic two;
-    logic one;
-  } digit_t;
-
-  typedef digit_t [DIGITS-1:0] digits_t;
-
-  function automatic digits_t booth_of(logic signed [PH_W-1:0] value, logic negate);
-    digits_t digits;
-    logic [PH_W:0] bits;
-    bits = {value, 1'b0};
-    for (int i = 0; i < DIGITS; i++) begin
-      digits[i].one = bits[2*i+1] ^ bits[2*i];
-      digits[i].two = (bits[2*i+2] && !bits[2*i+1] && !bits[2*i]) ||
-                      (!bits[2*i+2] && bits[2*i+1] && bits[2*i]);
-      digits[i].neg = bits[2*i+2] ^ negate;
-    end
-    return digits;
-  endfunction
-
-  function automatic logic signed [SUM_W-1:0] partial(logic signed [IQ_W-1:0] entry, digit_t digit,
-                                                      int unsigned at);
-    logic signed [SUM_W-1:0] chosen;
-    chosen = digit.one ? SUM_W'(entry) : (digit.two ? SUM_W'(entry) <<< 1 : '0);
-    return (digit.neg ? ~chosen : chosen) <<< (2 * at);
-  endfunction
-
-  function automatic logic signed [SUM_W-1:0] carries(digits_t digits);
-    logic signed [SUM_W-1:0] bits;
-    bits = '0;
-    for (int i = 0; i < DIGITS; i++) begin
-      bits[2*i] = digits[i].neg;
-    end
-    return bits;
-  endfunction
-
-  // Sum of entry_a times digits_a and entry_b times digits_b, rounded
-  function automatic logic signed [SUM_W-1:0] turn_sum(logic signed [IQ_W-1:0] entry_a,
-                                                       digits_t digits_a,
-                                                       logic signed [IQ_W-1:0] entry_b,
-                                                       digits_t digits_b);
-    logic signed [SUM_W-1:0] sum;
-    sum = carries(digits_a) + (carries(digits_b) | (SUM_W'(1) <<< (PH_FRAC - 1)));
-    for (int i = 0; i < DIGITS; i++) begin
-      sum = sum + partial(entry_a, digits_a[i], i) + partial(entry_b, digits_b[i], i);
-    end
-    return sum;
   endfunction
 
   // Look-ahead of the read, then the pair phasor of every entry. The store
@@ -152,19 +99,45 @@ module ank_layer_rrot
     end
   end
 
-  // Digits of Re Q, Im Q and -Im Q
-  digits_t re_digits_r    [TERMS];
-  digits_t im_digits_r    [TERMS];
-  digits_t im_neg_digits_r[TERMS];
-
   always_ff @(posedge i_clk) begin
-    for (int k = 0; k < TERMS; k++) begin
-      re_digits_r[k]     <= booth_of(phasor[k].re, 1'b0);
-      im_digits_r[k]     <= booth_of(phasor[k].im, 1'b0);
-      im_neg_digits_r[k] <= booth_of(phasor[k].im, 1'b1);
-    end
     phasor_r <= phasor;
     slice_r  <= i_slice;
+  end
+
+  // Each product of an entry and a phasor part is the sum of two leaves that
+  // synthesis keeps, on the low byte of the part and on its high byte, so that
+  // each netlist can be checked on every input value. Products 0 to 3 of an
+  // entry are Re R Re Q, Im R Im Q, Re R Im Q and Im R Re Q.
+  logic signed [SUM_W-1:0] product[TERMS][PRODUCTS];
+
+  if (PAIR > 1) begin : g_turn
+    for (genvar k = 0; k < TERMS; k++) begin : g_entry
+      for (genvar p = 0; p < PRODUCTS; p++) begin : g_product
+        logic signed [   IQ_W-1:0] entry;
+        logic signed [   PH_W-1:0] part;
+        logic signed [SLICE_W-1:0] low;
+        logic signed [SLICE_W-1:0] high;
+
+        assign entry = (p % 2 == 0) ? slice_r.off[k].re : slice_r.off[k].im;
+        assign part  = (p == 0 || p == 3) ? phasor_r[k].re : phasor_r[k].im;
+
+        ank_layer_rrot_low u_low (
+            .i_entry  (entry),
+            .i_byte   (part[BYTE_W-1:0]),
+            .o_product(low)
+        );
+
+        ank_layer_rrot_high u_high (
+            .i_entry  (entry),
+            .i_byte   (part[PH_W-1:BYTE_W]),
+            .o_product(high)
+        );
+
+        assign product[k][p] = SUM_W'(low) + (SUM_W'(high) <<< BYTE_W);
+      end
+    end
+  end else begin : g_no_turn
+    assign product = '{default: '0};
   end
 
   // Turn, round and saturate, each part as one sum of two products
@@ -173,10 +146,8 @@ module ank_layer_rrot
     o_slice.rmm <= slice_r.rmm;
     if (PAIR > 1) begin
       for (int k = 0; k < TERMS; k++) begin
-        o_slice.off[k].re <= shift_sat(turn_sum(slice_r.off[k].re, re_digits_r[k],
-                                                slice_r.off[k].im, im_neg_digits_r[k]));
-        o_slice.off[k].im <= shift_sat(turn_sum(slice_r.off[k].re, im_digits_r[k],
-                                                slice_r.off[k].im, re_digits_r[k]));
+        o_slice.off[k].re <= shift_sat(product[k][0] - product[k][1] + HALF);
+        o_slice.off[k].im <= shift_sat(product[k][2] + product[k][3] + HALF);
       end
     end
   end

@@ -28,18 +28,17 @@ module ank_pilot_tap
   localparam int unsigned PRODUCTS = PAIR - 1;
   localparam int unsigned TERMS = PRODUCTS + 1;
   localparam int unsigned GROUPS = (TERMS + 3) / 4;
-  // Radix-4 Booth digits of the unsigned PQ
-  localparam int unsigned DIGITS = PQ_W / 2 + 1;
   localparam int unsigned ROW_W = $clog2(ANT_MAX);
   localparam int unsigned PERM_MASK = (1 << perm_bits(N_ANT)) - 1;
   localparam int unsigned V_W = IQ_W + 1;
+  localparam int unsigned PRODUCT_W = V_W + PQ_W;
   localparam int unsigned TERM_W = Z_W + 1 + PQ_FRAC;
   localparam int unsigned SUM_W = 34;
   localparam int unsigned X_W = U_W + 1;
   localparam int unsigned T_W = PILOT_TAP_W;
 
   if (PAIR < 1 || PAIR > N_ANT || N_ANT > ANT_MAX || PILOT_TAP_LAT != 6 ||
-      V_W + PQ_W + 1 > TERM_W) begin : g_bad_config
+      PRODUCT_W + 1 > TERM_W) begin : g_bad_config
     $error("ank_pilot_tap: unsupported PAIR or tap latency");
   end
 
@@ -64,47 +63,6 @@ module ank_pilot_tap
     return unit.neg ? -value : value;
   endfunction
 
-  // A digit is 0, 1 or 2 times v, inverted when neg is set, and the
-  // inversions' carries are added as one more operand. We take the digits of
-  // PQ from the vector's fields so that the multiply is only selects and a sum.
-  typedef struct packed {
-    logic neg;
-    logic two;
-    logic one;
-  } digit_t;
-
-  typedef digit_t [DIGITS-1:0] digits_t;
-
-  function automatic digits_t booth_of(logic [PQ_W-1:0] value);
-    digits_t digits;
-    logic [2*DIGITS:0] bits;
-    bits = (2 * DIGITS + 1)'({value, 1'b0});
-    for (int i = 0; i < DIGITS; i++) begin
-      digits[i].one = bits[2*i+1] ^ bits[2*i];
-      digits[i].two = (bits[2*i+2] && !bits[2*i+1] && !bits[2*i]) ||
-                      (!bits[2*i+2] && bits[2*i+1] && bits[2*i]);
-      digits[i].neg = bits[2*i+2];
-    end
-    return digits;
-  endfunction
-
-  function automatic logic signed [TERM_W-1:0] times_pq(logic signed [V_W-1:0] value,
-                                                       digits_t digits);
-    logic signed [TERM_W-1:0] sum;
-    logic signed [TERM_W-1:0] carries;
-    carries = '0;
-    for (int i = 0; i < DIGITS; i++) begin
-      carries[2*i] = digits[i].neg;
-    end
-    sum = carries;
-    for (int i = 0; i < DIGITS; i++) begin
-      logic signed [TERM_W-1:0] chosen;
-      chosen = digits[i].one ? TERM_W'(value) : (digits[i].two ? TERM_W'(value) <<< 1 : '0);
-      sum = sum + ((digits[i].neg ? ~chosen : chosen) <<< (2 * i));
-    end
-    return sum;
-  endfunction
-
   // Row fields, registered with the vector
   logic                      pass;
   logic        [ROW_W-1:0]   row;
@@ -114,7 +72,8 @@ module ank_pilot_tap
   logic        [  5:0]       last_r;
   unit_t                     a_r      [TERMS];
   unit_t                     b_r      [TERMS];
-  digits_t                   pq_r     [TERMS];
+  logic                      amp_r;
+  qam_e                      qam_r    [TERMS];
   cplx_z_t                   z_r;
   logic        [ROW_W-1:0]   stream_r [   5];
   logic                      slot_r   [   5];
@@ -145,10 +104,11 @@ module ank_pilot_tap
     for (int k = 0; k < TERMS; k++) begin
       logic [ROW_W-1:0] at;
       at = ROW_W'(row + ROW_W'(k));
-      a_r[k]  <= unit_of(i_sb.pilot.codes[at][1:0]);
-      b_r[k]  <= unit_of(i_sb.pilot.codes[at][3:2]);
-      pq_r[k] <= booth_of(PQ[i_sb.pilot.amp][i_sb.row_qam[at]]);
+      a_r[k]   <= unit_of(i_sb.pilot.codes[at][1:0]);
+      b_r[k]   <= unit_of(i_sb.pilot.codes[at][3:2]);
+      qam_r[k] <= i_sb.row_qam[at];
     end
+    amp_r       <= i_sb.pilot.amp;
     z_r         <= i_sb.z[row];
     stream_r[0] <= pass ? '0 : ROW_W'(i_sb.meta.perm[row] & ANT_IDX_W'(PERM_MASK));
     slot_r[0]   <= i_sb.pilot.parity;
@@ -162,10 +122,14 @@ module ank_pilot_tap
     end
   end
 
-  // v_k = off'[k-1] (a + j b) of the rows below
+  // v_k = off'[k-1] (a + j b) of the rows below. Only the products read
+  // them, and the first pair has none.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [V_W-1:0] v_re_r[TERMS];
   logic signed [V_W-1:0] v_im_r[TERMS];
-  digits_t               pq_r2[TERMS];
+  logic                  amp_r2;
+  qam_e                  qam_r2[TERMS];
+  /* verilator lint_on UNUSEDSIGNAL */
   cplx_z_t               z_r2;
 
   always_ff @(posedge i_clk) begin
@@ -177,7 +141,8 @@ module ank_pilot_tap
       v_im_r[k] <= V_W'(times_unit(T_W'(i_off[k-1].re), b_r[k]) +
                         times_unit(T_W'(i_off[k-1].im), a_r[k]));
     end
-    pq_r2      <= pq_r;
+    amp_r2     <= amp_r;
+    qam_r2     <= qam_r;
     z_r2       <= z_r;
     a_row_r[2] <= a_r[0];
     b_row_r[2] <= b_r[0];
@@ -187,7 +152,33 @@ module ank_pilot_tap
     end
   end
 
-  // Products with PQ, and the term 128 - 256 z'[m]
+  // Products with PQ, each a leaf that synthesis keeps, so that its netlist
+  // can be checked on every input value
+  logic signed [PRODUCT_W-1:0] product_re[TERMS];
+  logic signed [PRODUCT_W-1:0] product_im[TERMS];
+
+  for (genvar k = 0; k < TERMS; k++) begin : g_product
+    if (k == 0) begin : g_row
+      assign product_re[k] = '0;
+      assign product_im[k] = '0;
+    end else begin : g_below
+      ank_pilot_tap_pq u_re (
+          .i_value  (v_re_r[k]),
+          .i_amp    (amp_r2),
+          .i_qam    (qam_r2[k]),
+          .o_product(product_re[k])
+      );
+
+      ank_pilot_tap_pq u_im (
+          .i_value  (v_im_r[k]),
+          .i_amp    (amp_r2),
+          .i_qam    (qam_r2[k]),
+          .o_product(product_im[k])
+      );
+    end
+  end
+
+  // The products, and the term 128 - 256 z'[m]
   logic signed [TERM_W-1:0] term_re_r[TERMS];
   logic signed [TERM_W-1:0] term_im_r[TERMS];
 
@@ -195,8 +186,8 @@ module ank_pilot_tap
     term_re_r[0] <= {-(Z_W + 1)'(z_r2.re), PQ_FRAC'(1 << (PQ_FRAC - 1))};
     term_im_r[0] <= {-(Z_W + 1)'(z_r2.im), PQ_FRAC'(1 << (PQ_FRAC - 1))};
     for (int k = 1; k < TERMS; k++) begin
-      term_re_r[k] <= times_pq(v_re_r[k], pq_r2[k]);
-      term_im_r[k] <= times_pq(v_im_r[k], pq_r2[k]);
+      term_re_r[k] <= TERM_W'(product_re[k]);
+      term_im_r[k] <= TERM_W'(product_im[k]);
     end
   end
 

@@ -25,7 +25,7 @@ prove: depth 12
 prove: smtbmc yices
 
 [script]
-read_slang --unroll-limit=100000 -D SYNTHESIS --top fv_pilot_own ank_pkg.sv ank_pilot_cos.sv ank_rotate_phase.sv ank_rotate.sv ank_pilot_tap.sv ank_pilot_acc.sv ank_pilot_cordic.sv ank_pilot_table.sv ank_pilot.sv fv_pilot_own.sv
+read_slang --unroll-limit=100000 -D SYNTHESIS --top fv_pilot_own ank_pkg.sv ank_pilot_cos.sv ank_rotate_phase.sv ank_rotate.sv ank_pilot_tap_pq.sv ank_pilot_tap.sv ank_pilot_acc.sv ank_pilot_cordic.sv ank_pilot_table.sv ank_pilot.sv fv_pilot_own.sv
 hierarchy -top fv_pilot_own
 cutpoint w:u_rotate.z_nxt w:u_rotate.zsat_nxt
 memory_map
@@ -39,6 +39,7 @@ rtl/ank_pkg.sv
 rtl/ank_pilot_cos.sv
 rtl/ank_rotate_phase.sv
 rtl/ank_rotate.sv
+rtl/ank_pilot_tap_pq.sv
 rtl/ank_pilot_tap.sv
 rtl/ank_pilot_acc.sv
 rtl/ank_pilot_cordic.sv

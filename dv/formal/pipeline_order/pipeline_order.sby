@@ -64,10 +64,10 @@ place: smtbmc bitwuzla
 place_cover: smtbmc bitwuzla
 
 [script]
-order: read_slang --unroll-limit=100000 -D SYNTHESIS -G TAG_CHECKS=0 -G PRIOR_CHECKS=0 -G PLACE_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate_phase.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer_rrot.sv ank_pilot_tap.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
-tags: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G PRIOR_CHECKS=0 -G PLACE_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate_phase.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer_rrot.sv ank_pilot_tap.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
-prior: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G TAG_CHECKS=0 -G PLACE_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate_phase.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer_rrot.sv ank_pilot_tap.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
-places: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G TAG_CHECKS=0 -G PRIOR_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate_phase.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer_rrot.sv ank_pilot_tap.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+order: read_slang --unroll-limit=100000 -D SYNTHESIS -G TAG_CHECKS=0 -G PRIOR_CHECKS=0 -G PLACE_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate_phase.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer_rrot_low.sv ank_layer_rrot_high.sv ank_layer_rrot.sv ank_pilot_tap_pq.sv ank_pilot_tap.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+tags: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G PRIOR_CHECKS=0 -G PLACE_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate_phase.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer_rrot_low.sv ank_layer_rrot_high.sv ank_layer_rrot.sv ank_pilot_tap_pq.sv ank_pilot_tap.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+prior: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G TAG_CHECKS=0 -G PLACE_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate_phase.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer_rrot_low.sv ank_layer_rrot_high.sv ank_layer_rrot.sv ank_pilot_tap_pq.sv ank_pilot_tap.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
+places: read_slang --unroll-limit=100000 -D SYNTHESIS -G ORDER_CHECKS=0 -G TAG_CHECKS=0 -G PRIOR_CHECKS=0 -G N_ANT=2 -G QAM_MAX=1 -G KMAX=16 --blackboxed-module ank_mcu_u --blackboxed-module ank_mcu_scale --blackboxed-module ank_mcu_region --blackboxed-module ank_mcu_order --blackboxed-module ank_mcu_branch --blackboxed-module ank_merge --blackboxed-module ank_llr_min --blackboxed-module ank_llr_scale --blackboxed-module ank_mcu_prior --blackboxed-module ank_sortnet --top fv_pipeline_order ank_pkg.sv ank_order_table.sv ank_frame.sv ank_ingest_y.sv ank_ingest_p.sv ank_rotate_phase.sv ank_rotate.sv ank_mcu_scale.sv ank_mcu_region.sv ank_mcu_order.sv ank_mcu_branch.sv ank_mcu_u.sv ank_mcu_prior.sv ank_mcu.sv ank_sortnet.sv ank_merge.sv ank_sort_halves.sv ank_sorter.sv ank_paths.sv ank_layer_rrot_low.sv ank_layer_rrot_high.sv ank_layer_rrot.sv ank_pilot_tap_pq.sv ank_pilot_tap.sv ank_layer.sv ank_llr_min.sv ank_llr_scale.sv ank_llr.sv fv_pipeline_order.sv
 hierarchy -top fv_pipeline_order
 cutpoint -blackbox
 cutpoint w:u_rotate.z_nxt w:u_rotate.zsat_nxt
@@ -97,7 +97,10 @@ rtl/ank_merge.sv
 rtl/ank_sort_halves.sv
 rtl/ank_sorter.sv
 rtl/ank_paths.sv
+rtl/ank_layer_rrot_low.sv
+rtl/ank_layer_rrot_high.sv
 rtl/ank_layer_rrot.sv
+rtl/ank_pilot_tap_pq.sv
 rtl/ank_pilot_tap.sv
 rtl/ank_layer.sv
 rtl/ank_llr_min.sv

@@ -12,7 +12,10 @@ rtl/ank_merge.sv
 rtl/ank_sort_halves.sv
 rtl/ank_sorter.sv
 rtl/ank_paths.sv
+rtl/ank_layer_rrot_low.sv
+rtl/ank_layer_rrot_high.sv
 rtl/ank_layer_rrot.sv
+rtl/ank_pilot_tap_pq.sv
 rtl/ank_pilot_tap.sv
 rtl/ank_layer.sv
 dv/formal/sortnet/sortnet_check.sv
