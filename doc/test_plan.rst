@@ -849,7 +849,7 @@ The rows on the pilot lines:
 === =============================== ======= ========= ==========================================
 row line                            kind    result    how
 === =============================== ======= ========= ==========================================
-52  ``ank_pilot_tap.sv:61``         control caught    ``unit_layer_tap``: tap records differ
+52  ``ank_pilot_tap.sv:60``         control caught    ``unit_layer_tap``: tap records differ
                                                       from the model
 53  ``ank_rotate.sv:664``           control caught    ``unit_rotate_pilot``: the look-ahead is
                                                       never valid
@@ -859,7 +859,7 @@ row line                            kind    result    how
                                                       table's assertion fails
 55  ``ank_pilot_cordic.sv:123``     control caught    ``unit_pilot``: the CORDIC turns the
                                                       wrong way, PILOT_PHASE writes differ
-56  ``ank_layer_rrot.sv:74``        data    caught    ``unit_layer_tap``: turned R slices
+56  ``ank_layer_rrot_high.sv:35``   data    caught    ``unit_layer_tap``: turned R slices
                                                       differ from the model
 57  ``ank_rotate_phase.sv:110``     data    caught    ``unit_rotate_pilot``: z of tracked
                                                       vectors differs from the model
@@ -888,12 +888,14 @@ Netlists and layout
 ``ank_qrd`` at four antennas and ``ank_jobdma`` of the full build J. Each must
 have every net routed, no router DRC violation, no negative setup or hold
 slack at the WC and BC corners at 2,604 ps, and a routed netlist proved equal
-to its RTL. The proof goes unit by unit. Two operators are modules of their
-own for it, the H column scale (``ank_col_scale``) and the squarer of the QRD
-stages (``ank_qrd_square``). Each netlist module of these leaves is run
-against its RTL on every input value by the testbenches in ``dv/leaf`` (2^18
-and 2^16 values), and the units around them are proved with the leaves as
-black boxes. The target then runs ``top_small_random_2`` twice at gate level,
+to its RTL. The proof goes unit by unit. Some operators are modules of their
+own for it: the H column scale (``ank_col_scale``), the squarer of the QRD
+stages (``ank_qrd_square``), the pilot tap's product by PQ
+(``ank_pilot_tap_pq``) and the low and high byte slices of the R rotation's
+products (``ank_layer_rrot_low``, ``ank_layer_rrot_high``). Each netlist
+module of these leaves is run against its RTL on every input value by the
+testbenches in ``dv/leaf`` (2^18, 2^16, 2^20 and 2^24 values), and the units
+around them are proved with the leaves as black boxes. The target then runs ``top_small_random_2`` twice at gate level,
 on the small build's synthesized netlist (``make gatesim``) and on its routed
 netlist (``make gatesim-routed``). Both runs start from X with ``+x_check=1``,
 so beside the bit-exact comparison with the model, H and y ready, LLR valid,

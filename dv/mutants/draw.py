@@ -28,7 +28,7 @@ UNITS = {
     "prior_line": (["ank_prior_line*.sv"], "unit_prior_line"),
     "pilot": (["ank_pilot.sv", "ank_pilot_acc.sv", "ank_pilot_cordic.sv", "ank_pilot_table.sv",
                "ank_pilot_cos.sv"], "unit_pilot"),
-    "pilot_tap": (["ank_layer_rrot.sv", "ank_pilot_tap.sv"], "unit_layer_tap"),
+    "pilot_tap": (["ank_layer_rrot*.sv", "ank_pilot_tap*.sv"], "unit_layer_tap"),
 }
 
 # The fixed operator list, tried in this order on a drawn line
