@@ -17,10 +17,12 @@
 # rotation and pilot tap) and the pilot unit's parts are units, because the
 # layer stage with its R rotation did not decide within an hour in one proof.
 #
-# A leaf is a unit that holds one operator on at most 18 input bits, a squarer
-# or a product by constants, whose netlist the proof of the unit above did not
-# match structurally. It is checked on every input value instead, and the
-# units above it are proved with the leaf as a black box. The squarers are
+# A leaf is a unit that holds one operator on at most 24 input bits, a squarer,
+# a product by constants or a slice of a product, whose netlist the proof of
+# the unit above did not match structurally. It is checked on every input value
+# instead, and the units above it are proved with the leaf as a black box. The
+# R rotation's products by a phasor part are split into a low and a high byte
+# slice, and the pilot tap's products by PQ are leaves whole. The squarers are
 # leaves only where the stages are units: at two antennas no output of the
 # QRD reads them, so synthesis leaves them out and they have no module.
 BLOCK ?= mimo_s_small
@@ -38,14 +40,15 @@ block_params_qrd2         = N_ANT 2
 qrd_units                 = ank_qrd ank_qrd_pass
 qrd_shared                = ank_cordic_vec ank_cordic_rot
 block_units_mimo_s_small  = ank_regs ank_ingest ank_col_scale $(qrd_units) ank_rstore ank_rotate \
-                            ank_rotate_phase ank_layer ank_layer_rrot ank_pilot_tap ank_llr ank_out \
+                            ank_rotate_phase ank_layer ank_layer_rrot ank_layer_rrot_low \
+                            ank_layer_rrot_high ank_pilot_tap ank_pilot_tap_pq ank_llr ank_out \
                             ank_pilot ank_pilot_acc ank_pilot_cordic ank_pilot_table
 block_units_qrd           = $(qrd_units) ank_qrd_stage ank_qrd_last ank_qrd_chain ank_qrd_square
 block_units_qrd2          = $(qrd_units)
 block_shared_mimo_s_small = $(qrd_shared)
 block_shared_qrd          = $(qrd_shared)
 block_shared_qrd2         = $(qrd_shared)
-block_leaves_mimo_s_small = ank_col_scale
+block_leaves_mimo_s_small = ank_col_scale ank_layer_rrot_low ank_layer_rrot_high ank_pilot_tap_pq
 block_leaves_qrd          = ank_qrd_square
 
 block_macros_mimo_s_small = fakeram7_128x64 fakeram7_256x32 fakeregfile_128x64
