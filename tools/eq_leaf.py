@@ -24,7 +24,7 @@ MODULE_RE = re.compile(r"^module\s+(\S+)\s*\((.*?)\);(.*?)^endmodule", re.M | re
 INPUT_RE = re.compile(r"^\s*input\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.M)
 COUNT_RE = re.compile(r"^leaf (\S+): (\d+) values checked of (\d+), (\d+) mismatches$", re.M)
 # Most values a bench may run through, so that a leaf with a wide input is refused
-MAX_INPUT_BITS = 18
+MAX_INPUT_BITS = 24
 
 
 def write_result(folder, name, verdict, seconds, detail):
