@@ -218,10 +218,14 @@ top_pilot_step+       a phase step in mid-packet, decisions right again 2N
 top_pilot_mixed*+     mixed constellations, both standards, K of 4, 8 and 16,
                       stream counts below the antennas, zero values, silent and
                       absent streams, reserved codes, a symbol of pilots alone
-top_pilot_short*+     tracked packets shorter than the update at full rate:
-                      tracked symbol G + 2 admitted no later than
-                      ``PILOT_UPD_LAT`` clocks after G's last vector, measured
-                      on the admissions and at the y port (DR25)
+top_pilot_short*+     tracked packets shorter than the update at full rate,
+                      and a long packet whose QRD ends after the update: every
+                      tracked symbol G + 2 admitted in the first clock with
+                      its slot free, G's update ended (``PILOT_UPD_LAT - 1``
+                      clocks after G's last vector, or later behind a queued
+                      update) and, at a packet change,
+                      its bank READY as STATUS shows it, checked on the
+                      admissions and at the y port (DR25)
 top_pilot_alternate   tracked and untracked packets in turn, marks ignored
                       on the untracked ones
 top_pilot_b2b         tracked packets of one to four tones back to back
@@ -230,14 +234,17 @@ top_pilot_stall       output stalls in mid-packet while the next tracked
                       packet's QRD runs
 top_pilot_reset*+     block reset and soft reset in mid-tracking, each followed
                       by an access in the first clock after it, also from a
-                      random register state
+                      random register state, and PILOT_PHASE right after the
+                      soft reset with exactly the writes up to the first clock
+                      of the data path reset
 top_pilot_prior       APRIORI and PILOT together
-top_pilot_each        PILOT_PHASE after each packet, read ``PILOT_UPD_LAT``
-                      clocks after its last admission or once STATUS.IDLE is set
+top_pilot_each        PILOT_PHASE after each packet, read in the clock its last
+                      update ends or once STATUS.IDLE is set
 top_pilot_regs*+      CFG_MODE pilot fields, PILOT_PHASE reset, read-only, kept
                       by soft reset, cleared by ``i_rst_n``
 top_pilot_sched       random packets with tracking, marks, drift and resets
-                      that cut tracked packets
+                      that cut tracked packets, PILOT_PHASE as for
+                      top_pilot_reset
 ===================== ==========================================================
 
 ========================== =====================================================
@@ -283,7 +290,9 @@ topj_pilot_prior      build J, APRIORI and PILOT together
 topj_pilot_reset      build J, soft reset with list reads outstanding and
                       ENABLE taken in the first clock after it, then a block
                       reset with list reads outstanding and PILOT_PHASE read in
-                      its first clock
+                      its first clock, then a soft reset in mid-packet of a
+                      tracked job, with PILOT_PHASE holding exactly the writes
+                      up to the first clock of the data path reset
 topj_small_pilot      build J at the small size, skipped entries, a list read
                       error, a count above ``V`` and APRIORI with PILOT
 ===================== ==========================================================
@@ -1124,7 +1133,7 @@ The rows on the pilot lines:
 === =============================== ======= ========= ==========================================
 row line                            kind    result    how
 === =============================== ======= ========= ==========================================
-52  ``ank_pilot_tap.sv:61``         control caught    ``unit_layer_tap``: tap records differ
+52  ``ank_pilot_tap.sv:60``         control caught    ``unit_layer_tap``: tap records differ
                                                       from the model
 53  ``ank_rotate.sv:664``           control caught    ``unit_rotate_pilot``: the look-ahead is
                                                       never valid
@@ -1134,7 +1143,7 @@ row line                            kind    result    how
                                                       table's assertion fails
 55  ``ank_pilot_cordic.sv:123``     control caught    ``unit_pilot``: the CORDIC turns the
                                                       wrong way, PILOT_PHASE writes differ
-56  ``ank_layer_rrot.sv:74``        data    caught    ``unit_layer_tap``: turned R slices
+56  ``ank_layer_rrot_high.sv:35``   data    caught    ``unit_layer_tap``: turned R slices
                                                       differ from the model
 57  ``ank_rotate_phase.sv:110``     data    caught    ``unit_rotate_pilot``: z of tracked
                                                       vectors differs from the model
@@ -1205,12 +1214,14 @@ Netlists and layout
 ``ank_qrd`` at four antennas and ``ank_jobdma`` of the full build J. Each must
 have every net routed, no router DRC violation, no negative setup or hold
 slack at the WC and BC corners at 2,604 ps, and a routed netlist proved equal
-to its RTL. The proof goes unit by unit. Two operators are modules of their
-own for it, the H column scale (``ank_col_scale``) and the squarer of the QRD
-stages (``ank_qrd_square``). Each netlist module of these leaves is run
-against its RTL on every input value by the testbenches in ``dv/leaf`` (2^18
-and 2^16 values), and the units around them are proved with the leaves as
-black boxes. The target then runs ``top_small_random_2`` twice at gate level,
+to its RTL. The proof goes unit by unit. Some operators are modules of their
+own for it: the H column scale (``ank_col_scale``), the squarer of the QRD
+stages (``ank_qrd_square``), the pilot tap's product by PQ
+(``ank_pilot_tap_pq``) and the low and high byte slices of the R rotation's
+products (``ank_layer_rrot_low``, ``ank_layer_rrot_high``). Each netlist
+module of these leaves is run against its RTL on every input value by the
+testbenches in ``dv/leaf`` (2^18, 2^16, 2^20 and 2^24 values), and the units
+around them are proved with the leaves as black boxes. The target then runs ``top_small_random_2`` twice at gate level,
 on the small build's synthesized netlist (``make gatesim``) and on its routed
 netlist (``make gatesim-routed``). Both runs start from X with ``+x_check=1``,
 so beside the bit-exact comparison with the model, H and y ready, LLR valid,

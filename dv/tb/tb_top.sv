@@ -37,6 +37,11 @@ module tb_top #(
   // Settings registers written before each commit, CFG_KSEL last
   localparam int CFG_REGS = 6;
 
+  // Phasors of an update, and the clocks from the end of one update to the end
+  // of the next when it queued: 46, 93 and 199
+  localparam int PILOT_PHASORS = N_ANT + N_ANT * (N_ANT - 1) / 2;
+  localparam int PILOT_QUEUE_LAT = 3 + 20 * N_ANT + PILOT_PHASORS;
+
   typedef struct {
     logic [H_W-1:0]       data;
     logic [H_TUSER_W-1:0] user;
@@ -936,7 +941,8 @@ module tb_top #(
       "auto_proto",
       "auto_reset",
       "k16_last_next",
-      "commit_illegal_ksel"
+      "commit_illegal_ksel",
+      "pilot_bank"
   };
   int unsigned cover_count[string];
 
@@ -1002,7 +1008,7 @@ module tb_top #(
   // is checked with the bit that was sent
   logic [127:0]      phase_after   [$];
   logic [7:0]        phase_touched [$];
-  logic [15:0]       phase_estimates[int][$];
+  logic [15:0]       phase_estimates[longint];
   logic [KEEP_W-1:0] decide_mask   [$];
   logic [KEEP_W-1:0] decide_ones   [$];
   bit                pilot_case = 1'b0;
@@ -1014,13 +1020,12 @@ module tb_top #(
   int unsigned       phase_reads = 0;
   int unsigned       phase_failures = 0;
 
-  // Values each PILOT_PHASE register may hold. After a reset cuts a tracked packet
-  // the register holds whichever of the packet's estimates came last, so every
-  // estimate of a cut packet is allowed until a later packet settles the stream.
-  logic [15:0]       phase_allowed [8][$];
+  // PILOT_PHASE as the bench expects it, the packets done whose updates are
+  // still to be taken into it, and the registers as they were at the last reset
+  logic [15:0]       phase_expected[8];
   int                phase_pending [$];
-  longint            phase_pending_cycle[$];
-  bit                phase_cut_seen[int];
+  logic [15:0]       phase_at_reset[8];
+  longint            phase_reset_clock = -1;
 
   // Bits without a counter-hypothesis in the model's search: agree.txt gives
   // per expected beat the bytes whose bit no path has at 1 and those whose bit
@@ -1309,13 +1314,20 @@ module tb_top #(
     end
   end
 
-  // Admissions as the vector order checker in the core sees them. A netlist
-  // has no core to bind into.
+  // Admissions as the vector order checker in the core sees them, in order and,
+  // since the last reset, by vector. The sources are aimed at the vector that
+  // comes next. A netlist has no core to bind into.
   longint admit_cycle[$];
+  longint admit_vector_cycle[int];
+  int admit_next_vector = 0;
 
 `ifndef GATE_LEVEL
   always @(posedge clk) begin : admission_monitor
-    if (rst_n && u_dut.u_core.u_pipeline_order_sva.i_admit === 1'b1) admit_cycle.push_back(cycle);
+    if (rst_n && u_dut.u_core.u_pipeline_order_sva.i_admit === 1'b1) begin
+      admit_cycle.push_back(cycle);
+      admit_vector_cycle[admit_next_vector] = cycle;
+      admit_next_vector++;
+    end
   end
 `endif
 
@@ -1383,6 +1395,7 @@ module tb_top #(
   task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
                             input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
     u_apb.access(write, addr, wdata, rdata, err);
+    if (!write && addr == REG_STATUS) log_status_read(u_apb.setup_cycle, rdata);
     if (check_pslverr && err !== 1'b0) begin
       failed++;
       $error("PSLVERR on %s of 0x%03h", write ? "write" : "read", addr);
@@ -1650,6 +1663,7 @@ module tb_top #(
     y_packet_accepted = first - 1;
     expect_index = packets[first].out_first;
     expect_end = packets[last].out_first + packets[last].out_count;
+    admit_next_vector = packets[first].out_first;
   endtask
 
   task automatic run_packets(int first, int last);
