@@ -198,7 +198,7 @@ address   name               access reset        content
 0x060     CNT_STALL          RC     0            cycles with LLR valid and not ready
 0x068     CNT_K4             RC     0            LLR beats of AUTO packets at K=4
 0x06C     CNT_K16            RC     0            LLR beats of AUTO packets at K=16
-0x070     CFG_KSEL           RW     0x00102840   [6:0] T16, [14:8] T4, [22:16] SHARE16
+0x070     CFG_KSEL           RW     0x00101240   [6:0] T16, [14:8] T4, [22:16] SHARE16
 ========= ================== ====== ============ ============================================
 
 Bit 3 of CFG_MODE and the CFG_QAM fields of streams 4 to 7 exist in the
@@ -910,7 +910,7 @@ bits   field        reset  meaning
 ====== ============ ====== ===================================================
 6:0    T16          64     tones with a code below the cut get K=16, and the
                            cut is at most T16
-14:8   T4           40     tones with a code of T4 or more get K=4, unless
+14:8   T4           18     tones with a code of T4 or more get K=4, unless
                            they get K=16
 22:16  SHARE16      16     at most ``floor(tones * SHARE16 / 64)`` tones of
                            the packet get K=16

@@ -1180,9 +1180,14 @@ Packet settings:
   it is ``lg4(1) = 0``, the value of the smallest nonzero ``N0reg``, so tones
   of a zero-forcing packet are still ranked by ``R_min 2^(-e_t)``.
 
-The reset values of ``T16`` and ``T4`` in build S are 64 and 40, chosen by the
+The reset values of ``T16`` and ``T4`` in build S are 64 and 18, chosen by the
 study of the bit-true model on seeds of its own (dv/model/kauto_study.py), and
-``SHARE16`` resets to 16, a quarter of the tones.
+``SHARE16`` resets to 16, a quarter of the tones. On 50 packets of 4x4 64-QAM
+i.i.d. Rayleigh channels at 25.64 dB the study found the gain target met from
+``T16 = 64`` (K=16 on the weakest 17.3% of the tones, where SHARE16 binds),
+and ``T4 = 18`` the least value whose BER is at most 1.01 times that of
+``T4 = 64``, a margin inside the target's 1.02, with at least a quarter of
+the tones at K=4 (1.0024 times, with K=4 on 71.8% of the tones).
 
 Tone code
 ~~~~~~~~~

@@ -149,7 +149,7 @@ package ank_pkg;
   localparam int unsigned KCODE_OFF = 24;
   localparam logic [KCODE_W-1:0] KCODE_ZERO_H = 6'd63;
   localparam logic [KSEL_W-1:0] KSEL_T16_RESET = 7'd64;
-  localparam logic [KSEL_W-1:0] KSEL_T4_RESET = 7'd40;
+  localparam logic [KSEL_W-1:0] KSEL_T4_RESET = 7'd18;
   localparam logic [KSEL_W-1:0] KSEL_SHARE16_RESET = 7'd16;
   localparam int unsigned O_TUSER_K = 29;
   localparam int unsigned PILOT_TAP_LAT = 6;

@@ -288,7 +288,7 @@ task automatic test_kregs();
   read_check(REG_BUILD, BUILD_VALUE, "BUILD");
   apb_read(REG_BUILD, value);
   check(value[17] === 1'b1, "BUILD bit 17 set in every build");
-  read_check(REG_CFG_KSEL, CFG_KSEL_RESET, "CFG_KSEL reset (T16 64, T4 40, SHARE16 16)");
+  read_check(REG_CFG_KSEL, CFG_KSEL_RESET, "CFG_KSEL reset (T16 64, T4 18, SHARE16 16)");
   read_check(REG_CNT_K4, 32'h0, "CNT_K4 reset");
   read_check(REG_CNT_K16, 32'h0, "CNT_K16 reset");
   apb_write(REG_CFG_KSEL, 32'hFFFF_FFFF);

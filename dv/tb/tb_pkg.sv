@@ -80,7 +80,7 @@ package tb_pkg;
   localparam logic [31:0] CFG_QAM_RESET = 32'h0000_2222;
   localparam logic [31:0] CFG_SIZE_RESET = 32'h0007_03FF;
   localparam logic [31:0] STATUS_RESET = 32'h0000_0040;
-  localparam logic [31:0] CFG_KSEL_RESET = 32'h0010_2840;
+  localparam logic [31:0] CFG_KSEL_RESET = 32'h0010_1240;
   // CFG_KSEL with T16, T4 and SHARE16 at 127, which makes an AUTO commit illegal
   localparam logic [31:0] CFG_KSEL_ILLEGAL = 32'h007F_7F7F;
   // BUILD bit 17: per-tone K, in every build

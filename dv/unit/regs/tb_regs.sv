@@ -49,7 +49,7 @@ module `TB_REGS_NAME;
   localparam logic [31:0] MODE_RESET = 32'h007F_0014;
   localparam logic [31:0] QAM_RESET = 32'h0000_2222;
   localparam logic [31:0] SIZE_RESET = 32'h0007_03FF;
-  localparam logic [31:0] KSEL_RESET = 32'h0010_2840;
+  localparam logic [31:0] KSEL_RESET = 32'h0010_1240;
 
   // Writable bits of each RW register, from the field tables
   localparam logic [31:0] MODE_MASK = 32'h007F_3F37;
@@ -1338,7 +1338,7 @@ module `TB_REGS_NAME;
       commit_expect(1, "AUTO with every CFG_KSEL field at 65");
       wr(A_CFG_KSEL, KSEL_RESET);
       commit_expect(0, "AUTO with the reset CFG_KSEL");
-      check(last_ctx[d].t16 == 7'd64 && last_ctx[d].t4 == 7'd40 && last_ctx[d].share16 == 7'd16,
+      check(last_ctx[d].t16 == 7'd64 && last_ctx[d].t4 == 7'd18 && last_ctx[d].share16 == 7'd16,
             "AUTO context with the reset settings");
       drain_queue(d);
 

@@ -25,7 +25,7 @@ module tb_regs_eight;
   localparam logic [11:0] A_COMMIT = 12'h034;
   localparam logic [11:0] A_CNT_REFUSED = 12'h05C;
   localparam logic [11:0] A_CFG_KSEL = 12'h070;
-  localparam logic [31:0] KSEL_RESET = 32'h0010_2840;
+  localparam logic [31:0] KSEL_RESET = 32'h0010_1240;
   localparam logic [31:0] KSEL_MASK = 32'h007F_7F7F;
   localparam logic [31:0] MODE_RESET = 32'h007F_0014;
   localparam logic [31:0] MODE_MASK_8 = 32'h007F_3F3F;
