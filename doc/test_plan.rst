@@ -327,7 +327,7 @@ of which at least 25% must be at K=4 with a BER at most 1.02 times that with
 T4 = 64.
 
 The reset T16 and T4 come from ``dv/model/kauto_study.py``, which draws its
-packets from the seeds ``[2033, p]``, ``p`` = 0 to 49. make accuracy's AUTO
+packets from the seeds ``[2033, p]``, ``p`` = 0 to 29. make accuracy's AUTO
 packets come from the case seeds ``accuracy_kauto_2027_C`` (C the
 simulation), and ``accuracy.py --kauto --model-only`` draws from
 ``[2027, 75, p]``. Neither overlaps the study's.
