@@ -228,25 +228,24 @@ database of make pnr.
 | float tracker against the float model without drift, same packets (reported) | reported | 1.191 (1.252e-2 against 1.052e-2); tracker at g = 1, 2 and 3: 1.222e-2, 1.375e-2 and 1.711e-2 (accuracy.py --pilot --float-only) | make accuracy |
 | line and branch coverage of rtl/ | 90% each | 99.6% of lines (3,681 of 3,697) and 92.6% of branches (71,361 of 77,095) as lcov counts Verilator's data, over the simulation tests of make test in the CI run above, 19 exclusions with reasons, every required cover point reached (the pilot ones among them); ank_core, ank_layer_rrot, ank_mcu, ank_mcu_u, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
 | proofs in CI | all decided and passing | 62 of 62 tasks pass in 916 s wall and 27.1 CPU-minutes in the CI run above: among them pilot_own (table entries, accumulator slots, the admission rule and the update order from the rotator's admission to ank_pilot, unbounded by k-induction of depth 12 at two antennas, 76 CPU-seconds), the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16) with its prior tasks and now the pilot mark and codes of each y beat, the DMA ring-order proof on the retire unit's own gate (unbounded, k-induction of depth 4), the pilot list proof (bounded, depth 17), the per-path sorting network, the prior delay lines, the prior reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
-| longer proofs | all decided and passing | not run again on this RTL. At the a priori landing the whole make formal-long ran to its end in 4,811 s wall and 281 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 2,435 CPU-seconds, and the four distinct-key sorter tasks at eight lanes stay undecided after their hour of CPU time each with the solver of that run, as listed in the known issues. The K=8 task has since passed with Bitwuzla | make formal-long |
+| longer proofs | all decided and passing | a whole make formal-long on the RTL of the pilot tracking closure (fresh clone, empty HOME, beside other jobs) ran to its end in 4,828 s wall and 205 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 741 CPU-seconds, the K=8 distinct-key sorter task at eight lanes passes at depth 16 in 763 CPU-seconds, and the K=16, mixed and wide tasks stay undecided after their hour of CPU time each (3,602 CPU-seconds), as listed in the known issues | make formal-long |
 | planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas, 8 over the a priori input, 1 on the retire gate and 8 over pilot tracking | each caught or proved equivalent, at most two waived | 58 rows: 52 caught by their tests, 5 proved equivalent (rows 7, 13, 44, 49 and 50) and 1 waived (row 33), in the CI run above. Row 51 (the prior reader's pointer in the retire gate) is caught by unit_jobdma, and rows 52 to 59 over pilot tracking (4 in control) by unit_layer_tap, unit_rotate_pilot and unit_pilot | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 17 of 17 runs pass with the prior and pilot list readers in the ring model: the configurations of the ring and retire models and 7 planted faults that each model must report, the longest (ring_y_errors) in 206 s | make model |
-| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this commit: 327,326 cells (+15.8% against 282,556 at the a priori landing; pilot tracking adds 15.0%), 52% utilization, 0 DRC, 0 unrouted, setup WNS +55.6 ps and hold +29.8 ps at WC, +607.0 ps and +11.2 ps at BC, with the RAM macros placed by syn/pnr/macro_columns.tcl. On the RTL of the a priori closure alone: 284,534 cells, WC +154.4/+43.1 ps, BC +638.0/+17.5 ps | make pnr |
+| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of the pilot tracking closure, with the pilot tap's and the R rotation's products as leaf units: 317,725 cells (327,326 at the pilot tracking landing), 52% utilization, 0 DRC, 0 unrouted, setup WNS +138.0 ps and hold +32.2 ps at WC, +647.6 ps and +17.9 ps at BC, layout in 3,240 s and 4.6 GB beside other jobs, with the RAM macros placed by syn/pnr/macro_columns.tcl. On the RTL of the a priori closure alone: 284,534 cells, WC +154.4/+43.1 ps, BC +638.0/+17.5 ps | make pnr |
 | layout, ank_qrd at four antennas | as above | met on the RTL of this commit: 795,090 cells (-0.2% against 796,289 at the a priori landing; pilot tracking adds only context bits here), 52% utilization, 0 DRC, 0 unrouted, setup WNS +122.1 ps and hold +29.8 ps at WC, +720.9 ps and +16.1 ps at BC, layout in 56 minutes and 7.7 GB on one thread beside other jobs. On the RTL of the a priori closure alone: 795,855 cells, WC +12.8/+25.6 ps, BC +657.1/+15.1 ps | make pnr |
 | layout, ank_jobdma | as above | met on the RTL of this commit, with the pilot list reader and its 32x46 register-file macros: 72,090 cells (+15.9% against 62,218 at the a priori landing), 57% utilization, 0 DRC, 0 unrouted, setup WNS +184.9 ps and hold +9.8 ps at WC, +646.0 ps and +19.8 ps at BC, layout in 229 s. On the RTL of the a priori closure alone (prior reader's hold, H cap of 3): 61,533 cells, WC +185.3/+29.0 ps, BC +641.6/+12.5 ps | make pnr |
-| routed netlists equal to the RTL | each proved | ank_qrd and ank_jobdma proved in all three steps on the RTL of this commit (ank_qrd 74 of 74 units with its 12 squarer leaves checked on every input value, ank_jobdma as one unit). The small build: flat against hierarchical and routed against flat proved, and 78 of its 80 kept units proved equal to their RTL (its 8 column-scale leaves on every input value), with the pilot tap and the R rotation of pair 2 undecided after an hour each (see the known issues), so make pnr fails for it. On the RTL of the a priori closure alone make pnr passed for the small build and ank_qrd with every unit proved (71 of 71 and 74 of 74), the column scale and the squarer being leaves since then, and for ank_jobdma | make pnr |
+| routed netlists equal to the RTL | each proved | the small build on the RTL of the pilot tracking closure: 90 of 90 kept units proved equal to their RTL in 2,967 s, with 18 leaves checked on every input value (8 column scales of 2^18 values, the 2 pilot tap PQ products of 2^20 and 4 low and 4 high byte slices of the R rotation of 2^24 each), and flat against hierarchical and routed against flat proved in 23 s each, so make pnr passes for it. ank_qrd and ank_jobdma proved in all three steps at the pilot tracking landing (ank_qrd 74 of 74 units with its 12 squarer leaves, ank_jobdma as one unit); the closure changes none of their RTL, and they were not run again on it | make pnr |
 | gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this commit: 3,637 checks bit-exact each, control outputs known in all 10,813 clocks after reset | make gatesim, make gatesim-routed |
-| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 6 ps to spare: 1,579,277 cells and 373,218 registers, +5.2% cells and +7.0% registers against the a priori landing's 1,501,903 and 348,756 (pilot tracking adds 4.9%, the rest of this landing 0.2%); on the RTL of the a priori closure alone, before pilot tracking, 1,505,303 cells and +3 ps | make synth |
-| clock, slow corner, small build S | 384 MHz | met with 52 ps to spare: 242,929 cells and 57,098 registers, +10.9% cells against 218,968 (+21 ps) before pilot tracking, with the same RAM macros | make synth |
+| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 75 ps to spare on the RTL of the pilot tracking closure: 1,592,118 cells. At the pilot tracking landing 1,579,277 cells and 373,218 registers with 6 ps to spare, +5.2% cells and +7.0% registers against the a priori landing's 1,501,903 and 348,756; on the RTL of the a priori closure alone 1,505,303 cells and +3 ps | make synth |
+| clock, slow corner, small build S | 384 MHz | met with 50 ps to spare on the RTL of the pilot tracking closure: 242,988 cells, against 242,929 cells and 57,098 registers (+52 ps) at the pilot tracking landing and 218,968 (+21 ps) before pilot tracking, with the same RAM macros | make synth |
 | clock, slow corner, full build J and ank_jobdma | 384 MHz | build J met with 0 ps to spare: 1,635,926 cells and 385,085 registers, +6.0% cells against the a priori landing's 1,543,820 (+7 ps then), and 1,549,604 cells +25 ps on the RTL of the a priori closure alone. ank_jobdma alone met with 22 ps to spare: 48,030 cells and 12,080 registers with the pilot list reader, against 40,659 (+7 ps) at the a priori landing and 40,690 (+60 ps) with the prior reader's hold and the H cap of 3 | make synth |
-| clock, slow corner, the other units of make synth | 384 MHz | every unit met: ank_qrd at four and two antennas +50 ps (595,108 cells) and +37 ps (92,042), ank_rotate +13 ps (64,532 cells against 49,775 before pilot tracking), ank_layer stage 7 +9 ps (133,131 against 119,546), ank_pilot +4 ps (20,357 cells, 3,909 registers), ank_llr +76 ps (94,887 cells, after the retiming of its stage 5 difference and stage 3 product), ank_ingest +9, ank_regs +179, ank_mcu stages 1, 2 and 7 +4, +16 and +40, ank_sorter +21, ank_paths +916, ank_rstore +558, ank_prior_line +847, ank_out +443 | make synth |
-| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit. With pilot tracking: ank_rotate 204,589 cells +2 ps (174,213 before), ank_layer stages 1, 2, 15 and 16 at 40,869 +6, 110,516 +20, 192,100 +0 and 110,564 +12 (39,136, 109,759, 155,612 and 109,594 before), stage 3 at 128,864 +4, ank_pilot 54,461 +0, ank_llr 179,862 +59 (182,614 +42 before), ank_ingest 82,442 +13, ank_rstore 16,756 +526, ank_prior_line 22,439 +596, ank_out 6,000 +496, ank_regs 2,546 +187; ank_qrd at eight antennas 2,489,636 cells and 612,817 registers +23 ps (2,483,636, +8 before). The paths between units are checked in syn/eight_boundaries.rst. Split E covers the tap records, the phasor table and the update count of ank_pilot, and the rotator's ports whose timing pilot tracking moved; its seven unit runs meet with +2 to +44 ps | make synth-eight, make synth-split-E |
+| clock, slow corner, the other units of make synth | 384 MHz | every unit met: ank_qrd at four and two antennas +50 ps (595,108 cells) and +37 ps (92,042), ank_rotate +13 ps (64,532 cells against 49,775 before pilot tracking), ank_layer stage 7 +4 ps (135,139 cells on the RTL of the pilot tracking closure, where the R rotation's byte-slice products are its worst path; 133,131 and +9 ps at the pilot tracking landing, 119,546 before it), ank_pilot +4 ps (20,357 cells, 3,909 registers), ank_llr +76 ps (94,887 cells, after the retiming of its stage 5 difference and stage 3 product), ank_ingest +9, ank_regs +179, ank_mcu stages 1, 2 and 7 +4, +16 and +40, ank_sorter +21, ank_paths +916, ank_rstore +558, ank_prior_line +847, ank_out +443 | make synth |
+| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit. With pilot tracking: ank_rotate 204,589 cells +2 ps (174,213 before), ank_layer stages 1, 2, 15 and 16 at 40,869 +6, 110,516 +20, 192,100 +0 and 110,564 +12 (39,136, 109,759, 155,612 and 109,594 before), stage 3 at 128,864 +4, stage 15 at 194,019 +78 on the RTL of the pilot tracking closure with the R rotation's byte-slice products, ank_pilot 54,461 +0, ank_llr 179,862 +59 (182,614 +42 before), ank_ingest 82,442 +13, ank_rstore 16,756 +526, ank_prior_line 22,439 +596, ank_out 6,000 +496, ank_regs 2,546 +187; ank_qrd at eight antennas 2,489,636 cells and 612,817 registers +23 ps (2,483,636, +8 before). The paths between units are checked in syn/eight_boundaries.rst. Split E covers the tap records, the phasor table and the update count of ank_pilot, and the rotator's ports whose timing pilot tracking moved; its seven unit runs meet with +2 to +44 ps | make synth-eight, make synth-split-E |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| the small build's routed netlist is not proved equal to its RTL as a whole (make pnr fails for it) | in the unit-by-unit step the pilot tap (ank_pilot_tap) and the R rotation (ank_layer_rrot) of pair 2 stayed undecided after an hour each, 35 and 32 compare points open, the bits of their products of a 16-bit entry by a phasor or pilot constant, where the netlist's adder tree and the RTL's Booth digit sums do not meet structurally. It was the second attempt: in the first, the whole layer stage with these units inside stayed undecided (1,281 points open after an hour); making the phase multiplies, the tap and the pilot unit's parts units of their own let the layer stage and the other 76 units prove. Their products have 32 input bits, too many for the leaf check on every input value. The flat and routed steps and both gate-level runs pass, and ank_qrd and ank_jobdma are proved whole |
 | six eight-antenna tests with priors and six with pilot tracking run only under make long (top_eight_prior_mixed, top_eight_prior_stall, top_eight_prior_alternate, top_eight_prior_late, top_eight_prior_proto_both, top_eight_prior_reset_mid top_eight_pilot_short, top_eight_pilot_mixed, top_eight_pilot_step, top_eight_pilot_proto, top_eight_pilot_reset and top_eight_pilot_regs) | each eight-antenna top-level run is a large simulation, which would take CI further past its budget; their corners run in CI at the full and small sizes, and top_eight_pilot_zero and top_eight_pilot_offsets run in CI |
 | six files are below 90% branch coverage: ank_core, ank_layer_rrot, ank_mcu, ank_mcu_u, ank_qrd_pass and ank_ram_sp | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); in ank_layer_rrot the saturation of the R rotation is reached only in the instances of the unit_layer_tap benches, never in a top-level bench, because entries that the QRD writes cannot saturate; the others are the KMAX of 8 or less in kmode_limit, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | slack on an ideal clock before buffering is negative on the full-size tops and most units (make synth) | on the full tops it is -529 ps (build S) and -465 ps (build J), from registers that drive a large fan-out with no buffer before buffering is added; the worst unit is ank_prior_line at eight antennas (-1,679 ps), where one inverter drives 55 pins of its slot registers. The synthesis estimate with buffering meets every one of them, and the routed small build and ank_qrd meet their copies of these paths; the full-size tops are not laid out |
@@ -257,8 +256,6 @@ database of make pnr.
 | the H burst cap of 3 beside an APRIORI job's y is measured only at 8 symbols a packet | at 5 symbols a packet with priors, the shortest packets with which build J runs at full rate, the next job's H may only just finish inside a job's 5,120 clocks; no make long run covers that load |
 | the LLR unit's timing margin moves with small changes | ank_llr met with 76 ps (94,887 cells) after its stage 5 difference became a carry-select subtraction and its stage 3 product two short products, but close variants of the same change ranged from -111 to +76 ps, because the stage 3 product and the stage 6 scaling are near-critical too. Build J met with 0 ps to spare on the RTL of this commit (make synth) |
 | the random long seeds and the 4x4, 8x8 and a priori accuracy steps were not run again after pilot tracking | packets without PILOT give the same LLRs bit for bit as before in every test of make test, and the throughput rows of make long were run again; the whole make long ran on the RTL before pilot tracking and the H cap of 3, and these accuracy steps at the a priori landing |
-| the short-symbol stall check skips boundaries across a packet change whose QRD had not ended | top_pilot_short checks the admission of tracked symbol G+2 against the update budget only where the next packet's QRD had already ended, 4 boundaries a run; every output of those packets is still bit-exact |
-| after a soft reset that cuts a tracked packet, PILOT_PHASE is checked against a set of allowed values | the updates in flight at the soft reset may or may not have written their estimate, so top_pilot_reset and top_pilot_sched accept either value there |
 | the eight-stream top is synthesized unit by unit, not in one piece | ank_qrd alone at eight antennas needs 10 GB and took 27 minutes, and runs of it were killed by the out-of-memory killer at 10 GB beside other jobs; the whole top would need about 20 GB free. The paths between units are checked from the units' estimates and, where those do not show a fit, by splitting the period between the two units (syn/eight_boundaries.rst); layer stages 3 to 14 take the figures of the synthesized stages of their parity, and stage 3 was synthesized in the splits |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
 | the whole-sorter proof on distinct keys at eight lanes for K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | with Yices its four tasks gave no verdict after an hour of CPU time each in a whole make formal-long run. With Bitwuzla, which the file now names, the K=8 task passed at depth 16 in 1,822 CPU-seconds, run alone with sby; the K=16 task had no verdict at its last step after an hour and a half of CPU time, and the mixed and wide tasks none at step 14 after an hour and a half of wall time beside other jobs, when they were stopped. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
