@@ -1,7 +1,7 @@
 # Ankogel-MIMO
 
-Release 1.0, with the eight-stream build, the a priori input and pilot phase
-tracking added since.
+Release 1.0, with the eight-stream build, the a priori input, pilot phase
+tracking and per-tone K added since.
 
 Ankogel-MIMO is a soft-output K-best MIMO detector for OFDM receivers, written
 in SystemVerilog for one 384 MHz clock on ASAP7. It takes a channel matrix per
@@ -15,7 +15,10 @@ bring a priori LLRs from the decoder, one per coded bit, and then returns
 extrinsic LLRs. With pilot phase tracking the detector measures one phase per
 stream from the pilot tones of each symbol and turns R and z of later symbols
 by it, so that streams from users with their own oscillators stay detectable
-to the last symbol of a long packet without a new QR decomposition.
+to the last symbol of a long packet without a new QR decomposition. With
+per-tone K each tone of a packet takes K=16, 8 or 4 from the SINR of its
+weakest layer, so the weakest tones get the long list without every tone
+paying for it.
 
 ```
  APB ==> ank_regs -- context --+                                           o_irq
@@ -139,6 +142,21 @@ clock.
   multiply adds 2 clocks to the rotator in every build and mode, so the
   pipeline latency is 2 clocks longer (a deliberate change, see the
   specification's Pipeline latency).
+- Per-tone K in every build, with no build parameter. A packet with K code 3
+  (AUTO) takes T16, T4 and SHARE16 from CFG_KSEL in build S or from spare
+  descriptor bits in build J. The QRD gives every tone a 6-bit code, the
+  post-detection SINR of its weakest layer in steps of about 1.5 dB (a tone
+  with an all-zero H gets 63, a rank-flagged tone 0), keeps cumulative counts
+  of the codes per bank and, after the packet's last tone, finds the cut
+  below which at most SHARE16/64 of the tones take K=16. The store keeps the
+  codes in a code array per bank, and the rotator reads them ahead of
+  admission and gives each vector K=16 below the cut, K=4 from T4 up and K=8
+  otherwise (K=4 in the small build). LLR tuser bits 30:29 carry the K code
+  in AUTO packets, and CNT_K4 and CNT_K16 count AUTO vectors at K=4 and 16.
+  Packets with a fixed K give exactly the outputs of the builds before it.
+  Every packet gets its codes and cut, so the bank turns READY 5 clocks after
+  the last store write instead of 1 (a deliberate change, see the
+  specification's Per-tone K).
 - Framing by count with protocol errors, soft reset, statistics counters that
   never drop an event, and interrupts.
 - The top-level tests compare every LLR beat (build S) and every LLR record and
@@ -166,7 +184,7 @@ make mutants      # planted faults on copies of the RTL (ONLY=ids for some rows)
 make formal-long  # the longer proofs of dv/formal/long_proofs.txt, an hour of CPU time a task (ONLY=files for some; outside CI)
 make model        # Murphi models of the descriptor ring (outside CI)
 make long         # throughput runs and long random seeds (outside CI)
-make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4, 8x8, 4x4 with priors, 4x4 with drifting phases and pilot tracking, then the float K-best against the exact soft-in soft-out detector (outside CI)
+make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4, 8x8, 4x4 with priors, 4x4 with drifting phases and pilot tracking, 4x4 with per-tone K, then the float K-best against the exact soft-in soft-out detector (outside CI)
 make synth        # slow-corner synthesis of units and tops (outside CI)
 make synth-eight  # slow-corner synthesis of the eight-stream build, unit by unit (outside CI)
 make synth-split-E # the eight-stream units of split E, with the port shares of syn/split/E_*.sdc (outside CI)
