@@ -821,6 +821,7 @@ module tb_top #(
   int     expect_end = 0;
   longint out_cycle[$];
   int     out_beats = 0;
+  longint out_slots = 0;
   int     mismatches = 0;
   int     unexpected = 0;
   longint first_out_cycle = -1;
@@ -1180,6 +1181,7 @@ module tb_top #(
       seen.keep = llr_keep;
       seen.user = llr_user;
       seen.last = llr_last;
+      out_slots += beat_slots(seen.user, expect_index);
       score_beat(seen);
       if (llr_dump_fd != 0)
         $fdisplay(llr_dump_fd, "%h %h %08h %0h", seen.data, seen.keep, seen.user, seen.last);
@@ -1784,31 +1786,51 @@ module tb_top #(
             cover_count["agree_clip"], agree_failures));
   endtask
 
+  // Admission slots of an LLR beat: a vector of an AUTO packet that tuser
+  // marks K=16 takes two, every other beat one
+  localparam int SLOT_K_LSB = 29;
+  localparam logic [1:0] SLOT_K16 = 2'd2;
+  localparam logic [1:0] SLOT_AUTO = 2'd3;
+
+  function automatic int beat_slots(logic [O_TUSER_W-1:0] user, int index);
+    if (index >= expect_end) return 1;
+    if (packets[out_beat_packet[index]].mode[5:4] != SLOT_AUTO) return 1;
+    return (user[SLOT_K_LSB+:2] == SLOT_K16) ? 2 : 1;
+  endfunction
+
   task automatic report_stats();
     longint span;
     longint total;
+    real slot_total_pct;
+    real slot_span_pct;
     span = (first_out_cycle < 0) ? 0 : last_out_cycle - first_out_cycle + 1;
     total = (first_input_cycle < 0 || last_out_cycle < 0) ? 0 : last_out_cycle - first_input_cycle + 1;
+    slot_total_pct = total ? 100.0 * out_slots / total : 0.0;
+    slot_span_pct = span ? 100.0 * out_slots / span : 0.0;
     $display(
         "STAT %s: clocks %0d, vectors out %0d, output beat on %0.2f%% of clocks (%0.2f%% from the first beat out)",
         test_name, total, out_beats, total ? 100.0 * out_beats / total : 0.0,
         span ? 100.0 * out_beats / span : 0.0);
+    $display(
+        "STAT %s: vector slots %0d in %0d clocks from the first beat in (%0.2f%%), %0d from the first beat out (%0.2f%%)",
+        test_name, out_slots, total, slot_total_pct, span, slot_span_pct);
 
-    // The first QRD and the pipeline fill are left out, so short packets
-    // measure what each packet change costs
+    // The rate checks count slots, which equal beats in fixed-K packets. The
+    // first QRD and the pipeline fill are left out here, so short packets
+    // measure what each packet change costs.
     if (rate_min > 0)
-      check(span > 0 && 100.0 * out_beats / span >= rate_min, $sformatf(
-            "output beat on %0.2f%% of clocks from the first beat out, at least %0.2f%%",
-            span ? 100.0 * out_beats / span : 0.0,
+      check(span > 0 && slot_span_pct >= rate_min, $sformatf(
+            "vector slots on %0.2f%% of clocks from the first beat out, at least %0.2f%%",
+            slot_span_pct,
             rate_min
             ));
 
     // The throughput target counts from the first input beat, so the first
     // QRD and the pipeline fill are included
     if (rate_total_min > 0)
-      check(total > 0 && 100.0 * out_beats / total >= rate_total_min, $sformatf(
-            "output beat on %0.2f%% of clocks from the first beat in, at least %0.2f%%",
-            total ? 100.0 * out_beats / total : 0.0,
+      check(total > 0 && slot_total_pct >= rate_total_min, $sformatf(
+            "vector slots on %0.2f%% of clocks from the first beat in, at least %0.2f%%",
+            slot_total_pct,
             rate_total_min
             ));
     if (stall_len > 0)

@@ -657,33 +657,84 @@ task automatic check_same_records();
   end
 endtask
 
+// Admission slots of the records written: a vector of an AUTO job at K=16
+// takes two, every other record one. Memory holds no K, so the K code of each
+// tone comes from the model's codes.txt, and cuts.txt marks the AUTO jobs.
+localparam int K_CODE_16 = 2;
+
+function automatic longint record_slots();
+  int fd;
+  string line;
+  int job;
+  int auto_job;
+  int tone;
+  int code;
+  int k_code;
+  bit auto_jobs[int];
+  bit k16_tone[int][int];
+  longint slots;
+  slots = records_written;
+  fd = $fopen({vecdir, "/cuts.txt"}, "r");
+  if (fd == 0) return slots;
+  forever begin
+    if ($fgets(line, fd) == 0) break;
+    if ($sscanf(line, "%d %d", job, auto_job) == 2 && auto_job != 0) auto_jobs[job] = 1'b1;
+  end
+  $fclose(fd);
+  fd = $fopen({vecdir, "/codes.txt"}, "r");
+  if (fd == 0) $fatal(1, "%s/cuts.txt without codes.txt", vecdir);
+  forever begin
+    if ($fgets(line, fd) == 0) break;
+    if ($sscanf(line, "%d %h %h %h", job, tone, code, k_code) == 4 && k_code == K_CODE_16)
+      k16_tone[job][tone] = 1'b1;
+  end
+  $fclose(fd);
+  foreach (jobs[n]) begin
+    if (!auto_jobs.exists(n) || !k16_tone.exists(n) || jobs[n].tones == 0) continue;
+    for (int r = 0; r < jobs[n].records_seen; r++)
+    if (k16_tone[n].exists(r % jobs[n].tones)) slots++;
+  end
+  return slots;
+endfunction
+
 task automatic report_stats();
   longint span;
   longint total;
+  longint slots;
   real from_first;
   real from_start;
+  real slots_first;
+  real slots_start;
   span = (first_record_cycle < 0) ? 0 : last_record_cycle - first_record_cycle + 1;
   total = (first_ar_cycle < 0 || last_record_cycle < 0) ? 0 : last_record_cycle - first_ar_cycle + 1;
+  slots = record_slots();
   from_first = span ? 100.0 * records_written / span : 0.0;
   from_start = total ? 100.0 * records_written / total : 0.0;
+  slots_first = span ? 100.0 * slots / span : 0.0;
+  slots_start = total ? 100.0 * slots / total : 0.0;
   $display(
       "STAT %s: %0d records in %0d clocks from the first record (%0.2f%%), %0d clocks from the first read (%0.2f%%)",
       test_name, records_written, span, from_first, total, from_start);
+  $display(
+      "STAT %s: %0d vector slots in %0d clocks from the first record (%0.2f%%), %0d clocks from the first read (%0.2f%%)",
+      test_name, slots, span, slots_first, total, slots_start);
   $display("STAT %s: %0d clocks in all", test_name, cycle);
   $display(
       "STAT %s: %0d reads, %0d writes, %0d status writes, %0d error responses, peak %0d reads and %0d writes in flight, %0d jobs fetched ahead",
       test_name, ar_count, aw_count, status_writes, error_responses, u_mem.reads_outstanding_max,
       u_mem.writes_outstanding_max, fetched_live_max);
+
+  // Slots equal records in fixed-K jobs
   if (rate_min > 0)
-    check(span > 0 && from_first >= rate_min, $sformatf(
-          "LLR records on %0.2f%% of clocks from the first record, at least %0d%%",
-          from_first,
+    check(span > 0 && slots_first >= rate_min, $sformatf(
+          "vector slots on %0.2f%% of clocks from the first record, at least %0d%%",
+          slots_first,
           rate_min
           ));
   if (rate_total_min > 0)
-    check(total > 0 && from_start >= rate_total_min, $sformatf(
-          "LLR records on %0.2f%% of clocks from the first read, at least %0d%%",
-          from_start,
+    check(total > 0 && slots_start >= rate_total_min, $sformatf(
+          "vector slots on %0.2f%% of clocks from the first read, at least %0d%%",
+          slots_start,
           rate_total_min
           ));
 endtask
