@@ -465,7 +465,7 @@ module tb_top_j #(
 
     case (test_name)
       "topj_basic", "topj_modes", "topj_wrap", "topj_errors", "topj_random", "topj_rate",
-      "topj_rate_full":
+      "topj_rate_full", "topj_kauto_rate_full":
       test_jobs();
       "topj_dr5": test_dr5();
       "topj_dr4": test_dr4();
