@@ -62,7 +62,8 @@ test:
 long:
 	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" SIM_EIGHT="$(EIGHT_PARAMS)" python3 dv/run_tests.py \
 		--build $(BUILD)/long --seed $(SEED) --no-units \
-		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200 --jobs $(JOBS) --gen-jobs $(JOBS)
+		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200 --jobs $(JOBS) --gen-jobs $(JOBS) \
+		$(if $(ONLY),--only $(ONLY))
 
 # Error-rate and LLR agreement targets on the RTL, outside CI, on the full build,
 # on the eight-stream build, on the full build with priors and on drifting packets
