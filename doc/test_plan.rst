@@ -77,6 +77,22 @@ top_eight_rate_full DR14 load outside CI (make long): at least 96% of clocks
 ``top_eight_random_2`` and ``top_eight_random_3`` (from a random register
 state) run under make long.
 
+make long also runs the per-tone K throughput loads: 16 packets or jobs of
+1,024 tones by 8 symbols of 256-QAM in AUTO with SHARE16 = 16 and T16 = 64,
+on channels where LIMIT (256 tones) decides the cut. A K=16 vector counts as
+two slots.
+
+========================== =====================================================
+run                        target
+========================== =====================================================
+top_kauto_rate_full        4x4: at least 97% of clocks carry a slot, from the
+                           first input beat
+topj_kauto_rate_full       the same load in build J against the 200-clock
+                           memory: at least 97% from the first read
+top_eight_kauto_rate_full  8 streams at eight antennas: at least 96% from the
+                           first input beat and 99.5% from the first LLR beat
+========================== =====================================================
+
 The error-rate and LLR agreement targets are measured on the RTL by make
 accuracy, outside CI, over 25 packets of 1,024 tones by 8 symbols (204,800
 vectors) of 4x4 64-QAM Rayleigh channels at the SNR where the floating-point
