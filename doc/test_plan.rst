@@ -234,10 +234,14 @@ top_pilot_step+       a phase step in mid-packet, decisions right again 2N
 top_pilot_mixed*+     mixed constellations, both standards, K of 4, 8 and 16,
                       stream counts below the antennas, zero values, silent and
                       absent streams, reserved codes, a symbol of pilots alone
-top_pilot_short*+     tracked packets shorter than the update at full rate:
-                      tracked symbol G + 2 admitted no later than
-                      ``PILOT_UPD_LAT`` clocks after G's last vector, measured
-                      on the admissions and at the y port (DR25)
+top_pilot_short*+     tracked packets shorter than the update at full rate,
+                      and a long packet whose QRD ends after the update: every
+                      tracked symbol G + 2 admitted in the first clock with
+                      its slot free, G's update ended (``PILOT_UPD_LAT - 1``
+                      clocks after G's last vector, or later behind a queued
+                      update) and, at a packet change,
+                      its bank READY as STATUS shows it, checked on the
+                      admissions and at the y port (DR25)
 top_pilot_alternate   tracked and untracked packets in turn, marks ignored
                       on the untracked ones
 top_pilot_b2b         tracked packets of one to four tones back to back
@@ -246,14 +250,17 @@ top_pilot_stall       output stalls in mid-packet while the next tracked
                       packet's QRD runs
 top_pilot_reset*+     block reset and soft reset in mid-tracking, each followed
                       by an access in the first clock after it, also from a
-                      random register state
+                      random register state, and PILOT_PHASE right after the
+                      soft reset with exactly the writes up to the first clock
+                      of the data path reset
 top_pilot_prior       APRIORI and PILOT together
-top_pilot_each        PILOT_PHASE after each packet, read ``PILOT_UPD_LAT``
-                      clocks after its last admission or once STATUS.IDLE is set
+top_pilot_each        PILOT_PHASE after each packet, read in the clock its last
+                      update ends or once STATUS.IDLE is set
 top_pilot_regs*+      CFG_MODE pilot fields, PILOT_PHASE reset, read-only, kept
                       by soft reset, cleared by ``i_rst_n``
 top_pilot_sched       random packets with tracking, marks, drift and resets
-                      that cut tracked packets
+                      that cut tracked packets, PILOT_PHASE as for
+                      top_pilot_reset
 ===================== ==========================================================
 
 ========================== =====================================================
@@ -299,7 +306,9 @@ topj_pilot_prior      build J, APRIORI and PILOT together
 topj_pilot_reset      build J, soft reset with list reads outstanding and
                       ENABLE taken in the first clock after it, then a block
                       reset with list reads outstanding and PILOT_PHASE read in
-                      its first clock
+                      its first clock, then a soft reset in mid-packet of a
+                      tracked job, with PILOT_PHASE holding exactly the writes
+                      up to the first clock of the data path reset
 topj_small_pilot      build J at the small size, skipped entries, a list read
                       error, a count above ``V`` and APRIORI with PILOT
 ===================== ==========================================================
@@ -321,6 +330,132 @@ topj_pilot_prior_rate_full the same load with APRIORI: at least 97% of clocks
 Per-tone K
 ~~~~~~~~~~
 
+The per-tone K tests run AUTO packets (K code 3) with T16, T4 and SHARE16
+from CFG_KSEL in build S and from the descriptor in build J. Every LLR beat,
+tuser bits 30:29 included, is compared with the bit-true model, which also
+writes each tone's code and K and each packet's LIMIT and CUT for the
+bench. The bench checks the K code of every beat against the model's
+selection for its tone, zero in every packet that is not AUTO (DR33), no
+more K=16 tones in a packet than LIMIT, no admission in the clock after a
+K=16 vector, and CNT_K4 and CNT_K16 against the beats seen. A directed case
+may pin its codes, cut, LIMIT or K in ``expect``, and the generator refuses
+the case when the model gives other values, so a case keeps testing the
+corner it was written for. The full-build tests also run at the small size
+where marked with an asterisk and at eight antennas where marked with a
+plus. ``top_eight_kauto``, ``top_eight_kauto_dr31`` and every full-build and
+small test run in make test, the other eight-antenna tests and
+``top_kauto_random_2`` and ``top_kauto_random_3`` in make long.
+
+===================== ===================================================test                  corner
+===================== ==========================================================
+top_kauto_ends        T16, T4 and SHARE16 at 0 and at 64, CUT 64, codes equal to
+                      T16, to T4 and to the cut, five tones tied at the cut and
+                      left out, one-tone packets with LIMIT 1 and 0, K=4, 8 and
+                      16 in one packet
+top_kauto_k8          AUTO with T16 = 0 and T4 = 64 equal to the same packets
+                      at K=8 but for the K code 1 (DR30), and fixed-K packets
+                      with CFG_KSEL fields above 64 equal to the same packets
+                      at the reset value
+top_kauto_dr32        N0 = 0, rank-flagged tones of near-singular, singular and
+                      Rayleigh channels (DR32)
+top_kauto_zero_rank   a tone with H all zero and its rank flag set keeps code 63
+                      (DR35)
+top_kauto_dr35        an early H tlast that pads 24 of 64 tones, padded tones at
+                      code 63 and no K=16 place (DR35)
+top_kauto_dr31+       one channel on four rows and four columns with the same
+                      codes, cut and K on both builds (DR31)
+top_kauto_dr29        a one-tone packet, a 200-tone packet whose H is followed
+                      at once by the next packet's H, every tone's K (DR29)
+top_kauto_stall+      K mixed within packets, output stalls in mid-packet while
+                      the next QRD runs
+top_kauto_b2b         packets ending with a K=16 tone, each followed by the next
+                      packet's first vector 2 clocks after its admission
+top_kauto_alternate   AUTO and fixed-K packets in turn
+top_kauto_prior       AUTO with APRIORI
+top_kauto_pilot       AUTO with PILOT and with PILOT and APRIORI
+top_kauto_mixed       mixed constellations, both standards, 1 to 4 streams,
+                      zero forcing
+top_kauto_reset*+     block reset and soft reset in mid-packet of AUTO packets,
+                      each followed by an access in the first clock after it,
+                      CFG_KSEL after each
+top_kregs*+           CFG_KSEL reset value, writable bits and readback, CNT_K4 and
+                      CNT_K16, BUILD bit 17, AUTO commits with a field from 65
+                      to 127 refused, a fixed-K commit with fields above 64
+                      taken, CFG_KSEL kept by a soft reset and restored by
+                      ``i_rst_n``
+top_small_kauto       every AUTO tone at K=4 whatever the settings, CNT_K4
+                      counting every AUTO beat
+top_eight_kauto       8x8 AUTO packets with K mixed, CUT 64 and zero forcing
+top_kauto_random_N*+  random cases with about half the packets AUTO, T16, T4 and
+                      SHARE16 drawn with their ends, illegal AUTO commits
+topj_kauto            build J, AUTO jobs with settings at 0 and 64, illegal AUTO
+                      descriptors (T16 of 100, T4 of 127) and fixed-K
+                      descriptors with the settings bits set
+topj_kauto_errors     build J, H read errors that zero-fill 4 and 10 tones of
+                      AUTO jobs, a y read error (DR35)
+topj_kauto_reset      build J, soft reset and then ``i_rst_n`` while an AUTO job
+                      is half written, each followed by an access in the first
+                      clock after it
+topj_kauto_random     build J, random jobs with about half of them AUTO
+topj_small_kauto      build J at the small size, every AUTO tone at K=4
+===================== ==========================================================
+
+The design review's per-tone K cases are covered as follows.
+
+====== ===================================================================
+case   covered by
+====== ===================================================================
+DR29   top_kauto_dr29 (every tone's K against the model, LIMIT checked per
+       packet), the QRD unit bench and the assertion on LIMIT
+DR30   top_kauto_k8 and top_kauto_ends (T16, T4 and SHARE16 at 0 and 64)
+DR31   top_kauto_dr31 and top_eight_kauto_dr31
+DR32   top_kauto_dr32, and N0 = 0 in top_kauto_k8, top_kauto_mixed and
+       top_small_kauto
+DR33   every existing test unchanged, and the K code of every beat in every
+       per-tone K test
+DR34   the store ownership proof and its assertion with the look-ahead read
+DR35   top_kauto_dr35, top_kauto_zero_rank and topj_kauto_errors
+====== ===================================================================
+
+The QRD time of an AUTO packet, with its cut, is measured by the QRD unit
+benches, not at the top level.
+
+The cover points of per-tone K count in the top-level bench when an AUTO
+packet's last beat has been checked, and each test requires the points of
+its corner:
+
+=================== ========================================================= ==============================
+point               counted for                                               required by
+=================== ========================================================= ==============================
+auto_k4, auto_k8,   a checked beat of an AUTO packet at that K                top_kauto_ends, the random
+auto_k16                                                                      tests and others
+auto_mixed_k        an AUTO packet with beats at two K or more                top_kauto_ends, top_kauto_stall
+auto_fixed_switch   a packet whose K mode (AUTO or fixed) differs from the    top_kauto_alternate (6),
+                    one before                                                top_kauto_b2b, random tests
+code_t16, code_t4   a tone whose code equals T16, or T4                       top_kauto_ends
+code_cut            a tone whose code equals a cut above 0                    top_kauto_ends
+tie_cut             two tones or more at a cut below T16, left out with room  top_kauto_ends
+                    below LIMIT
+cut_binds           a cut below T16                                           top_kauto_ends, top_kauto_dr29
+auto_cut_64         CUT of 64                                                 top_kauto_ends, top_kregs
+auto_t16_0,         T16 of 0, T4 of 64, SHARE16 of 0 or 64                    top_kauto_ends, top_kauto_k8
+auto_t4_64,
+auto_share_0,
+auto_share_64
+auto_one_tone       an AUTO packet of one tone                                top_kauto_ends, top_kauto_dr29
+auto_zero_h         a tone with H all zero in an AUTO packet                  top_kauto_dr35,
+                                                                              top_kauto_zero_rank
+auto_rank           a rank-flagged tone in an AUTO packet                     top_kauto_dr32
+auto_n0_zero        an AUTO packet with N0 = 0                                top_kauto_dr32
+auto_apriori,       an AUTO packet with APRIORI, with PILOT                   top_kauto_prior,
+auto_pilot                                                                    top_kauto_pilot
+auto_proto          an AUTO packet with a faulty beat                         top_kauto_dr35
+auto_reset          a reset that cuts an AUTO packet                          top_kauto_reset (2)
+k16_last_next       a packet ending with a K=16 vector whose successor is     top_kauto_b2b (2)
+                    admitted 2 clocks after it
+commit_illegal_ksel an AUTO commit refused for a CFG_KSEL field above 64      top_kregs (5), random tests
+=================== ========================================================= ==============================
+=======
 The model tests (``dv/model/tests/test_kauto.py``) check ``lg4`` against
 ``floor(4 log2 x)`` of the kept mantissa for every 16-bit value, at each power
 of two and at each of 305, 363 and 431 and one below, the code's clamp at 0
@@ -531,7 +666,8 @@ CPU time per task and at most three hours of wall time, so that a task slowed
 by other jobs on the machine still gets its hour. ``ONLY=`` names some of its
 files, as ``ONLY=ownership/ownership_4ant.sby``. A task's CPU time counts
 every solver process it started, and a task that is stopped has all of them
-killed. ``dv/formal/known_issues.txt`` names the proofs that stay undecided.
+killed. ``dv/formal/known_issues.txt`` names the proofs that stay undecided
+or fail on the present RTL, each with its reason.
 
 Every property below also runs as a concurrent assertion under ``make test``,
 in the benches and from the files of the last column (all under
@@ -557,17 +693,34 @@ out_fifo, out_order no beat lost, duplicated or reordered,      unbounded       
                     release bound, credits                                       ``tb_top_j``: ``out_order/out_order_bind.sv``
                                                                                  into ``ank_out``, and ``ank_out_fifo``'s
                                                                                  own assertions
-ownership           the store writes only a FILLING bank, at    unbounded        ``tb_rstore``, ``tb_top``, ``tb_top_j``:
-                    two antennas                                                 ``ownership/ownership_bind.sv``
+ownership           the store writes only a FILLING bank, code  unbounded        ``tb_rstore``, ``tb_top``, ``tb_top_j``:
+                    words included, a read returns the last                      ``ownership/ownership_bind.sv``
+                    write of the bank's fill (Q^H, R, meta and
+                    the per-tone K codes), and a bank's cut is
+                    the claimed one until done and the one
+                    given with done after it, at two antennas
+ownership/look      the rotator's code look-ahead reads a READY unbounded;       ``tb_rotate``, ``tb_top``, ``tb_top_j``:
+                    bank or the ACTIVE bank whose packet it     fails on the     ``ownership/look_bind.sv`` into
+                    admits, and every AUTO vector is admitted   present RTL, a   ``ank_rotate``
+                    with the code read for its own bank, tone   known issue
+                    and symbol, at two antennas
+klimit              no symbol of a packet carries more K=16     unbounded        ``tb_rotate``, ``tb_top``, ``tb_top_j``:
+                    vectors than LIMIT: the count-and-cut                        ``klimit/klimit_bind.sv`` into
+                    unit at 2-bit codes and four tones with                      ``ank_rotate``, and in ``tb_qrd`` at
+                    free codes, and the rotator's rule                           every size ``ank_qrd_kcut``'s own
+                                                                                 ``a_limit_held``
 rotate_credit       no admission without a credit, also with    unbounded        ``tb_rotate``, ``tb_top``, ``tb_top_j``:
                     the 512 credits of the eight-stream build                    ``rotate_credit/rotate_credit_bind.sv``
 pipeline_order      y input to LLR unit: each vector once, at   unbounded, the   ``tb_top``, ``tb_top_j``:
                     its latency, with its place, bank, pilot    tags by          ``pipeline_order/pipeline_order_bind.sv``
                     mark and codes (in detection order after    k-induction of   into ``ank_core`` and ``ank_ingest_y``,
                     the rotator), K=16 halves paired (2         depth 25, the    with the order at the LLR port and, at
-                    antennas, 16-QAM, K up to 16), and the      prior's place by admission, the prior's packet, place and
-                    prior FIFO and join: framed priors offered  k-induction of   FIFO entry
-                    once, in order, with their fault flags, a   depth 8
+                    antennas, 16-QAM, K up to 16), its K mode   prior's place by admission, the prior's packet, place and
+                    and AUTO flag (in AUTO packets the K that   k-induction of   FIFO entry. The tags carry the K mode
+                    the held code selects, free from vector to  depth 8          and AUTO flag, and the K at admission
+                    vector) and the tuser K code, and the                        is the one the held code selects
+                    prior FIFO and join: framed priors offered
+                    once, in order, with their fault flags, a
                     prior taken with each vector of an APRIORI
                     packet and no other, and that
                     prior framed for the vector's own packet,
@@ -627,6 +780,83 @@ kcut                per-tone K counts and cut at 2-bit codes    unbounded       
                     CUT at most T16 and the largest code that                    ``a_cut_t16``, ``a_cut_largest``) on its
                     fits, done 3 clocks after the last code                      own count of the codes by value
 =================== =========================================== ================ ==========================================
+
+Per-tone K proofs
+~~~~~~~~~~~~~~~~~
+
+The ownership harness keeps its two-word RAM model and tones below 2 for
+Q^H, R and the meta word. Codes go four to a word, so their tones run up to
+7, which reaches both code words, the word written with its fourth code and
+the part word written at done. The QRD's codes of a fill come in tone order
+from tone 0, and none of a bank comes in its done clock, as the interface
+states. The code reads are free under the store's rule (a READY or ACTIVE
+bank), and the rotator's side of that rule is ownership/look.
+
+ownership/look runs the real rotator with the bank states kept by the
+harness. Claims, done pulses and contexts are free, with any K mode and at
+most two tones and two symbols a packet, the rotator takes the banks, a bank
+is released only after its packet's last vector, and y follows the packet
+order. Its first run found a fault in the rotator, after 13 CPU-seconds at
+step 25. An AUTO packet of one vector sat READY on bank 0, not yet taken, and
+a fixed-K packet READY on bank 1. The look-ahead read bank 0's code, passed
+bank 1 and, finding bank 0 READY at its first tone, read the same code again
+as the following packet's, so a later AUTO vector would have been admitted
+with another vector's code. The rotator now keeps a flag per bank, set when
+the look-ahead starts the bank and cleared when the rotator takes it, and
+starts a bank only with its flag clear. The proof then passes unbounded (83
+CPU-seconds in a run of this task alone on the loaded machine).
+
+The klimit harness runs ``ank_qrd_kcut`` with two banks, 2-bit codes and
+four tones a packet. Claims, LIMIT (at most the packet's tones), T16 (at most
+the code count) and the codes are free. A bank is claimed only once its cut
+is out, and its codes come between its claim and its last code. Once the cut
+is out, the harness walks the packet's tones symbol by symbol, gives each
+vector K=16 when its code is below the cut, as the rotator does, and asserts
+that no symbol exceeds LIMIT. The kcut proof checks the unit's cut itself at
+five tones. The vector order proof checks that the
+rotator's K is the one its held code selects, and ownership/look that the
+held code is the vector's own.
+
+The tasks that per-tone K added or changed, as ``make formal JOBS=3
+ONLY=ownership/ownership.sby,ownership/look.sby,pipeline_order/pipeline_order.sby,klimit/klimit.sby,kcut/kcut.sby``
+ran them on a machine with a load average of about 55 on 8 processors (470 s
+wall, 8.1 CPU-minutes in all):
+
+============================= ================================ ======== ======== ==========
+task                          kind                             CPU      wall     verdict
+============================= ================================ ======== ======== ==========
+ownership:prove               unbounded                        230 s    467 s    proved
+ownership:cover               cover, depth 12                  2 s      4 s      covered
+ownership/look:prove          unbounded                        83 s     103 s    proved
+ownership/look:cover          cover, depth 20                  1 s      4 s      covered
+pipeline_order:order          unbounded                        36 s     85 s     proved
+pipeline_order:tags           unbounded, k-induction depth 25  128 s    288 s    proved
+pipeline_order:prior          unbounded                        7 s      17 s     proved
+pipeline_order:place          unbounded, k-induction depth 8   28 s     57 s     proved
+pipeline_order:place_cover    cover, depth 16                  9 s      18 s     covered
+klimit:prove                  unbounded                        11 s     25 s     proved
+klimit:cover                  cover, depth 16                  1 s      2 s      covered
+kcut                          unbounded                        19 s     42 s     proved
+============================= ================================ ======== ======== ==========
+
+Each proof was seen to fail on a fault planted in a scratch copy of the RTL
+under ``build``, never in the tree:
+
+========================= ====================================================== ===========================
+proof                     planted fault                                          caught
+========================= ====================================================== ===========================
+ownership                 a code write reaches a bank in any state               step 1, the code word lands
+                                                                                 outside FILLING
+ownership                 the cut is taken at done in any state                  step 3, the cut check
+ownership                 the code read takes a wrong slot of its word           step 10, the code read data
+ownership                 the part word is written at every done                 step 2, the RAM address
+ownership/look            none needed, the present RTL fails                     step 25, the code order
+pipeline_order:order      a code equal to the cut selects K=16                   step 13, K=16 and the K at
+                                                                                 the rotator's output
+pipeline_order:tags       the tuser K code set outside AUTO packets              the induction step, at the
+                                                                                 LLR unit's link
+klimit                    a count one above LIMIT still passes                   step 9, LIMIT exceeded
+========================= ====================================================== ===========================
 
 The pilot ownership proof runs the real rotator, the real tap of each pair's
 first stage and the real ``ank_pilot``. The layer stages between them are
@@ -767,6 +997,10 @@ sorter/sorter_long           the whole sorter on distinct keys at eight lanes, k
 ownership/ownership_4ant     store ownership at four antennas, unbounded       proved
 ============================ ================================================= ===================================
 
+With the code arrays and the cut, ``make formal-long
+ONLY=ownership/ownership_4ant.sby`` proved the four-antenna task in 1,092
+CPU-seconds (1,729 s wall) on the loaded machine.
+
 The four-antenna ownership property also runs in simulation, in ``tb_top`` and
 ``tb_top_j``, whose full builds have four antennas. Every property bound into
 ``tb_top`` runs in its eight-antenna build as well.
@@ -855,6 +1089,8 @@ rows       drawn from                                              test
 52 to 59   lines that exist only or mainly for pilot phase         ``unit_pilot``,
            tracking (``pilot_lines.txt``)                          ``unit_layer_tap`` or
                                                                    ``unit_rotate_pilot``
+60 to 67   lines that exist only or mainly for per-tone K          the unit's full-size bench
+           (``ptk_lines.txt``)
 ========== ======================================================= ==========================
 
 The pilot draw names ``unit_rotate_pilot`` for the rotator's rows and
@@ -869,7 +1105,7 @@ run still going after 600 s are not caught. A fault that no test catches
 gets a stronger test in its bench, with expected values from the
 specification or the model, or is proved equivalent with eqy. At most two
 rows of the whole table may instead be waived with a reason in
-``waived.txt``, and row 33 is. ``equivalent.txt`` gives each proof's top
+``waived.txt``, and rows 33 and 65 are. ``equivalent.txt`` gives each proof's top
 module, parameters and options. A proof can read more sources, keep a
 submodule's ports only, meet the two designs at the top's ports alone (for a
 fault that moves registers, or one that is harmless only for what the top's
@@ -913,7 +1149,7 @@ The rows on the pilot lines:
 === =============================== ======= ========= ==========================================
 row line                            kind    result    how
 === =============================== ======= ========= ==========================================
-52  ``ank_pilot_tap.sv:61``         control caught    ``unit_layer_tap``: tap records differ
+52  ``ank_pilot_tap.sv:60``         control caught    ``unit_layer_tap``: tap records differ
                                                       from the model
 53  ``ank_rotate.sv:664``           control caught    ``unit_rotate_pilot``: the look-ahead is
                                                       never valid
@@ -923,7 +1159,7 @@ row line                            kind    result    how
                                                       table's assertion fails
 55  ``ank_pilot_cordic.sv:123``     control caught    ``unit_pilot``: the CORDIC turns the
                                                       wrong way, PILOT_PHASE writes differ
-56  ``ank_layer_rrot.sv:74``        data    caught    ``unit_layer_tap``: turned R slices
+56  ``ank_layer_rrot_high.sv:35``   data    caught    ``unit_layer_tap``: turned R slices
                                                       differ from the model
 57  ``ank_rotate_phase.sv:110``     data    caught    ``unit_rotate_pilot``: z of tracked
                                                       vectors differs from the model
@@ -939,6 +1175,48 @@ The bench now checks each look-ahead against the vector or half that leaves
 ``ROT_PILOT_LAT`` clocks later (valid, half, bank, tone, stream count,
 permutation, tracked flag and parity), and its own checks catch both rows.
 
+The rows on the per-tone K lines, drawn with ``draw.py --lines
+dv/mutants/ptk_lines.txt --count 8`` and run with ``make mutants
+ONLY=60,61,62,63,64,65,66,67``:
+
+=== =============================== ======= ========= ==========================================
+row line                            kind    result    how
+=== =============================== ======= ========= ==========================================
+60  ``ank_rotate.sv:300``           control caught    ``unit_rotate``: no AUTO vector at K=16,
+                                                      so ready comes in the clock that the
+                                                      bench keeps for a K=16 vector's half
+61  ``ank_qrd_kcut.sv:138``         control caught    ``unit_qrd``: busy in the second clock
+                                                      of the reset
+62  ``ank_qrd_kcut.sv:57``          control caught    ``unit_qrd``: the counts stay zero, so
+                                                      the cut differs from the reference and
+                                                      ``a_limit_held`` fails
+63  ``ank_qrd_kcut.sv:101``         control caught    ``unit_qrd``: busy in the second clock
+                                                      of the reset
+64  ``ank_qrd_kcode.sv:103``        data    proved    the sign bits of e_t run past the sum's
+                                                      width and are cut off again, so the
+                                                      value is the same
+65  ``ank_rstore.sv:296``           data    waived    the part-word flag stays set after its
+                                                      flush, but every fill writes a code
+                                                      before its done, which sets the flag
+                                                      afresh, so it is never read
+66  ``ank_out.sv:189``              data    caught    ``unit_out``: a CNT_K16 event in the
+                                                      clock after the reset, without a beat
+67  ``ank_out.sv:188``              data    caught    ``unit_out``: a CNT_K4 event in the
+                                                      clock after the reset, without a beat
+=== =============================== ======= ========= ==========================================
+
+Row 65 is not proved equivalent because the equivalence flow meets the two
+stores at their ports from free states, where a done with no code since
+the claim, which the QRD never sends, shows the difference. The ownership
+proof holds on the faulty copy too, since it checks only codes written in
+the bank's present fill (it passes on the faulty copy in 180 CPU-seconds).
+Rows 2, 10, 17, 22, 27, 36 and 47 followed their lines after the per-tone K
+changes, and row 62 followed the count increment into the cut unit's row of
+raised counts with the same fault (``make mutants ONLY=61,62,63`` catches all
+three again). ``make mutants JOBS=2 ONLY=60,61,62,63,64,65,66,67,2,10,17,22,27,36,47``
+took 233 seconds wall and 1.8 CPU-minutes on the loaded machine: 12 rows
+caught, row 64 proved equivalent and row 65 waived.
+
 Row 41 of the eight-antenna draw survived its bench until ``qrd_eight`` got the
 rank thresholds one above and exactly at ``2 R_mm``. With ``JOBS=3`` on a
 loaded machine (load average about 35 on 8 processors), ``make mutants`` took
@@ -952,12 +1230,14 @@ Netlists and layout
 ``ank_qrd`` at four antennas and ``ank_jobdma`` of the full build J. Each must
 have every net routed, no router DRC violation, no negative setup or hold
 slack at the WC and BC corners at 2,604 ps, and a routed netlist proved equal
-to its RTL. The proof goes unit by unit. Two operators are modules of their
-own for it, the H column scale (``ank_col_scale``) and the squarer of the QRD
-stages (``ank_qrd_square``). Each netlist module of these leaves is run
-against its RTL on every input value by the testbenches in ``dv/leaf`` (2^18
-and 2^16 values), and the units around them are proved with the leaves as
-black boxes. The target then runs ``top_small_random_2`` twice at gate level,
+to its RTL. The proof goes unit by unit. Some operators are modules of their
+own for it: the H column scale (``ank_col_scale``), the squarer of the QRD
+stages (``ank_qrd_square``), the pilot tap's product by PQ
+(``ank_pilot_tap_pq``) and the low and high byte slices of the R rotation's
+products (``ank_layer_rrot_low``, ``ank_layer_rrot_high``). Each netlist
+module of these leaves is run against its RTL on every input value by the
+testbenches in ``dv/leaf`` (2^18, 2^16, 2^20 and 2^24 values), and the units
+around them are proved with the leaves as black boxes. The target then runs ``top_small_random_2`` twice at gate level,
 on the small build's synthesized netlist (``make gatesim``) and on its routed
 netlist (``make gatesim-routed``). Both runs start from X with ``+x_check=1``,
 so beside the bit-exact comparison with the model, H and y ready, LLR valid,

@@ -9,6 +9,7 @@ package tb_pkg;
     logic [31:0] n0;
     logic [31:0] size;
     logic [31:0] rank_thresh;
+    logic [31:0] ksel;
     int          tones;
     int          symbols;
     int          h_first;
@@ -85,11 +86,22 @@ package tb_pkg;
   // BUILD bit 17: per-tone K, in every build
   localparam logic [31:0] BUILD_KAUTO_BIT = 32'h0002_0000;
 
+  // Writable bits of CFG_KSEL and the K code of AUTO
+  localparam logic [31:0] CFG_KSEL_MASK = 32'h007F_7F7F;
+  localparam int K_CODE_AUTO = 3;
+
   // STATUS fields
   localparam int STATUS_QUEUE_LSB = 4;
   localparam int STATUS_IDLE_BIT = 6;
   localparam int STATUS_SOFT_RESET_BIT = 7;
   localparam int STATUS_RESULT_LSB = 8;
+
+  // Bank states in STATUS, bank b at bits 2b+1:2b
+  localparam int STATUS_BANK_W = 2;
+  localparam logic [1:0] STATUS_BANK_FREE = 2'd0;
+  localparam logic [1:0] STATUS_BANK_FILLING = 2'd1;
+  localparam logic [1:0] STATUS_BANK_READY = 2'd2;
+  localparam logic [1:0] STATUS_BANK_ACTIVE = 2'd3;
 
   localparam int RESULT_TAKEN = 0;
   localparam int RESULT_ILLEGAL = 1;
@@ -110,6 +122,7 @@ package tb_pkg;
   localparam int TUSER_PERR = 26;
   localparam int TUSER_EXTR = 27;
   localparam int TUSER_PILOT = 28;
+  localparam int TUSER_K = 29;
 
   // y tuser fields of pilot tracking
   localparam int Y_INDEX_W = 22;

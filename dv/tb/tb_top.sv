@@ -34,6 +34,14 @@ module tb_top #(
   localparam int PILOT_UPD_LAT = (N_ANT == 2) ? 93 : (N_ANT == 8) ? 539 : 248;
   localparam int PILOT_UNIT_LAT = (N_ANT == 2) ? 49 : (N_ANT == 8) ? 202 : 96;
 
+  // Settings registers written before each commit, CFG_KSEL last
+  localparam int CFG_REGS = 6;
+
+  // Phasors of an update, and the clocks from the end of one update to the end
+  // of the next when it queued: 46, 93 and 199
+  localparam int PILOT_PHASORS = N_ANT + N_ANT * (N_ANT - 1) / 2;
+  localparam int PILOT_QUEUE_LAT = 3 + 20 * N_ANT + PILOT_PHASORS;
+
   typedef struct {
     logic [H_W-1:0]       data;
     logic [H_TUSER_W-1:0] user;
@@ -102,6 +110,9 @@ module tb_top #(
   string           reset_cut = "out";
   bit              decide_check = 1'b0;
   bit              upd_check = 1'b0;
+
+  // A case with AUTO packets or with CFG_KSEL in its packet settings
+  bit              kauto_case = 1'b0;
 
   // Clock and reset
   logic            clk = 1'b0;
@@ -340,7 +351,8 @@ module tb_top #(
   task automatic load_vectors();
     int fd;
     int items;
-    logic [31:0] regs[5];
+    string line;
+    string words[$];
     int build[3];
     h_beat_t h;
     y_beat_t y;
@@ -356,18 +368,24 @@ module tb_top #(
     if (items != 3 || build[0] != N_ANT || build[1] != QAM_MAX || build[2] != KMAX)
       $fatal(1, "%s/build.txt is for another build than the bench's", vecdir);
 
+    // A case with AUTO packets gives CFG_KSEL as a sixth word, and the others
+    // commit with its reset value
     fd = open_vector_file("packets.txt");
     forever begin
-      items = $fscanf(fd, "%h %h %h %h %h\n", regs[0], regs[1], regs[2], regs[3], regs[4]);
-      if (items != 5) break;
+      if ($fgets(line, fd) == 0) break;
+      split_words(line, words);
+      if (words.size() != 5 && words.size() != 6) break;
       p = '{default: 0};
-      p.mode = regs[0];
-      p.qam = regs[1];
-      p.n0 = regs[2];
-      p.size = regs[3];
-      p.rank_thresh = regs[4];
-      p.tones = int'(regs[3][9:0]) + 1;
-      p.symbols = int'(regs[3][27:16]) + 1;
+      p.mode = words[0].atohex();
+      p.qam = words[1].atohex();
+      p.n0 = words[2].atohex();
+      p.size = words[3].atohex();
+      p.rank_thresh = words[4].atohex();
+      p.ksel = (words.size() == 6) ? words[5].atohex() : CFG_KSEL_RESET;
+      p.tones = int'(p.size[9:0]) + 1;
+      p.symbols = int'(p.size[27:16]) + 1;
+      if (words.size() == 6) kauto_case = 1'b1;
+      if (int'(p.mode[5:4]) == K_CODE_AUTO) kauto_case = 1'b1;
       packets.push_back(p);
     end
     $fclose(fd);
@@ -415,6 +433,7 @@ module tb_top #(
     load_summary();
     split_packets();
     load_pilot_files();
+    load_kauto_files();
     $display("vectors: %0d packets, %0d H beats, %0d y beats, %0d prior beats, %0d LLR beats from %s",
              packets.size(), h_beats.size(), y_beats.size(), prior_beats.size(), llr_expected.size(),
              vecdir);
@@ -845,6 +864,8 @@ module tb_top #(
   longint total_ped_sat = 0;
   longint total_clip = 0;
   longint total_zsat = 0;
+  longint total_k4 = 0;
+  longint total_k16 = 0;
   bit     rank_tones            [int];
 
   // Per-packet counts from the summary, held as ranges, because a packet cut
@@ -896,7 +917,33 @@ module tb_top #(
       "pilot_apriori",
       "pilot_proto",
       "pilot_reset",
-      "pilot_stall"
+      "pilot_stall",
+      "auto_k4",
+      "auto_k8",
+      "auto_k16",
+      "auto_mixed_k",
+      "auto_fixed_switch",
+      "auto_one_tone",
+      "auto_t16_0",
+      "auto_t4_64",
+      "auto_share_0",
+      "auto_share_64",
+      "auto_cut_64",
+      "code_t16",
+      "code_t4",
+      "code_cut",
+      "tie_cut",
+      "cut_binds",
+      "auto_zero_h",
+      "auto_rank",
+      "auto_n0_zero",
+      "auto_apriori",
+      "auto_pilot",
+      "auto_proto",
+      "auto_reset",
+      "k16_last_next",
+      "commit_illegal_ksel",
+      "pilot_bank"
   };
   int unsigned cover_count[string];
 
@@ -962,7 +1009,7 @@ module tb_top #(
   // is checked with the bit that was sent
   logic [127:0]      phase_after   [$];
   logic [7:0]        phase_touched [$];
-  logic [15:0]       phase_estimates[int][$];
+  logic [15:0]       phase_estimates[longint];
   logic [KEEP_W-1:0] decide_mask   [$];
   logic [KEEP_W-1:0] decide_ones   [$];
   bit                pilot_case = 1'b0;
@@ -974,13 +1021,12 @@ module tb_top #(
   int unsigned       phase_reads = 0;
   int unsigned       phase_failures = 0;
 
-  // Values each PILOT_PHASE register may hold. After a reset cuts a tracked packet
-  // the register holds whichever of the packet's estimates came last, so every
-  // estimate of a cut packet is allowed until a later packet settles the stream.
-  logic [15:0]       phase_allowed [8][$];
+  // PILOT_PHASE as the bench expects it, the packets done whose updates are
+  // still to be taken into it, and the registers as they were at the last reset
+  logic [15:0]       phase_expected[8];
   int                phase_pending [$];
-  longint            phase_pending_cycle[$];
-  bit                phase_cut_seen[int];
+  logic [15:0]       phase_at_reset[8];
+  longint            phase_reset_clock = -1;
 
   // Bits without a counter-hypothesis in the model's search: agree.txt gives
   // per expected beat the bytes whose bit no path has at 1 and those whose bit
@@ -1034,7 +1080,9 @@ module tb_top #(
   // Packets that must give the same LLR bytes, such as a packet with zero
   // priors and the same packet without APRIORI: tdata, tkeep, tlast and tuser
   // but for bit 27. A pair may differ in the pilot fields instead, and then
-  // every tuser bit must match.
+  // every tuser bit must match. A fixed-K pair may differ in CFG_KSEL alone,
+  // with every bit equal, and an AUTO packet with T16 = 0 and T4 = 64 pairs with
+  // the same packet at K=8, whose beats lack only the AUTO packet's K code 1.
   task automatic check_same_llr();
     string items[$];
     string item;
@@ -1044,6 +1092,8 @@ module tb_top #(
     int differ;
     logic [31:0] mode_diff;
     logic [O_TUSER_W-1:0] user_diff;
+    bit ksel_pair;
+    bit k8_pair;
     item = "";
     for (int i = 0; i <= same_llr.len(); i++) begin
       if (i == same_llr.len() || same_llr[i] == ",") begin
@@ -1062,11 +1112,16 @@ module tb_top #(
       if (a >= packets.size() || b >= packets.size()) $fatal(1, "+same_llr names packet %s", items[i]);
       mode_diff = packets[a].mode ^ packets[b].mode;
       user_diff = mode_diff[MODE_APRIORI_BIT] ? O_TUSER_W'(1) << TUSER_EXTR : '0;
+      ksel_pair = mode_diff == 0 && int'(packets[a].mode[5:4]) != K_CODE_AUTO &&
+          packets[a].ksel != packets[b].ksel;
+      k8_pair = mode_diff != 0 && (mode_diff & ~32'h30) == 0 && auto_k8_pair(a, b);
+      if (k8_pair) user_diff = O_TUSER_W'(1) << TUSER_K;
       check((mode_diff == (32'h1 << MODE_APRIORI_BIT) ||
-             (mode_diff != 0 && (mode_diff & ~MODE_PILOT_FIELDS) == 0)) &&
+             (mode_diff != 0 && (mode_diff & ~MODE_PILOT_FIELDS) == 0) || ksel_pair || k8_pair) &&
+            (packets[a].ksel == packets[b].ksel || ksel_pair || k8_pair) &&
             packets[a].qam == packets[b].qam && packets[a].n0 == packets[b].n0 &&
             packets[a].size == packets[b].size && packets[a].rank_thresh == packets[b].rank_thresh,
-            $sformatf("packets %0d and %0d differ in APRIORI alone or in the pilot fields alone", a, b));
+            $sformatf("packets %0d and %0d differ in APRIORI alone, in the pilot fields alone, in CFG_KSEL alone at a fixed K or as AUTO with T16 = 0 and T4 = 64 against K=8", a, b));
       differ = 0;
       if (seen_llr[a].size() != packets[a].out_count || seen_llr[b].size() != packets[b].out_count) begin
         check(1'b0, $sformatf("packets %0d and %0d: %0d and %0d of %0d beats seen", a, b,
@@ -1085,7 +1140,7 @@ module tb_top #(
         end
       end
       check(differ == 0, $sformatf(
-            "packets %0d and %0d give the same LLR beats but for tuser bit 27 of APRIORI (%0d of %0d differ)",
+            "packets %0d and %0d give the same LLR beats but for tuser bit 27 of APRIORI or the K code of AUTO (%0d of %0d differ)",
             a, b, differ, seen_llr[a].size()));
     end
   endtask
@@ -1126,6 +1181,7 @@ module tb_top #(
                seen.user[TUSER_PILOT], expected.user[TUSER_PILOT]);
     end
     if (expect_index < decide_mask.size()) check_decisions(seen, expect_index);
+    kauto_beat(seen, expected, packet);
     if (seen.data === expected.data && seen.keep === expected.keep &&
         seen.user === expected.user && seen.last === expected.last) begin
       passed++;
@@ -1167,6 +1223,7 @@ module tb_top #(
     if (expect_index == packets[packet].out_first + packets[packet].out_count - 1) begin
       packet_complete(packet);
       phase_done(packet);
+      kauto_packet_done(packet);
     end
     expect_index++;
   endtask
@@ -1259,13 +1316,20 @@ module tb_top #(
     end
   end
 
-  // Admissions as the vector order checker in the core sees them. A netlist
-  // has no core to bind into.
+  // Admissions as the vector order checker in the core sees them, in order and,
+  // since the last reset, by vector. The sources are aimed at the vector that
+  // comes next. A netlist has no core to bind into.
   longint admit_cycle[$];
+  longint admit_vector_cycle[int];
+  int admit_next_vector = 0;
 
 `ifndef GATE_LEVEL
   always @(posedge clk) begin : admission_monitor
-    if (rst_n && u_dut.u_core.u_pipeline_order_sva.i_admit === 1'b1) admit_cycle.push_back(cycle);
+    if (rst_n && u_dut.u_core.u_pipeline_order_sva.i_admit === 1'b1) begin
+      admit_cycle.push_back(cycle);
+      admit_vector_cycle[admit_next_vector] = cycle;
+      admit_next_vector++;
+    end
   end
 `endif
 
@@ -1310,7 +1374,7 @@ module tb_top #(
   end
 
   // APB master
-  logic   [31:0] cfg_shadow            [5];
+  logic   [31:0] cfg_shadow            [CFG_REGS];
   longint        last_commit_cycle = 0;
   int            refused = 0;
   bit            check_pslverr = 1'b1;
@@ -1333,6 +1397,7 @@ module tb_top #(
   task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
                             input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
     u_apb.access(write, addr, wdata, rdata, err);
+    if (!write && addr == REG_STATUS) log_status_read(u_apb.setup_cycle, rdata);
     if (check_pslverr && err !== 1'b0) begin
       failed++;
       $error("PSLVERR on %s of 0x%03h", write ? "write" : "read", addr);
@@ -1363,7 +1428,8 @@ module tb_top #(
       1: return REG_CFG_QAM;
       2: return REG_CFG_N0;
       3: return REG_CFG_SIZE;
-      default: return REG_CFG_RANK_THRESH;
+      4: return REG_CFG_RANK_THRESH;
+      default: return REG_CFG_KSEL;
     endcase
   endfunction
 
@@ -1373,7 +1439,8 @@ module tb_top #(
       1: return packets[n].qam;
       2: return packets[n].n0;
       3: return packets[n].size;
-      default: return packets[n].rank_thresh;
+      4: return packets[n].rank_thresh;
+      default: return packets[n].ksel;
     endcase
   endfunction
 
@@ -1383,11 +1450,12 @@ module tb_top #(
     cfg_shadow[2] = 32'h0;
     cfg_shadow[3] = CFG_SIZE_RESET;
     cfg_shadow[4] = 32'h0;
+    cfg_shadow[5] = CFG_KSEL_RESET;
   endtask
 
   // Only changed settings are written, so equal packets commit back to back
   task automatic write_settings(int n);
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < CFG_REGS; i++) begin
       if (cfg_value(n, i) !== cfg_shadow[i]) begin
         apb_write(cfg_address(i), cfg_value(n, i));
         cfg_shadow[i] = cfg_value(n, i);
@@ -1435,24 +1503,20 @@ module tb_top #(
   bit          commit_check = 1'b0;
   int          queue_model = 0;
   longint      soft_reset_last = -1;
-  logic [31:0] cfg_model             [5];
-  logic [31:0] ksel_model = CFG_KSEL_RESET;
+  logic [31:0] cfg_model             [CFG_REGS];
   int          commit_predicted = RESULT_TAKEN;
   int          commits_modelled = 0;
   int          status_queue_expected = 0;
   bit          status_soft_expected = 1'b0;
   longint      full_take_cycle = -10;
 
-  // K code 3 (AUTO) is legal in every build with T16, T4 and SHARE16 up to 64
+  // K code 3 is legal in every build, with T16, T4 and SHARE16 of at most 64
   function automatic bit settings_legal(logic [31:0] mode, logic [31:0] qam, logic [31:0] ksel);
     int streams = mode_streams(mode);
     int k_code = int'(mode[5:4]);
     if (streams == 0 || streams > int'(N_ANT)) return 1'b0;
-    if (k_code == 3) begin
-      if (ksel[6:0] > 64 || ksel[14:8] > 64 || ksel[22:16] > 64) return 1'b0;
-    end else if ((4 << k_code) > int'(KMAX)) begin
-      return 1'b0;
-    end
+    if (k_code == K_CODE_AUTO && !ksel_legal(ksel)) return 1'b0;
+    if (k_code != K_CODE_AUTO && (4 << k_code) > int'(KMAX)) return 1'b0;
     for (int j = 0; j < streams; j++) if (int'(qam[4*j+:2]) > int'(QAM_MAX)) return 1'b0;
     return mode[22:16] != 0;
   endfunction
@@ -1476,7 +1540,7 @@ module tb_top #(
       cfg_model[2] = 32'h0;
       cfg_model[3] = CFG_SIZE_RESET;
       cfg_model[4] = 32'h0;
-      ksel_model = CFG_KSEL_RESET;
+      cfg_model[5] = CFG_KSEL_RESET;
     end else begin
       access = psel && penable && pready === 1'b1;
       commit_now = access && pwrite && paddr == REG_COMMIT;
@@ -1490,7 +1554,7 @@ module tb_top #(
       result = RESULT_TAKEN;
       if (commit_now) begin
         if (longint'(cycle) <= soft_reset_last) result = RESULT_SOFT_RESET;
-        else if (!settings_legal(cfg_model[0], cfg_model[1], ksel_model)) result = RESULT_ILLEGAL;
+        else if (!settings_legal(cfg_model[0], cfg_model[1], cfg_model[5])) result = RESULT_ILLEGAL;
         else if (queue_model >= int'(CTX_QUEUE_DEPTH)) result = RESULT_FULL;
         commit_predicted = result;
         commits_modelled++;
@@ -1519,8 +1583,8 @@ module tb_top #(
       if (commit_now && result == RESULT_TAKEN) queue_model++;
 
       if (access && pwrite) begin
-        for (int i = 0; i < 5; i++) if (paddr == cfg_address(i)) cfg_model[i] = pwdata;
-        if (paddr == REG_CFG_KSEL) ksel_model = pwdata;
+        for (int i = 0; i < CFG_REGS; i++) if (paddr == cfg_address(i)) cfg_model[i] = pwdata;
+        if (paddr == REG_CFG_KSEL) cfg_model[5] = pwdata & CFG_KSEL_MASK;
         if (paddr == REG_CTRL && pwdata[0]) begin
           queue_model = 0;
           soft_reset_last = longint'(cycle) + SOFT_RESET_CYCLES;
@@ -1601,6 +1665,7 @@ module tb_top #(
     y_packet_accepted = first - 1;
     expect_index = packets[first].out_first;
     expect_end = packets[last].out_first + packets[last].out_count;
+    admit_next_vector = packets[first].out_first;
   endtask
 
   task automatic run_packets(int first, int last);
@@ -1649,6 +1714,8 @@ module tb_top #(
     total_clip = 0;
     total_zsat = 0;
     rank_tones.delete();
+    total_k4 = 0;
+    total_k16 = 0;
     refused = 0;
     expect_rank_lo = 0;
     expect_rank_hi = 0;
@@ -1691,6 +1758,10 @@ module tb_top #(
     check_counter_range(REG_CNT_ZSAT, total_zsat, total_zsat + slack_zsat, "CNT_ZSAT");
     check_counter(REG_CNT_REFUSED, refused, "CNT_REFUSED");
     check_counter(REG_CNT_STALL, total_stalls, "CNT_STALL");
+    if (kauto_case) begin
+      check_counter(REG_CNT_K4, total_k4, "CNT_K4");
+      check_counter(REG_CNT_K16, total_k16, "CNT_K16");
+    end
   endtask
 
   // Cover counts in the log, and the ones a test must reach. A name may carry
@@ -1758,6 +1829,7 @@ module tb_top #(
 `endif
     prior_checks();
     pilot_checks();
+    kauto_checks();
   endtask
 
   // Every prior beat taken, tuser bit 27 as the packets' APRIORI, and the
@@ -1857,6 +1929,7 @@ module tb_top #(
 
   `include "tb_pilot.svh"
   `include "tb_tests.svh"
+  `include "tb_kauto.svh"
 
   // Main
   initial begin
@@ -1919,6 +1992,7 @@ module tb_top #(
     if (test_name.len() > 10 && test_name.substr(0, 9) == "top_eight_")
       test_name = {"top_", test_name.substr(10, test_name.len() - 1)};
     if (test_name.len() > 10 && test_name.substr(0, 9) == "top_random") test_name = "top_random";
+    if (test_name.len() > 16 && test_name.substr(0, 15) == "top_kauto_random") test_name = "top_random";
     h_hold = test_name == "top_regs";
     y_hold = h_hold;
     prior_hold = h_hold;
@@ -1953,6 +2027,13 @@ module tb_top #(
       "top_pilot_each": test_pilot_each();
       "top_pilot_regs": test_pilot_regs();
       "top_pilot_sched": test_random();
+      "top_kregs": test_kregs();
+      "top_kauto_reset": test_reset();
+      "top_kauto_dr35": test_proto();
+      "top_kauto_k8", "top_kauto_ends", "top_kauto_dr32", "top_kauto_zero_rank", "top_kauto_dr31", "top_kauto_dr29",
+      "top_kauto_stall", "top_kauto_b2b", "top_kauto_alternate", "top_kauto_prior",
+      "top_kauto_pilot", "top_kauto_mixed", "top_kauto", "top_kauto_rate_full":
+      test_stream();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

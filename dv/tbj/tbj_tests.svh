@@ -71,6 +71,10 @@ task automatic soft_reset_then_job(int job, string cut);
   if (cut == "a write burst")
     check(w_owed > 0 && !w_queue[0].status && w_queue[0].sent > 0,
           "soft reset lands inside an LLR write burst");
+  else if (cut == "a tracked job in mid-packet")
+    check(jobs[job-1].records_seen < jobs[job-1].records, $sformatf(
+          "soft reset lands with job %0d at %0d of %0d records", job - 1, jobs[job-1].records_seen,
+          jobs[job-1].records));
   else check(reads_out > 0, "soft reset lands with reads in flight");
   write_refused(REG_RING_CTRL, 32'h1, "ENABLE during the soft reset");
   wait_soft_reset_end();
@@ -96,11 +100,14 @@ task automatic soft_reset_then_job(int job, string cut);
       end
     end
   end
-  phase_soft_reset(soft_write_cycle);
+  phase_soft_reset(soft_end_cycle - SOFT_RESET_CYCLES);
   monitor_cancel();
   sw_tail   = sw_head;
   post_next = job;
   post_jobs(1, job);
+
+  // The next job's first update is hundreds of clocks away
+  if (pilot_files) phase_check("after the soft reset");
 endtask
 
 task automatic test_dr4();
@@ -569,17 +576,21 @@ task automatic test_pilot_jobs();
   endcase
   $display("%0d list bursts cut short by a 4 KB boundary", list_page_splits);
   finish_checks();
-  $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong", test_name, phase_reads, phase_failures);
+  check(admit_unplaced == 0, $sformatf("%0d admissions beyond the vectors of the jobs fetched", admit_unplaced));
+  $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong, %0d writes kept and %0d dropped by soft resets",
+           test_name, phase_reads, phase_failures, phase_writes_kept, phase_writes_dropped);
 endtask
 
 // Soft reset with pilot list reads in flight at the longest latency and ENABLE
 // in the first clock after it, then i_rst_n with list reads in flight and
-// PILOT_PHASE read in the first clock after it
+// PILOT_PHASE read in the first clock after it, then a soft reset in the third
+// symbol of a tracked job
 task automatic test_pilot_reset();
   int first;
+  int cut;
   longint first_clock;
 
-  if (jobs.size() < 7) $fatal(1, "topj_pilot_reset needs seven jobs");
+  if (jobs.size() < 9) $fatal(1, "topj_pilot_reset needs nine jobs");
   program_ring();
   enable_ring();
 
@@ -646,7 +657,132 @@ task automatic test_pilot_reset();
   ring_start = 0;
   program_ring();
   enable_ring();
-  run_jobs(first + 2, jobs.size() - 1);
+  run_jobs(first + 2, first + 3);
+
+  // The updates run on through the drain, and PILOT_PHASE keeps the writes up
+  // to the first clock of the data path reset. The cut job's vectors that
+  // left are counted, so the counters are checked before it and cleared after.
+  if (check_counters) check_all_counters();
+  cut = first + 4;
+  post_next = cut;
+  post_jobs(1, cut);
+  while (!(job_admit_cycle.exists(cut) && job_admit_cycle[cut].size() >= 5 * jobs[cut].tones / 2)) begin
+    @(posedge clk);
+    if (jobs[cut].state != JOB_POSTED) $fatal(1, "job %0d retired before the soft reset", cut);
+  end
+  soft_reset_then_job(cut + 1, "a tracked job in mid-packet");
+  clear_counters();
+  wait_retired();
+  phase_check_idle($sformatf("after the soft reset and job %0d", cut + 1));
   finish_checks();
-  $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong", test_name, phase_reads, phase_failures);
+  check(admit_unplaced == 0, $sformatf("%0d admissions beyond the vectors of the jobs fetched", admit_unplaced));
+  $display("STAT %s: %0d PILOT_PHASE reads, %0d wrong, %0d writes kept and %0d dropped by soft resets",
+           test_name, phase_reads, phase_failures, phase_writes_kept, phase_writes_dropped);
+endtask
+
+// Per-tone K
+
+function automatic bit job_auto(int n);
+  return int'(jobs[n].desc[8*DESC_MODE+4+:2]) == K_CODE_AUTO;
+endfunction
+
+// The settings bits of a descriptor: T16 and T4 in QAM bits 30:16, SHARE16 in
+// RANK_THRESH bits 22:16, with the other upper bits ignored
+function automatic logic [31:0] job_ksel_bits(int n);
+  return {jobs[n].desc[8*DESC_QAM+16+:16] & 16'h7F7F, jobs[n].desc[8*DESC_RANK_THRESH+16+:16] & 16'h007F};
+endfunction
+
+// AUTO jobs among fixed-K ones. The case must hold what its name promises:
+// an illegal AUTO descriptor and a fixed-K one with those bits set, or an
+// AUTO job with an H read error.
+task automatic test_kauto_jobs();
+  int auto_jobs = 0;
+  int illegal_auto = 0;
+  int fixed_junk = 0;
+  int auto_h_error = 0;
+
+  foreach (jobs[n]) begin
+    if (job_auto(n) && (jobs[n].kind & KIND_DATA)) auto_jobs++;
+    if (job_auto(n) && !jobs[n].legal && (jobs[n].kind & KIND_DESC_ERR) == 0) illegal_auto++;
+    if (!job_auto(n) && jobs[n].legal && job_ksel_bits(n) != 0) fixed_junk++;
+    if (job_auto(n) && jobs[n].status[STATUS_H_ERR_BIT]) auto_h_error++;
+  end
+  $display("STAT %s: %0d AUTO jobs with data, %0d illegal AUTO descriptors, %0d fixed-K with settings bits, %0d AUTO with an H read error",
+           test_name, auto_jobs, illegal_auto, fixed_junk, auto_h_error);
+  check(kauto_case && auto_jobs > 0, "the case has AUTO jobs and the K=4 and K=16 counts");
+  if (test_name == "topj_kauto")
+    check(illegal_auto > 0 && fixed_junk > 0,
+          "an illegal AUTO descriptor and a fixed-K descriptor with settings bits set");
+  if (test_name == "topj_kauto_errors") check(auto_h_error > 0, "an AUTO job with an H read error");
+  program_ring();
+  enable_ring();
+  run_jobs(0, jobs.size() - 1);
+  finish_checks();
+endtask
+
+// A soft reset and then i_rst_n, each while an AUTO job is half written, each
+// followed by an access in the first clock after it
+task automatic test_kauto_reset();
+  longint first_clock;
+
+  if (jobs.size() < 8 || !job_auto(1) || !job_auto(5))
+    $fatal(1, "topj_kauto_reset needs eight jobs, jobs 1 and 5 AUTO");
+  program_ring();
+  enable_ring();
+  post_next = 0;
+  post_jobs(3, 2);
+  while (jobs[1].records_seen < jobs[1].records / 2) begin
+    wait_clocks(poll_gap);
+    poll_tail();
+  end
+  $display("soft reset at clock %0d, AUTO job 1 at %0d of %0d records", cycle,
+           jobs[1].records_seen, jobs[1].records);
+  soft_reset();
+  clear_counters();
+  enable_ring();
+  run_jobs(3, 3);
+
+  post_next = 4;
+  post_jobs(2, 5);
+  while (jobs[5].records_seen < jobs[5].records / 2) begin
+    wait_clocks(poll_gap);
+    poll_tail();
+  end
+  $display("i_rst_n asserted at clock %0d, AUTO job 5 at %0d of %0d records", cycle,
+           jobs[5].records_seen, jobs[5].records);
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+  foreach (jobs[n]) if (jobs[n].state == JOB_POSTED) posted_live--;
+  monitor_cancel();
+  sw_head = 0;
+  sw_tail = 0;
+  wraps   = 0;
+  counter_sum.delete();
+  total_vectors = 0;
+  total_packets = 0;
+  total_rank = 0;
+  total_ped_sat = 0;
+  total_clip = 0;
+  total_zsat = 0;
+  total_k4 = 0;
+  total_k16 = 0;
+  int_must = '0;
+  int_may = '0;
+  errors_at_clear = error_responses;
+  no_issue = 1'b1;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  first_clock = cycle + 1;
+
+  read_check(REG_CNT_K4, 32'h0, "CNT_K4 in the first clock after i_rst_n");
+  check(u_apb.setup_cycle == first_clock, $sformatf(
+        "APB setup at clock %0d, the first clock after i_rst_n is %0d", u_apb.setup_cycle, first_clock));
+  read_check(REG_CNT_K16, 32'h0, "CNT_K16 cleared by i_rst_n");
+  read_check(REG_STATUS, STATUS_RESET, "STATUS reset");
+  ring_start = 0;
+  program_ring();
+  enable_ring();
+  run_jobs(6, jobs.size() - 1);
+  finish_checks();
 endtask

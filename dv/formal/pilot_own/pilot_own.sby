@@ -4,7 +4,9 @@
 # first stage. Between them the chain of layer stages is the fixed-latency
 # delay it is, layer_lat(4) clocks a stage, carrying the rotator's sideband.
 # y follows the framer's order, contexts are free within the sizes and held
-# for their packet, and resets and credit returns are free.
+# for their packet, and resets and credit returns are free. An AUTO packet's
+# vectors also wait for their codes, whose read data is free (at KMAX=4
+# every one of them runs at K=4).
 # The arithmetic is cut: z and its saturation flag are free, and the tap's
 # data fields are zero, so the accumulators, the CORDIC and the phasor data
 # are unused and dropped. The properties read only write, hit, sum and clear
@@ -25,7 +27,7 @@ prove: depth 12
 prove: smtbmc yices
 
 [script]
-read_slang --unroll-limit=100000 -D SYNTHESIS --top fv_pilot_own ank_pkg.sv ank_pilot_cos.sv ank_rotate_phase.sv ank_rotate.sv ank_pilot_tap.sv ank_pilot_acc.sv ank_pilot_cordic.sv ank_pilot_table.sv ank_pilot.sv fv_pilot_own.sv
+read_slang --unroll-limit=100000 -D SYNTHESIS --top fv_pilot_own ank_pkg.sv ank_pilot_cos.sv ank_rotate_phase.sv ank_rotate.sv ank_pilot_tap_pq.sv ank_pilot_tap.sv ank_pilot_acc.sv ank_pilot_cordic.sv ank_pilot_table.sv ank_pilot.sv fv_pilot_own.sv
 hierarchy -top fv_pilot_own
 cutpoint w:u_rotate.z_nxt w:u_rotate.zsat_nxt
 memory_map
@@ -39,6 +41,7 @@ rtl/ank_pkg.sv
 rtl/ank_pilot_cos.sv
 rtl/ank_rotate_phase.sv
 rtl/ank_rotate.sv
+rtl/ank_pilot_tap_pq.sv
 rtl/ank_pilot_tap.sv
 rtl/ank_pilot_acc.sv
 rtl/ank_pilot_cordic.sv
