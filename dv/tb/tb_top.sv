@@ -1860,14 +1860,12 @@ module tb_top #(
 
   // Admission slots of an LLR beat: a vector of an AUTO packet that tuser
   // marks K=16 takes two, every other beat one
-  localparam int SLOT_K_LSB = 29;
-  localparam logic [1:0] SLOT_K16 = 2'd2;
-  localparam logic [1:0] SLOT_AUTO = 2'd3;
+  localparam int K_CODE_16 = 2;
 
   function automatic int beat_slots(logic [O_TUSER_W-1:0] user, int index);
     if (index >= expect_end) return 1;
-    if (packets[out_beat_packet[index]].mode[5:4] != SLOT_AUTO) return 1;
-    return (user[SLOT_K_LSB+:2] == SLOT_K16) ? 2 : 1;
+    if (int'(packets[out_beat_packet[index]].mode[5:4]) != K_CODE_AUTO) return 1;
+    return (int'(user[TUSER_K+:2]) == K_CODE_16) ? 2 : 1;
   endfunction
 
   task automatic report_stats();
