@@ -127,6 +127,12 @@ task automatic kauto_beat(llr_beat_t seen, llr_beat_t expected, int packet);
   int seen_k;
   int model_k;
 
+  // A packet sent again after a reset counts its K=16 tones afresh
+  if (expect_index == packets[packet].out_first) begin
+    k16_tones_seen.delete(packet);
+    k_codes_seen.delete(packet);
+  end
+
   seen_k = int'(seen.user[TUSER_K+:2]);
   if (!packet_auto(packet)) begin
     if (seen_k != 0) begin
