@@ -254,11 +254,11 @@ database of make pnr.
 | layout, ank_jobdma | as above | met on the RTL of this commit, with the pilot list reader and its 32x46 register-file macros: 72,090 cells (+15.9% against 62,218 at the a priori landing), 57% utilization, 0 DRC, 0 unrouted, setup WNS +184.9 ps and hold +9.8 ps at WC, +646.0 ps and +19.8 ps at BC, layout in 229 s. On the RTL of the a priori closure alone (prior reader's hold, H cap of 3): 61,533 cells, WC +185.3/+29.0 ps, BC +641.6/+12.5 ps | make pnr |
 | routed netlists equal to the RTL | each proved | the small build on the RTL of the pilot tracking closure: 90 of 90 kept units proved equal to their RTL in 2,967 s, with 18 leaves checked on every input value (8 column scales of 2^18 values, the 2 pilot tap PQ products of 2^20 and 4 low and 4 high byte slices of the R rotation of 2^24 each), and flat against hierarchical and routed against flat proved in 23 s each, so make pnr passes for it. ank_qrd and ank_jobdma proved in all three steps at the pilot tracking landing (ank_qrd 74 of 74 units with its 12 squarer leaves, ank_jobdma as one unit); the closure changes none of their RTL, and they were not run again on it | make pnr |
 | gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this commit: 3,637 checks bit-exact each, control outputs known in all 10,813 clocks after reset | make gatesim, make gatesim-routed |
-| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 75 ps to spare on the RTL of the pilot tracking closure: 1,592,118 cells. At the pilot tracking landing 1,579,277 cells and 373,218 registers with 6 ps to spare, +5.2% cells and +7.0% registers against the a priori landing's 1,501,903 and 348,756; on the RTL of the a priori closure alone 1,505,303 cells and +3 ps | make synth |
-| clock, slow corner, small build S | 384 MHz | met with 50 ps to spare on the RTL of the pilot tracking closure: 242,988 cells, against 242,929 cells and 57,098 registers (+52 ps) at the pilot tracking landing and 218,968 (+21 ps) before pilot tracking, with the same RAM macros | make synth |
-| clock, slow corner, full build J and ank_jobdma | 384 MHz | build J met with 0 ps to spare: 1,635,926 cells and 385,085 registers, +6.0% cells against the a priori landing's 1,543,820 (+7 ps then), and 1,549,604 cells +25 ps on the RTL of the a priori closure alone. ank_jobdma alone met with 22 ps to spare: 48,030 cells and 12,080 registers with the pilot list reader, against 40,659 (+7 ps) at the a priori landing and 40,690 (+60 ps) with the prior reader's hold and the H cap of 3 | make synth |
-| clock, slow corner, the other units of make synth | 384 MHz | every unit met: ank_qrd at four and two antennas +50 ps (595,108 cells) and +37 ps (92,042), ank_rotate +13 ps (64,532 cells against 49,775 before pilot tracking), ank_layer stage 7 +4 ps (135,139 cells on the RTL of the pilot tracking closure, where the R rotation's byte-slice products are its worst path; 133,131 and +9 ps at the pilot tracking landing, 119,546 before it), ank_pilot +4 ps (20,357 cells, 3,909 registers), ank_llr +76 ps (94,887 cells, after the retiming of its stage 5 difference and stage 3 product), ank_ingest +9, ank_regs +179, ank_mcu stages 1, 2 and 7 +4, +16 and +40, ank_sorter +21, ank_paths +916, ank_rstore +558, ank_prior_line +847, ank_out +443 | make synth |
-| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit. With pilot tracking: ank_rotate 204,589 cells +2 ps (174,213 before), ank_layer stages 1, 2, 15 and 16 at 40,869 +6, 110,516 +20, 192,100 +0 and 110,564 +12 (39,136, 109,759, 155,612 and 109,594 before), stage 3 at 128,864 +4, stage 15 at 194,019 +78 on the RTL of the pilot tracking closure with the R rotation's byte-slice products, ank_pilot 54,461 +0, ank_llr 179,862 +59 (182,614 +42 before), ank_ingest 82,442 +13, ank_rstore 16,756 +526, ank_prior_line 22,439 +596, ank_out 6,000 +496, ank_regs 2,546 +187; ank_qrd at eight antennas 2,489,636 cells and 612,817 registers +23 ps (2,483,636, +8 before). The paths between units are checked in syn/eight_boundaries.rst. Split E covers the tap records, the phasor table and the update count of ank_pilot, and the rotator's ports whose timing pilot tracking moved; its seven unit runs meet with +2 to +44 ps | make synth-eight, make synth-split-E |
+| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 26 ps to spare on the RTL of this commit, with per-tone K: 1,608,885 cells and 375,319 registers, +1.1% cells against 1,592,118 (+75 ps) on the RTL of the pilot tracking closure. At the pilot tracking landing 1,579,277 cells and 373,218 registers (+6 ps); on the RTL of the a priori closure alone 1,505,303 cells (+3 ps) | make synth |
+| clock, slow corner, small build S | 384 MHz | met with 11 ps to spare on the RTL of this commit: 244,801 cells and 57,292 registers, +0.7% cells against 242,988 (+50 ps) on the RTL of the pilot tracking closure, with two more 256x32 RAM macros for the code arrays; 242,929 (+52 ps) at the pilot tracking landing and 218,968 (+21 ps) before it | make synth |
+| clock, slow corner, full build J and ank_jobdma | 384 MHz | build J met with 58 ps to spare on the RTL of this commit: 1,651,042 cells and 387,395 registers, +0.9% cells against 1,635,926 (+0 ps) at the pilot tracking landing. ank_jobdma alone met with 52 ps to spare: 48,758 cells and 12,290 registers with the per-tone K fields of the job table, against 48,030 (+22 ps) at the pilot tracking landing and 40,690 (+60 ps) at the a priori closure | make synth |
+| clock, slow corner, the other units of make synth | 384 MHz | every unit met on the RTL of this commit: ank_qrd at four and two antennas +51 ps (603,628 cells, +1.4% against 595,108) and +6 ps (100,767, +9.5% against 92,042, mostly the 1,408 count registers of the two banks), ank_rotate +1 ps (64,656 cells against 64,532), ank_rstore +485 ps (10,790 cells and 42 256x32 RAM macros, two more for the code arrays), ank_regs +248 ps (2,684 cells), ank_ingest +5 ps (34,011 cells), ank_llr +12 ps (92,527 cells), ank_out +438 ps (2,888 cells), on the RTL of the pilot tracking closure ank_layer stage 7 +4 ps (135,139 cells), ank_pilot +4 ps (20,357 cells), and from earlier landings ank_mcu stages 1, 2 and 7 +4, +16 and +40, ank_sorter +21, ank_paths +916, ank_prior_line +847 (units that per-tone K does not change and that were not run again) | make synth |
+| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit. On the RTL of this commit, with per-tone K: ank_rotate 204,705 cells +5 ps (204,589 +2 with pilot tracking), ank_ingest 83,147 +3 (82,442 +13), ank_rstore 17,284 +549 (16,756 +526), ank_regs 2,956 +123 (2,546 +187), ank_out 6,026 +356 (6,000 +496), ank_llr 183,721 +49 (179,862 +59), ank_qrd 2,519,510 cells and 614,552 registers +35 ps (2,489,636, +23). The layer stages and ank_pilot keep their figures of the pilot tracking landing and closure, not run again: stages 1, 2, 3, 15 and 16 at 40,869 +6, 110,516 +20, 128,864 +4, 194,019 +78 and 110,564 +12, ank_pilot 54,461 +0, ank_prior_line 22,439 +596. The paths between units are checked in syn/eight_boundaries.rst, whose split E covers ank_pilot's connections and the rotator's ports that pilot tracking moved; the code look-ahead's store read, which per-tone K adds, lands in a register of the rotator and was not run in a split | make synth-eight, make synth-split-E |
 
 ## Known issues
 
