@@ -229,6 +229,9 @@ database of make pnr.
 | throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.43% (131,072 vectors in 135,919 clocks from the first input beat) and 100.00% from the first LLR beat; 135,917 clocks before pilot tracking (whole make long run) and 135,869 before the a priori input | make long (top_eight_rate_full) |
 | throughput with APRIORI, eight-stream build | as above | 96.44% (131,072 vectors in 135,917 clocks) and 100.00% from the first LLR beat, on the RTL before pilot tracking | make long (top_eight_prior_rate_full) |
 | throughput with PILOT, eight-stream build | as above | 96.43% (131,072 vectors in 135,919 clocks) and 100.00% from the first LLR beat | make long (top_eight_pilot_rate_full) |
+| throughput with per-tone K, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM in AUTO, SHARE16 = 16 and T16 = 64, channels such that LIMIT binds the cut, no backpressure | at least 97% of clocks carry a vector slot (a K=16 vector counts two) | 98.52%: 159,704 slots (131,072 vectors, 21.8% of the tones at K=16, the cut at code 12 in every packet) in 162,108 clocks from the first input beat, 100.00% from the first LLR beat, every beat bit-exact with the model. Run on the RTL before the reset T4 became 18; the load sets T16 and SHARE16, and T4 moves tones between K=4 and K=8 only, which take one slot each | make long (top_kauto_rate_full) |
+| throughput with per-tone K, build J, the same load against a 200-clock memory | at least 97% in slots | 98.26%: 160,288 slots (22.3% of the tones at K=16) in 163,130 clocks from the first read, every record bit-exact, on the same RTL as the row above | make long (topj_kauto_rate_full) |
+| throughput with per-tone K, eight-stream build, the same load with 8 streams | at least 96% in slots from the first input beat, 99.5% from the first LLR beat | 97.03% (158,432 slots, 20.9% of the tones at K=16, in 163,285 clocks) and 100.00%, on the same RTL as the rows above | make long (top_eight_kauto_rate_full) |
 | whole make long | every row passes | on the RTL before pilot tracking and before the H cap of 3: 30 passed, and the 31st, topj_prior_rate_full, failed as it was then listed (96.94%), in 1,413 s wall and 42.9 CPU-minutes at 3 jobs. The build J rows and the rate rows above were run again on later RTL as they say; the random long seeds were not run again after pilot tracking | make long |
 | QRD of 1,024 tones with its cut, full and small build | at most 2,200 clocks | bank READY with the packet's cut 2,192 clocks (full) and 2,106 (small) after the first matrix into the QRD, 2,197 and 2,111 after the first H beat, 5 clocks after the last store write | make test (unit_qrd, unit_qrd_small) |
 | QRD of 1,024 tones with its cut, eight-stream build | at most 4,500 clocks | bank READY with the packet's cut 4,452 clocks after the first matrix into the QRD, 4,459 after the first H beat, 5 clocks after the last store write | make test (unit_qrd_eight) |
@@ -244,6 +247,10 @@ database of make pnr.
 | LLR sign agreement with the float tracker where its LLR exceeds 2, same run | at least 99.5% | 99.998% of 4,895,411 bits | make accuracy |
 | the RTL's BER with PILOT against the same vectors with PILOT clear | at most half | 0.4349 (1.252e-2 against 2.879e-2) | make accuracy |
 | float tracker against the float model without drift, same packets (reported) | reported | 1.191 (1.252e-2 against 1.052e-2); tracker at g = 1, 2 and 3: 1.222e-2, 1.375e-2 and 1.711e-2 (accuracy.py --pilot --float-only) | make accuracy |
+| BER with per-tone K, 4x4 64-QAM i.i.d. Rayleigh, AUTO at the reset settings (T16 64, T4 18, SHARE16 16), 204,800 vectors (25 packets of 1,024 tones by 8 symbols) through the RTL at 25.71 dB, the 4x4 step's operating point | at most 1.1 times the float K-best model run with each tone's K as the bit-true model chose it | 0.9976 times: RTL BER 0.009446 against 0.009469, equal to the bit-true model's BER, every LLR beat bit-exact with the model (the per-tone K step of make accuracy, run alone with the SNR of the 4x4 step's search) | make accuracy |
+| LLR sign agreement with that float model where its LLR exceeds 2, same run | at least 99.5% | 100.000% of 4,795,782 bits | make accuracy |
+| gain of per-tone K, same vectors, AUTO with the reset SHARE16 and T4 = 64 | BER at most BER_8 - (BER_8 - BER_16)/2 of the bit-true model | 0.009415 against the bound 0.009672 (BER_8 0.009934, BER_16 0.009410), K=16 on 17.42% of the tones | make accuracy |
+| cost of K=4, same vectors, the reset T4 against T4 = 64 | at least 25% of the tones at K=4 and a BER at most 1.02 times | 71.93% of the tones at K=4 (10.65% at K=8, 17.42% at K=16) and 1.0033 times; BER_4 of the bit-true model 0.01181 | make accuracy |
 | line and branch coverage of rtl/ | 90% each | 99.6% of lines (3,681 of 3,697) and 92.6% of branches (71,361 of 77,095) as lcov counts Verilator's data, over the simulation tests of make test in the CI run above, 19 exclusions with reasons, every required cover point reached (the pilot ones among them); ank_core, ank_layer_rrot, ank_mcu, ank_mcu_u, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
 | proofs in CI | all decided and passing | 62 of 62 tasks pass in 916 s wall and 27.1 CPU-minutes in the CI run above: among them pilot_own (table entries, accumulator slots, the admission rule and the update order from the rotator's admission to ank_pilot, unbounded by k-induction of depth 12 at two antennas, 76 CPU-seconds), the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16) with its prior tasks and now the pilot mark and codes of each y beat, the DMA ring-order proof on the retire unit's own gate (unbounded, k-induction of depth 4), the pilot list proof (bounded, depth 17), the per-path sorting network, the prior delay lines, the prior reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
 | longer proofs | all decided and passing | a whole make formal-long on the RTL of the pilot tracking closure (fresh clone, empty HOME, beside other jobs) ran to its end in 4,828 s wall and 205 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 741 CPU-seconds, the K=8 distinct-key sorter task at eight lanes passes at depth 16 in 763 CPU-seconds, and the K=16, mixed and wide tasks stay undecided after their hour of CPU time each (3,602 CPU-seconds), as listed in the known issues | make formal-long |
