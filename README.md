@@ -229,7 +229,7 @@ database of make pnr.
 | throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.43% (131,072 vectors in 135,919 clocks from the first input beat) and 100.00% from the first LLR beat; 135,917 clocks before pilot tracking (whole make long run) and 135,869 before the a priori input | make long (top_eight_rate_full) |
 | throughput with APRIORI, eight-stream build | as above | 96.44% (131,072 vectors in 135,917 clocks) and 100.00% from the first LLR beat, on the RTL before pilot tracking | make long (top_eight_prior_rate_full) |
 | throughput with PILOT, eight-stream build | as above | 96.43% (131,072 vectors in 135,919 clocks) and 100.00% from the first LLR beat | make long (top_eight_pilot_rate_full) |
-| throughput with per-tone K, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM in AUTO, SHARE16 = 16 and T16 = 64, channels such that LIMIT binds the cut, no backpressure | at least 97% of clocks carry a vector slot (a K=16 vector counts two) | 98.52%: 159,704 slots (131,072 vectors, 21.8% of the tones at K=16, the cut at code 12 in every packet) in 162,108 clocks from the first input beat, 100.00% from the first LLR beat, every beat bit-exact with the model. Run on the RTL before the reset T4 became 18; the load sets T16 and SHARE16, and T4 moves tones between K=4 and K=8 only, which take one slot each | make long (top_kauto_rate_full) |
+| throughput with per-tone K, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM in AUTO, SHARE16 = 16 and T16 = 64, channels such that LIMIT binds the cut, no backpressure | at least 97% of clocks carry a vector slot (a K=16 vector counts two) | 98.52%: 159,704 slots (131,072 vectors, 21.8% of the tones at K=16, the cut at code 12 in every packet) in 162,108 clocks from the first input beat, 100.00% from the first LLR beat, every beat bit-exact with the model. The load sets T16 = 64, T4 = 40 and SHARE16 = 16 itself, and it ran on the RTL of this commit but for the reset value of T4 in the package | make long (top_kauto_rate_full) |
 | throughput with per-tone K, build J, the same load against a 200-clock memory | at least 97% in slots | 98.26%: 160,288 slots (22.3% of the tones at K=16) in 163,130 clocks from the first read, every record bit-exact, on the same RTL as the row above | make long (topj_kauto_rate_full) |
 | throughput with per-tone K, eight-stream build, the same load with 8 streams | at least 96% in slots from the first input beat, 99.5% from the first LLR beat | 97.03% (158,432 slots, 20.9% of the tones at K=16, in 163,285 clocks) and 100.00%, on the same RTL as the rows above | make long (top_eight_kauto_rate_full) |
 | whole make long | every row passes | on the RTL before pilot tracking and before the H cap of 3: 30 passed, and the 31st, topj_prior_rate_full, failed as it was then listed (96.94%), in 1,413 s wall and 42.9 CPU-minutes at 3 jobs. The build J rows and the rate rows above were run again on later RTL as they say; the random long seeds were not run again after pilot tracking | make long |
