@@ -62,7 +62,8 @@ test:
 long:
 	SIM="$(SIM)" SIM_RANDOM="$(SIM_RANDOM)" SIM_RANDOM_J="$(SIM_RANDOM_J)" SIM_SMALL="$(SMALL_PARAMS)" SIM_EIGHT="$(EIGHT_PARAMS)" python3 dv/run_tests.py \
 		--build $(BUILD)/long --seed $(SEED) --no-units \
-		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200 --jobs $(JOBS) --gen-jobs $(JOBS)
+		--list dv/tb/tests_long.txt,dv/tbj/tests_long.txt --timeout 7200 --jobs $(JOBS) --gen-jobs $(JOBS) \
+		$(if $(ONLY),--only $(ONLY))
 
 # Error-rate and LLR agreement targets on the RTL, outside CI, on the full build,
 # on the eight-stream build, on the full build with priors and on drifting packets
@@ -81,6 +82,9 @@ accuracy:
 	SIM="$(SIM)" python3 dv/model/accuracy.py --pilot --vectors 200000 --jobs $(JOBS) \
 		--build $(BUILD)/accuracy_pilot \
 		$(if $(SNR),--snr $(SNR),--snr-from $(BUILD)/accuracy/summary.json)
+	SIM="$(SIM)" python3 dv/model/accuracy.py --kauto --vectors 200000 --jobs $(JOBS) \
+		--build $(BUILD)/accuracy_kauto \
+		$(if $(SNR),--snr $(SNR),--snr-from $(BUILD)/accuracy/summary.json)
 	python3 dv/model/accuracy.py --siso --vectors 20000 --jobs $(JOBS) --build $(BUILD)/accuracy_siso
 
 # Synthesis reads the whole design: no latch, loop, undriven or multiply driven net
@@ -93,7 +97,7 @@ elab:
 # slowed by other jobs is not cut short, and at most half an hour of wall time.
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal --cpu-timeout 600 --timeout 1800 \
-		--jobs $(JOBS)
+		--jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
 
 # Proofs of dv/formal/long_proofs.txt, outside CI. A task gets an hour of CPU time, so
 # one starved by other jobs is not cut short, and at most three hours of wall time.

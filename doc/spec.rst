@@ -312,10 +312,12 @@ stages, so the total is
 ``d = 3`` and ``t = 0`` up to four antennas and ``d = 4`` and ``t = 3`` at
 eight. The last store write of a matrix thus comes 141 clocks (55 at
 ``N_ANT = 2``, 355 at ``N_ANT = 8``) after the QRD takes it. With the last
-tone's second beat at clock 2,047 of a 1,024-tone packet, the packet completes
-by clock 2,192 (2,106 at ``N_ANT = 2``), within the 2,200 of the QRD speed
-target. At eight antennas the last tone's fourth beat enters at clock 4,095
-and the packet completes by clock 4,454, within the 4,500 of that build.
+tone's second beat at clock 2,047 of a 1,024-tone packet, the packet's last
+store write comes by clock 2,192 (2,106 at ``N_ANT = 2``). At eight antennas
+the last tone's fourth beat enters at clock 4,095 and the last write comes by
+clock 4,454. The codes and cut of per-tone K take 5 more clocks before the
+bank turns READY (Per-tone K), within the 2,200 and 4,500 of the QRD speed
+targets.
 
 The R rows ride beside the array until the last stage, because slice ``p`` is
 written only when the pick that completes its order is made. At eight
@@ -1028,7 +1030,9 @@ keeps.
 When updates do not queue, a symbol of ``T`` vectors at ``c`` clocks a vector
 (1, or 2 at K=16) stalls the admission of symbol ``G + 2`` by
 ``max(0, PILOT_UPD_LAT - c (T + 1))`` clocks, with the input always valid and
-credits free. A full-build packet at K=8 stalls at its symbol boundaries from
+credits free. In an AUTO packet ``c (T + 1)`` becomes the slots of symbol
+``G + 1`` (``T`` plus its tones at K=16) plus 1, or plus 2 when the last
+vector of ``G`` is at K=16. A full-build packet at K=8 stalls at its symbol boundaries from
 246 tones a symbol down, and a 1,024-tone symbol never stalls, even at eight
 antennas. The stall test expects the first vector of ``G + 2`` admitted no
 later than ``PILOT_UPD_LAT`` clocks after ``G``'s last, and the ownership
@@ -1139,6 +1143,221 @@ The rotator admits the first vector of tracked symbol ``G`` only while
 rule of Table entries and ownership. STATUS.IDLE also waits for a running
 update, so PILOT_PHASE read once IDLE is set holds the estimates of every
 tracked symbol detected so far.
+
+Per-tone K
+----------
+
+With K code 3 (AUTO) every tone of a packet takes its own K from its channel.
+The QRD gives each tone a 6-bit code for the post-detection SINR of its
+weakest layer, counts the codes of the packet, and at the end of the packet
+finds the cut below which a tone gets K=16. The rotator reads the code of
+each vector ahead of its admission and decides K=4, 8 or 16 from the code,
+the cut and T4. Every unit after the rotator takes K from the vector's
+sideband, as it did before. A packet with a fixed K is detected exactly as
+before, and its tones still get codes, which nothing reads.
+
+Settings
+~~~~~~~~
+
+Three packet settings come with the context. Each is a 7-bit value from 0 to
+64, and a value above 64 makes an AUTO packet's settings illegal:
+
+============ ========================================================
+setting      meaning
+============ ========================================================
+``T16``      codes below the cut, and the cut at most ``T16``, get K=16
+``T4``       codes from ``T4`` up get K=4, unless they get K=16
+``SHARE16``  largest share of the packet's tones at K=16, in 64ths
+============ ========================================================
+
+The derivation unit adds two terms per context, with the noise terms of
+Packet settings:
+
+* ``LIMIT = floor(tones * SHARE16 / 64)``, 11 bits (0 to 1,024), where
+  ``tones`` is the packet's tone count. A SHARE16 above 64, which only a
+  fixed-K packet can carry, counts as 64;
+* ``L_N0 = lg4(SQRT_N0)``, 6 bits, with ``lg4`` as below. With ``N0reg = 0``
+  it is ``lg4(1) = 0``, the value of the smallest nonzero ``N0reg``, so tones
+  of a zero-forcing packet are still ranked by ``R_min 2^(-e_t)``.
+
+The reset values of ``T16`` and ``T4`` in build S are 64 and 18, chosen by the
+study of the bit-true model on seeds of its own (dv/model/kauto_study.py), and
+``SHARE16`` resets to 16, a quarter of the tones. On 50 packets of 4x4 64-QAM
+i.i.d. Rayleigh channels at 25.64 dB the study found the gain target met from
+``T16 = 64`` (K=16 on the weakest 17.3% of the tones, where SHARE16 binds),
+and ``T4 = 18`` the least value whose BER is at most 1.01 times that of
+``T4 = 64``, a margin inside the target's 1.02, with at least a quarter of
+the tones at K=4 (1.0024 times, with K=4 on 71.8% of the tones).
+
+Tone code
+~~~~~~~~~
+
+``lg4(x)`` is ``floor(4 log2 x)`` of a 16-bit unsigned ``x`` taken from its
+leading one and the next eight bits. With ``b = floor(log2 x)`` and the
+9-bit mantissa ``M = floor(x * 2^(8 - b))`` (256 to 511, zeros shifted in
+below bit 0)::
+
+   lg4(x) = 4 b + [M >= 305] + [M >= 363] + [M >= 431]      for x >= 1
+   lg4(0) = 0
+
+The constants are ``ceil(256 * 2^(k/4))`` for ``k`` = 1, 2 and 3, so
+``lg4(x) = floor(4 log2 x)`` wherever ``x`` has at most nine significant
+bits. The value lies from 0 to 63.
+
+``R_min`` is the least ``R_mm`` over the rows ``m < N`` of the tone's R
+(the 16-bit diagonal of Stages, non-negative). The code of the tone is::
+
+   c_t = clamp(lg4(R_min) - 4 e_t - L_N0 + KCODE_OFF, 0, 63)
+
+with ``KCODE_OFF = 24``. In quarter octaves of amplitude this is
+``4 log2(R_min / (2^e_t sqrt(N0)))`` plus 16, so a weakest layer at an SINR of
+0 dB gets code 16 and one code step is about 1.5 dB. The intermediate value
+lies from -159 to 103 and needs 9 signed bits. Two cases replace the formula,
+the first ahead of the second:
+
+* a tone whose matrix from ingest is zero in every entry (H all zero in the
+  active columns, as after padding for an early H tlast or the zero fill of
+  a build J read error) gets code 63, so it never takes a K=16 place from a
+  real tone. This holds with its rank flag set too, as it is in a
+  zero-forcing packet, where such a tone's R is zero;
+* any other tone with its rank flag set gets code 0.
+
+No correction is made at eight antennas. That build's ``R_min`` is half the
+four-antenna value and its ``e_t`` one less, so ``lg4(R_min) - 4 e_t`` is the
+same for the same channel (DR31). The two QRDs round differently, so a tone
+whose ``R_min`` lies within a few LSBs of a step of ``lg4`` can get a code one
+apart on the two builds (about one tone in a hundred of Rayleigh channels at
+25 dB). A test that compares the builds uses channels whose codes agree.
+
+Cut
+~~~
+
+The QRD keeps, per bank, the cumulative counts ``P(c)`` for ``c`` = 1 to 64,
+the number of the packet's tones so far whose code is below ``c``
+(``P(0) = 0``). They are the prefix sums of the packet's histogram of codes,
+kept as such so that the cut needs only a comparison after the last code.
+The counts of a bank are cleared when the bank is claimed, and each tone's
+code is added to the counts of the bank bit that travels with its matrix, so
+two packets in the QRD at once never mix (DR29). After the packet's last code::
+
+   CUT = min(T16, max { c in 0..64 : P(c) <= LIMIT })
+
+Because ``P`` never falls, the set is ``0`` to some ``m``, and ``m`` is the
+number of ``c`` from 1 to 64 with ``P(c) <= LIMIT``. CUT is 7 bits (0 to 64)
+and is held in the bank's context. The bank turns READY only in the clock
+after CUT is known. With CUT at most ``T16``, and with every code below CUT
+counted in ``P(CUT)``, at most LIMIT tones of a packet get K=16, and where
+tones tie at the cut the whole code is left out.
+
+Selection
+~~~~~~~~~
+
+A vector of an AUTO packet takes the K of its tone::
+
+   K = 16   when c_t < CUT
+   K = 4    when c_t >= T4 (and not above)
+   K = 8    otherwise
+
+then limited to the build's largest K as a fixed K would be (``kmode_limit``),
+so the small build detects every AUTO tone at K=4. ``T16 = 0`` gives no K=16
+and ``T4 = 64`` no K=4 (DR30). A packet of ``T`` tones and ``S`` symbols with
+``F`` tones at K=16 takes ``(T + F) S`` admission slots.
+
+QRD latency
+~~~~~~~~~~~
+
+The code of a tone needs its last ``R_mm``, so the code, the counts and the
+cut follow the last store write of the packet. The steps below are added to
+the latency of Latency. The least ``R_mm`` is taken in the clock of the R
+write, and the code is written to the store two clocks after it. The last
+step ends in the clock of the QRD's done, which carries CUT and in which the
+bank turns READY:
+
+=============================== =============== =============== ===============
+step                            ``N_ANT = 4``   ``N_ANT = 2``   ``N_ANT = 8``
+=============================== =============== =============== ===============
+least ``R_mm``                  1               1               1
+``lg4`` and code                1               1               1
+cumulative counts               1               1               1
+comparison with LIMIT           1               1               1
+count, minimum with ``T16``     1               1               1
+and bank READY
+total added                     5               5               5
+QRD latency with the cut        150             64              364
+=============================== =============== =============== ===============
+
+Before per-tone K the done came one clock after the last store write, so the
+bank turns READY 4 clocks later than it did. 1,024 tones are READY by clock
+2,197 at four antennas (2,111 at two) and 4,459 at eight, within the 2,200
+and 4,500 of the QRD speed targets, in AUTO packets and in every other
+packet, because every packet gets its codes and cut. The QRD testbenches
+assert these figures (make test, unit_qrd, unit_qrd_small and
+unit_qrd_eight). The rotator does not wait for the cut of a fixed-K packet.
+
+Code array and admission
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The store holds per bank a code array of 1,024 6-bit codes, written by the
+QRD and read by the rotator alone. Four codes of consecutive tones share a
+24-bit word, so a bank's array is one RAM of 256 words (a 256x32 macro). The
+QRD sends the codes in tone order, and the store gathers them and writes a
+word when its fourth code arrives. A packet whose tone count is no multiple
+of four ends in a part word, which is written in the done clock, while the
+bank is still FILLING. The store's rule becomes: the QRD writes only a
+FILLING bank, and the readers read only a READY or ACTIVE bank, the rotator's
+code look-ahead only the bank that the next vector will take (DR34). A code
+read of an ACTIVE bank is therefore always of the packet being admitted, never
+of an earlier packet whose vectors are still in the layers.
+
+The rotator must know a vector's K in the clock in which it admits it,
+because a K=16 vector takes the next slot too, and no RAM read data may reach
+y's ready or the pacing in that clock. y arrives in order within a packet, so
+the rotator reads the codes ahead of admission in vector order: tone ``t + 1``
+after tone ``t``, tone 0 after a symbol's last tone, and tone 0 of the other
+bank after the packet's last vector, read once that bank is READY. The rules
+of the look-ahead are:
+
+* at most one code is read a clock, and at most three are read and not yet
+  used, the one in flight included;
+* a packet's first code is read at the earliest in the first clock in which
+  its bank is READY;
+* a fixed-K packet is passed over in the first clock in which its bank is
+  READY, and none of its codes is read;
+* a code read in clock ``c`` is registered in the rotator and can admit its
+  vector from clock ``c + 2``.
+
+A held code belongs to exactly one (bank, tone), and the rotator compares it
+with the bank's CUT and ``T4`` at admission. Once a packet's first code is
+read, admission at one vector a clock never waits for a code.
+
+The first vector of a fixed-K packet can be admitted in the first clock in
+which its bank is READY (the clock after the QRD's done), as before. The
+first vector of an AUTO packet can be admitted 2 clocks later at the
+earliest, in the third clock of READY, when the rotator waits for the bank.
+When the bank is READY at least 2 clocks before the first vector could
+otherwise be admitted, its codes are already held and no clock is lost. In an
+APRIORI packet the vector also waits for its prior, and in a PILOT packet
+the first vector of a symbol for its entry (Pilot phase tracking). These
+waits are independent of the code, and the look-ahead goes on reading while
+a vector waits for either. The pilot unit and the prior delay lines follow
+each vector's own half flag, so K may change from vector to vector within a
+packet.
+
+The vector's K enters the sideband, with an AUTO flag. The LLR unit passes
+both on, and the LLR tuser carries the K code (0, 1 or 2) at bits 30:29 in
+AUTO packets and zero in the others (DR33). The output FIFO entry grows by
+two bits (320 bits in the full build, 104 in the small build, 608 at eight
+antennas, in the same register-file tiles of 128 x 64 bits, 2 x 5, 2 x 2 and
+4 x 10). The two bits hold the tuser K code, and the spare code 3 marks an
+AUTO beat at K=4, which the port shows as 0. CNT_K4 and CNT_K16 count the LLR
+beats of AUTO packets at K=4 and at K=16 from that code, in the clock after
+the beat leaves, as CNT_VECTORS counts every beat.
+
+A context carries T16, T4 and SHARE16 from CFG_KSEL or the descriptor in
+every packet, but only an AUTO commit or job checks them. A fixed-K context
+can therefore hold values up to 127, which nothing of a fixed-K packet
+reads; its LIMIT stays within 11 bits (at most 2,032) and its CUT within 0
+to 64.
 
 Pipeline and flow control
 -------------------------
@@ -1272,7 +1491,7 @@ The two banks each have a state and the context of their packet.
 from        to                                  event
 =========== ================================== ================================
 FREE        FILLING                             QRD accepts a packet's first matrix
-FILLING     READY                               QRD's last write of the packet
+FILLING     READY                               QRD's cut of the packet, after its last write
 READY       ACTIVE                              rotator admits the packet's first vector
 ACTIVE      FREE                                the packet's last vector enters the FIFO
 =========== ================================== ================================
@@ -1384,6 +1603,10 @@ next job's H overlaps the current job's y, is 48 bytes a clock against the
 64 of the bus. A 1 KB burst against the 200-clock memory takes about 216
 clocks from address to last beat, so about 3.5 KB of y and 7 KB of H are in
 flight at the peak.
+
+An AUTO job reads exactly the beats of the same job at a fixed K, and its
+K=16 vectors take two admission slots each, so its reads per clock never
+exceed those of a fixed-K job and the sizing below holds for it.
 
 A job with APRIORI also reads one 32-byte prior record per vector. Per vector
 it then reads 48 + 64/S bytes with S symbols a packet (16 of y, 32 of priors

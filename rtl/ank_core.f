@@ -8,6 +8,7 @@ rtl/ank_ram_1r1w_macro.sv
 rtl/ank_ram_1r1w.sv
 rtl/ank_regs.sv
 rtl/ank_ctx_queue.sv
+rtl/ank_lg4.sv
 rtl/ank_noise_derive.sv
 rtl/ank_frame.sv
 rtl/ank_col_scale.sv
@@ -23,6 +24,8 @@ rtl/ank_qrd_chain.sv
 rtl/ank_qrd_square.sv
 rtl/ank_qrd_stage.sv
 rtl/ank_qrd_last.sv
+rtl/ank_qrd_kcode.sv
+rtl/ank_qrd_kcut.sv
 rtl/ank_qrd.sv
 rtl/ank_rstore.sv
 rtl/ank_rotate_phase.sv

@@ -137,6 +137,7 @@ module ank_llr
   logic        [           7:1]                          valid_r;
   logic        [           4:1]                          half_r;
   vec_info_t                                             info_r      [7:1];
+  logic        [           7:1]                          kauto_r;
   logic        [     PAIRS-1:0][X2_KEEP-1:0]             x2_low_r;
   logic        [     PAIRS-1:0]                          x2_sticky_r;
   logic        [           2:0]                          x2_fine_r;
@@ -367,6 +368,7 @@ module ank_llr
     info_r[5] <= info_s5;
     info_r[6] <= info_r[5];
     info_r[7] <= info_r[6];
+    kauto_r   <= {kauto_r[6:1], sb_in.kauto};
   end
 
   // Priors, due at the scaling's second clock
@@ -576,6 +578,8 @@ module ank_llr
     sb_nxt.llr_std        = info_r[7].llr_std;
     sb_nxt.extr           = info_r[7].apriori;
     sb_nxt.pilot          = info_r[7].pilot;
+    sb_nxt.kauto          = kauto_r[7];
+    sb_nxt.kfield         = kauto_r[7] ? 2'(info_r[7].kmode) : 2'd0;
     sb_nxt.flags.perr     = info_r[7].perr;
     sb_nxt.flags.llr_clip = |bit_clip;
     sb_nxt.flags.ped_sat  = info_r[7].ped_sat;
@@ -644,6 +648,23 @@ module ank_llr
       prior_in
   )))
   else $error("ank_llr: K=16 halves with different priors");
+
+  // Per-tone K: the sideband K is a list size of the build, the AUTO flag is
+  // that of the vector's packet, and the tuser K code is zero outside AUTO
+  a_kmode_of_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (sb_in.kmode != KMODE_AUTO) && (k_value(sb_in.kmode) <= KMAX))
+  else $error("ank_llr: vector with K code %0d in a build of K %0d", sb_in.kmode, KMAX);
+
+  a_kauto_of_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (i_sb.kauto == (i_bank_ctx[i_sb.bank].cfg.kmode == KMODE_AUTO)))
+  else $error("ank_llr: AUTO flag of a vector against its packet's K mode");
+
+  a_kfield :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> (o_sb.kfield != 2'd3) && (o_sb.kauto || (o_sb.kfield == 2'd0)))
+  else $error("ank_llr: tuser K code %0d with AUTO %0b", o_sb.kfield, o_sb.kauto);
 
   a_half_only_k16 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[4] && half_r[4] |-> use_prev)

@@ -139,6 +139,19 @@ package ank_pkg;
   localparam int unsigned PILOT_PAIRS_MAX = ANT_MAX * (ANT_MAX - 1) / 2;
   localparam int unsigned PILOT_CNT_W = 3;
   localparam int unsigned ROT_PILOT_LAT = 2;
+
+  // Per-tone K: tone codes, thresholds and shares. T16, T4, SHARE16 and CUT
+  // run from 0 to 64, so they are held in 7 bits wherever they are compared.
+  localparam int unsigned KCODE_W = 6;
+  localparam int unsigned KSEL_W = 7;
+  localparam int unsigned KSEL_MAX = 64;
+  localparam int unsigned KLIMIT_W = TONE_W + 1;
+  localparam int unsigned KCODE_OFF = 24;
+  localparam logic [KCODE_W-1:0] KCODE_ZERO_H = 6'd63;
+  localparam logic [KSEL_W-1:0] KSEL_T16_RESET = 7'd64;
+  localparam logic [KSEL_W-1:0] KSEL_T4_RESET = 7'd18;
+  localparam logic [KSEL_W-1:0] KSEL_SHARE16_RESET = 7'd16;
+  localparam int unsigned O_TUSER_K = 29;
   localparam int unsigned PILOT_TAP_LAT = 6;
   localparam logic [PQ_W-1:0] PQ[2][4] = '{
       '{12'd362, 12'd810, 12'd1659, 12'd3338},
@@ -155,7 +168,8 @@ package ank_pkg;
   typedef enum logic [1:0] {
     KMODE_4  = 2'd0,
     KMODE_8  = 2'd1,
-    KMODE_16 = 2'd2
+    KMODE_16 = 2'd2,
+    KMODE_AUTO = 2'd3
   } kmode_e;
 
   typedef enum logic [1:0] {
@@ -195,6 +209,9 @@ package ank_pkg;
     logic                pilot;
     logic                pilot_amp;
     logic [PILOT_GAIN_W-1:0] pilot_gain;
+    logic [KSEL_W-1:0]   t16;
+    logic [KSEL_W-1:0]   t4;
+    logic [KSEL_W-1:0]   share16;
   } ctx_t;
 
   // Settings with the noise terms derived by ingest
@@ -204,6 +221,11 @@ package ank_pkg;
     logic [INV_MANT_W-1:0]   inv_mant;
     logic signed [EXP_W-1:0] inv_exp;
     logic                    n0_zero;
+    // Per-tone K: L_N0 and LIMIT from the derivation, CUT from the QRD at
+    // the end of the packet (zero until then)
+    logic [KCODE_W-1:0]      l_n0;
+    logic [KLIMIT_W-1:0]     limit;
+    logic [KSEL_W-1:0]       cut;
   } ctx_der_t;
 
   // Normalized extended matrix of one tone, ingest to QRD
@@ -238,7 +260,8 @@ package ank_pkg;
     cplx16_t [ANT_MAX-2:0][ANT_MAX-1:0] rrow;
   } qrd_sb_t;
 
-  // Per-matrix tag through the QRD stages, the same for every antenna count
+  // Per-matrix tag through the QRD stages, the same for every antenna count.
+  // zero_h marks a matrix that came from ingest zero in its active columns.
   typedef struct packed {
     logic [TONE_W-1:0]       tone;
     logic                    bank;
@@ -246,6 +269,7 @@ package ank_pkg;
     logic signed [EXP_W-1:0] e_t;
     logic [STREAMS_W-1:0]              nstreams;
     logic [15:0]             rank_thresh;
+    logic                    zero_h;
   } qrd_tag_t;
 
   // Received vector, ingest to rotator; apriori marks a vector that waits for its prior
@@ -405,6 +429,7 @@ package ank_pkg;
     logic                   last;
     logic [STREAMS_W-1:0]             nstreams;
     kmode_e                 kmode;
+    logic                   kauto;
     qam_e [ANT_MAX-1:0]     row_qam;
     meta_t                  meta;
     logic                   zsat;
@@ -471,6 +496,9 @@ package ank_pkg;
     llr_std_e            llr_std;
     logic                extr;
     logic                pilot;
+    // Per-tone K: kfield is the tuser K code, zero unless kauto
+    logic                kauto;
+    logic [1:0]          kfield;
     vec_flags_t          flags;
   } llr_sb_t;
 
@@ -488,6 +516,8 @@ package ank_pkg;
     logic [PROTO_ERR_W-1:0] proto_err;
     logic                   ctx_taken;
     logic                   stall_cycle;
+    logic                   auto_k4;
+    logic                   auto_k16;
   } events_t;
 
   // Branch counts per list rank: K=4, K=8, and the second K=16 half
@@ -673,6 +703,10 @@ package ank_pkg;
   localparam int unsigned DESC_SIZE = 36;
   localparam int unsigned DESC_RANK_THRESH = 40;
   localparam int unsigned DESC_PILOT_COUNT = 44;
+  // Per-tone K settings in the QAM and RANK_THRESH words, bit offsets
+  localparam int unsigned DESC_T16_LSB = 16;
+  localparam int unsigned DESC_T4_LSB = 24;
+  localparam int unsigned DESC_SHARE16_LSB = 16;
   localparam int unsigned DESC_STATUS = 48;
   localparam int unsigned DESC_PRIOR_ADDR = 56;
 
@@ -694,12 +728,18 @@ package ank_pkg;
     logic        done;
   } job_status_t;
 
-  // Settings that a commit or a descriptor may not carry
+  // Settings that a commit or a descriptor may not carry. AUTO is legal in
+  // every build, with its three settings checked, and only there.
   function automatic logic ctx_illegal(ctx_t ctx, int unsigned n_ant, int unsigned qam_max,
                                        int unsigned kmax);
     logic bad;
     bad = (ctx.nstreams == '0) || (32'(ctx.nstreams) > n_ant);
-    bad |= (ctx.kmode == 2'd3) || (k_value(ctx.kmode) > kmax);
+    if (ctx.kmode == KMODE_AUTO) begin
+      bad |= (32'(ctx.t16) > KSEL_MAX) || (32'(ctx.t4) > KSEL_MAX) ||
+             (32'(ctx.share16) > KSEL_MAX);
+    end else begin
+      bad |= (k_value(ctx.kmode) > kmax);
+    end
     bad |= (ctx.clip == '0);
     for (int j = 0; j < ANT_MAX; j++) begin
       if ((j < 32'(ctx.nstreams)) && (32'(ctx.qam[j]) > qam_max)) begin

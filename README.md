@@ -1,7 +1,7 @@
 # Ankogel-MIMO
 
-Release 1.0, with the eight-stream build, the a priori input and pilot phase
-tracking added since.
+Release 1.0, with the eight-stream build, the a priori input, pilot phase
+tracking and per-tone K added since.
 
 Ankogel-MIMO is a soft-output K-best MIMO detector for OFDM receivers, written
 in SystemVerilog for one 384 MHz clock on ASAP7. It takes a channel matrix per
@@ -15,7 +15,10 @@ bring a priori LLRs from the decoder, one per coded bit, and then returns
 extrinsic LLRs. With pilot phase tracking the detector measures one phase per
 stream from the pilot tones of each symbol and turns R and z of later symbols
 by it, so that streams from users with their own oscillators stay detectable
-to the last symbol of a long packet without a new QR decomposition.
+to the last symbol of a long packet without a new QR decomposition. With
+per-tone K each tone of a packet takes K=16, 8 or 4 from the SINR of its
+weakest layer, so the weakest tones get the long list without every tone
+paying for it.
 
 ```
  APB ==> ank_regs -- context --+                                           o_irq
@@ -139,6 +142,21 @@ clock.
   multiply adds 2 clocks to the rotator in every build and mode, so the
   pipeline latency is 2 clocks longer (a deliberate change, see the
   specification's Pipeline latency).
+- Per-tone K in every build, with no build parameter. A packet with K code 3
+  (AUTO) takes T16, T4 and SHARE16 from CFG_KSEL in build S or from spare
+  descriptor bits in build J. The QRD gives every tone a 6-bit code, the
+  post-detection SINR of its weakest layer in steps of about 1.5 dB (a tone
+  with an all-zero H gets 63, a rank-flagged tone 0), keeps cumulative counts
+  of the codes per bank and, after the packet's last tone, finds the cut
+  below which at most SHARE16/64 of the tones take K=16. The store keeps the
+  codes in a code array per bank, and the rotator reads them ahead of
+  admission and gives each vector K=16 below the cut, K=4 from T4 up and K=8
+  otherwise (K=4 in the small build). LLR tuser bits 30:29 carry the K code
+  in AUTO packets, and CNT_K4 and CNT_K16 count AUTO vectors at K=4 and 16.
+  Packets with a fixed K give exactly the outputs of the builds before it.
+  Every packet gets its codes and cut, so the bank turns READY 5 clocks after
+  the last store write instead of 1 (a deliberate change, see the
+  specification's Per-tone K).
 - Framing by count with protocol errors, soft reset, statistics counters that
   never drop an event, and interrupts.
 - The top-level tests compare every LLR beat (build S) and every LLR record and
@@ -166,7 +184,7 @@ make mutants      # planted faults on copies of the RTL (ONLY=ids for some rows)
 make formal-long  # the longer proofs of dv/formal/long_proofs.txt, an hour of CPU time a task (ONLY=files for some; outside CI)
 make model        # Murphi models of the descriptor ring (outside CI)
 make long         # throughput runs and long random seeds (outside CI)
-make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4, 8x8, 4x4 with priors, 4x4 with drifting phases and pilot tracking, then the float K-best against the exact soft-in soft-out detector (outside CI)
+make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4, 8x8, 4x4 with priors, 4x4 with drifting phases and pilot tracking, 4x4 with per-tone K, then the float K-best against the exact soft-in soft-out detector (outside CI)
 make synth        # slow-corner synthesis of units and tops (outside CI)
 make synth-eight  # slow-corner synthesis of the eight-stream build, unit by unit (outside CI)
 make synth-split-E # the eight-stream units of split E, with the port shares of syn/split/E_*.sdc (outside CI)
@@ -211,9 +229,12 @@ database of make pnr.
 | throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.43% (131,072 vectors in 135,919 clocks from the first input beat) and 100.00% from the first LLR beat; 135,917 clocks before pilot tracking (whole make long run) and 135,869 before the a priori input | make long (top_eight_rate_full) |
 | throughput with APRIORI, eight-stream build | as above | 96.44% (131,072 vectors in 135,917 clocks) and 100.00% from the first LLR beat, on the RTL before pilot tracking | make long (top_eight_prior_rate_full) |
 | throughput with PILOT, eight-stream build | as above | 96.43% (131,072 vectors in 135,919 clocks) and 100.00% from the first LLR beat | make long (top_eight_pilot_rate_full) |
+| throughput with per-tone K, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM in AUTO, SHARE16 = 16 and T16 = 64, channels such that LIMIT binds the cut, no backpressure | at least 97% of clocks carry a vector slot (a K=16 vector counts two) | 98.52%: 159,704 slots (131,072 vectors, 21.8% of the tones at K=16, the cut at code 12 in every packet) in 162,108 clocks from the first input beat, 100.00% from the first LLR beat, every beat bit-exact with the model. The load sets T16 = 64, T4 = 40 and SHARE16 = 16 itself, and it ran on the RTL of this commit but for the reset value of T4 in the package | make long (top_kauto_rate_full) |
+| throughput with per-tone K, build J, the same load against a 200-clock memory | at least 97% in slots | 98.26%: 160,288 slots (22.3% of the tones at K=16) in 163,130 clocks from the first read, every record bit-exact, on the same RTL as the row above | make long (topj_kauto_rate_full) |
+| throughput with per-tone K, eight-stream build, the same load with 8 streams | at least 96% in slots from the first input beat, 99.5% from the first LLR beat | 97.03% (158,432 slots, 20.9% of the tones at K=16, in 163,285 clocks) and 100.00%, on the same RTL as the rows above | make long (top_eight_kauto_rate_full) |
 | whole make long | every row passes | on the RTL before pilot tracking and before the H cap of 3: 30 passed, and the 31st, topj_prior_rate_full, failed as it was then listed (96.94%), in 1,413 s wall and 42.9 CPU-minutes at 3 jobs. The build J rows and the rate rows above were run again on later RTL as they say; the random long seeds were not run again after pilot tracking | make long |
-| QRD of 1,024 tones, full and small build | at most 2,200 clocks | 2,187 clocks (full) and 2,101 (small) from the first matrix into the QRD, plus 4 of ingest | make test (unit_qrd, unit_qrd_small) |
-| QRD of 1,024 tones, eight-stream build | at most 4,500 clocks | 4,447 clocks from the first matrix into the QRD, 4,454 from the first H beat | make test (unit_qrd_eight) |
+| QRD of 1,024 tones with its cut, full and small build | at most 2,200 clocks | bank READY with the packet's cut 2,192 clocks (full) and 2,106 (small) after the first matrix into the QRD, 2,197 and 2,111 after the first H beat, 5 clocks after the last store write | make test (unit_qrd, unit_qrd_small) |
+| QRD of 1,024 tones with its cut, eight-stream build | at most 4,500 clocks | bank READY with the packet's cut 4,452 clocks after the first matrix into the QRD, 4,459 after the first H beat, 5 clocks after the last store write | make test (unit_qrd_eight) |
 | BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0019 times: RTL BER 0.01111 against 0.01109 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.58 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER; make accuracy from a fresh clone with an empty HOME at the a priori landing, not run again since (packets without PILOT give the same LLRs bit for bit in every test) | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 4x4 | at least 99.5% | 99.999% of 4,788,118 bits, same run | make accuracy |
 | BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0073 times: RTL BER 0.01019 against 0.01011 over 204,800 vectors at 24.76 dB, equal to the bit-true model's BER, at the a priori landing (SNR_EIGHT=24.76), not run again since | make accuracy |
@@ -226,6 +247,10 @@ database of make pnr.
 | LLR sign agreement with the float tracker where its LLR exceeds 2, same run | at least 99.5% | 99.998% of 4,895,411 bits | make accuracy |
 | the RTL's BER with PILOT against the same vectors with PILOT clear | at most half | 0.4349 (1.252e-2 against 2.879e-2) | make accuracy |
 | float tracker against the float model without drift, same packets (reported) | reported | 1.191 (1.252e-2 against 1.052e-2); tracker at g = 1, 2 and 3: 1.222e-2, 1.375e-2 and 1.711e-2 (accuracy.py --pilot --float-only) | make accuracy |
+| BER with per-tone K, 4x4 64-QAM i.i.d. Rayleigh, AUTO at the reset settings (T16 64, T4 18, SHARE16 16), 204,800 vectors (25 packets of 1,024 tones by 8 symbols) through the RTL at 25.71 dB, the 4x4 step's operating point | at most 1.1 times the float K-best model run with each tone's K as the bit-true model chose it | 0.9976 times: RTL BER 0.009446 against 0.009469, equal to the bit-true model's BER, every LLR beat bit-exact with the model (the per-tone K step of make accuracy, run alone with the SNR of the 4x4 step's search) | make accuracy |
+| LLR sign agreement with that float model where its LLR exceeds 2, same run | at least 99.5% | 100.000% of 4,795,782 bits | make accuracy |
+| gain of per-tone K, same vectors, AUTO with the reset SHARE16 and T4 = 64 | BER at most BER_8 - (BER_8 - BER_16)/2 of the bit-true model | 0.009415 against the bound 0.009672 (BER_8 0.009934, BER_16 0.009410), K=16 on 17.42% of the tones | make accuracy |
+| cost of K=4, same vectors, the reset T4 against T4 = 64 | at least 25% of the tones at K=4 and a BER at most 1.02 times | 71.93% of the tones at K=4 (10.65% at K=8, 17.42% at K=16) and 1.0033 times; BER_4 of the bit-true model 0.01181 | make accuracy |
 | line and branch coverage of rtl/ | 90% each | 99.6% of lines (3,681 of 3,697) and 92.6% of branches (71,361 of 77,095) as lcov counts Verilator's data, over the simulation tests of make test in the CI run above, 19 exclusions with reasons, every required cover point reached (the pilot ones among them); ank_core, ank_layer_rrot, ank_mcu, ank_mcu_u, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
 | proofs in CI | all decided and passing | 62 of 62 tasks pass in 916 s wall and 27.1 CPU-minutes in the CI run above: among them pilot_own (table entries, accumulator slots, the admission rule and the update order from the rotator's admission to ank_pilot, unbounded by k-induction of depth 12 at two antennas, 76 CPU-seconds), the vector order proof from the y input through the LLR unit (unbounded, 2 antennas, 16-QAM, K up to 16) with its prior tasks and now the pilot mark and codes of each y beat, the DMA ring-order proof on the retire unit's own gate (unbounded, k-induction of depth 4), the pilot list proof (bounded, depth 17), the per-path sorting network, the prior delay lines, the prior reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, ownership, credits (also at 512 entries) and the other DMA proofs | make formal |
 | longer proofs | all decided and passing | a whole make formal-long on the RTL of the pilot tracking closure (fresh clone, empty HOME, beside other jobs) ran to its end in 4,828 s wall and 205 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 741 CPU-seconds, the K=8 distinct-key sorter task at eight lanes passes at depth 16 in 763 CPU-seconds, and the K=16, mixed and wide tasks stay undecided after their hour of CPU time each (3,602 CPU-seconds), as listed in the known issues | make formal-long |
@@ -236,11 +261,11 @@ database of make pnr.
 | layout, ank_jobdma | as above | met on the RTL of this commit, with the pilot list reader and its 32x46 register-file macros: 72,090 cells (+15.9% against 62,218 at the a priori landing), 57% utilization, 0 DRC, 0 unrouted, setup WNS +184.9 ps and hold +9.8 ps at WC, +646.0 ps and +19.8 ps at BC, layout in 229 s. On the RTL of the a priori closure alone (prior reader's hold, H cap of 3): 61,533 cells, WC +185.3/+29.0 ps, BC +641.6/+12.5 ps | make pnr |
 | routed netlists equal to the RTL | each proved | the small build on the RTL of the pilot tracking closure: 90 of 90 kept units proved equal to their RTL in 2,967 s, with 18 leaves checked on every input value (8 column scales of 2^18 values, the 2 pilot tap PQ products of 2^20 and 4 low and 4 high byte slices of the R rotation of 2^24 each), and flat against hierarchical and routed against flat proved in 23 s each, so make pnr passes for it. ank_qrd and ank_jobdma proved in all three steps at the pilot tracking landing (ank_qrd 74 of 74 units with its 12 squarer leaves, ank_jobdma as one unit); the closure changes none of their RTL, and they were not run again on it | make pnr |
 | gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this commit: 3,637 checks bit-exact each, control outputs known in all 10,813 clocks after reset | make gatesim, make gatesim-routed |
-| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 75 ps to spare on the RTL of the pilot tracking closure: 1,592,118 cells. At the pilot tracking landing 1,579,277 cells and 373,218 registers with 6 ps to spare, +5.2% cells and +7.0% registers against the a priori landing's 1,501,903 and 348,756; on the RTL of the a priori closure alone 1,505,303 cells and +3 ps | make synth |
-| clock, slow corner, small build S | 384 MHz | met with 50 ps to spare on the RTL of the pilot tracking closure: 242,988 cells, against 242,929 cells and 57,098 registers (+52 ps) at the pilot tracking landing and 218,968 (+21 ps) before pilot tracking, with the same RAM macros | make synth |
-| clock, slow corner, full build J and ank_jobdma | 384 MHz | build J met with 0 ps to spare: 1,635,926 cells and 385,085 registers, +6.0% cells against the a priori landing's 1,543,820 (+7 ps then), and 1,549,604 cells +25 ps on the RTL of the a priori closure alone. ank_jobdma alone met with 22 ps to spare: 48,030 cells and 12,080 registers with the pilot list reader, against 40,659 (+7 ps) at the a priori landing and 40,690 (+60 ps) with the prior reader's hold and the H cap of 3 | make synth |
-| clock, slow corner, the other units of make synth | 384 MHz | every unit met: ank_qrd at four and two antennas +50 ps (595,108 cells) and +37 ps (92,042), ank_rotate +13 ps (64,532 cells against 49,775 before pilot tracking), ank_layer stage 7 +4 ps (135,139 cells on the RTL of the pilot tracking closure, where the R rotation's byte-slice products are its worst path; 133,131 and +9 ps at the pilot tracking landing, 119,546 before it), ank_pilot +4 ps (20,357 cells, 3,909 registers), ank_llr +76 ps (94,887 cells, after the retiming of its stage 5 difference and stage 3 product), ank_ingest +9, ank_regs +179, ank_mcu stages 1, 2 and 7 +4, +16 and +40, ank_sorter +21, ank_paths +916, ank_rstore +558, ank_prior_line +847, ank_out +443 | make synth |
-| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit. With pilot tracking: ank_rotate 204,589 cells +2 ps (174,213 before), ank_layer stages 1, 2, 15 and 16 at 40,869 +6, 110,516 +20, 192,100 +0 and 110,564 +12 (39,136, 109,759, 155,612 and 109,594 before), stage 3 at 128,864 +4, stage 15 at 194,019 +78 on the RTL of the pilot tracking closure with the R rotation's byte-slice products, ank_pilot 54,461 +0, ank_llr 179,862 +59 (182,614 +42 before), ank_ingest 82,442 +13, ank_rstore 16,756 +526, ank_prior_line 22,439 +596, ank_out 6,000 +496, ank_regs 2,546 +187; ank_qrd at eight antennas 2,489,636 cells and 612,817 registers +23 ps (2,483,636, +8 before). The paths between units are checked in syn/eight_boundaries.rst. Split E covers the tap records, the phasor table and the update count of ank_pilot, and the rotator's ports whose timing pilot tracking moved; its seven unit runs meet with +2 to +44 ps | make synth-eight, make synth-split-E |
+| clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 26 ps to spare on the RTL of this commit, with per-tone K: 1,608,885 cells and 375,319 registers, +1.1% cells against 1,592,118 (+75 ps) on the RTL of the pilot tracking closure. At the pilot tracking landing 1,579,277 cells and 373,218 registers (+6 ps); on the RTL of the a priori closure alone 1,505,303 cells (+3 ps) | make synth |
+| clock, slow corner, small build S | 384 MHz | met with 11 ps to spare on the RTL of this commit: 244,801 cells and 57,292 registers, +0.7% cells against 242,988 (+50 ps) on the RTL of the pilot tracking closure, with two more 256x32 RAM macros for the code arrays; 242,929 (+52 ps) at the pilot tracking landing and 218,968 (+21 ps) before it | make synth |
+| clock, slow corner, full build J and ank_jobdma | 384 MHz | build J met with 58 ps to spare on the RTL of this commit: 1,651,042 cells and 387,395 registers, +0.9% cells against 1,635,926 (+0 ps) at the pilot tracking landing. ank_jobdma alone met with 52 ps to spare: 48,758 cells and 12,290 registers with the per-tone K fields of the job table, against 48,030 (+22 ps) at the pilot tracking landing and 40,690 (+60 ps) at the a priori closure | make synth |
+| clock, slow corner, the other units of make synth | 384 MHz | every unit met on the RTL of this commit: ank_qrd at four and two antennas +51 ps (603,628 cells, +1.4% against 595,108) and +6 ps (100,767, +9.5% against 92,042, mostly the 1,408 count registers of the two banks), ank_rotate +1 ps (64,656 cells against 64,532), ank_rstore +485 ps (10,790 cells and 42 256x32 RAM macros, two more for the code arrays), ank_regs +248 ps (2,684 cells), ank_ingest +5 ps (34,011 cells), ank_llr +12 ps (92,527 cells), ank_out +438 ps (2,888 cells), on the RTL of the pilot tracking closure ank_layer stage 7 +4 ps (135,139 cells), ank_pilot +4 ps (20,357 cells), and from earlier landings ank_mcu stages 1, 2 and 7 +4, +16 and +40, ank_sorter +21, ank_paths +916, ank_prior_line +847 (units that per-tone K does not change and that were not run again) | make synth |
+| clock, slow corner, eight-stream build S | 384 MHz | met unit by unit. On the RTL of this commit, with per-tone K: ank_rotate 204,705 cells +5 ps (204,589 +2 with pilot tracking), ank_ingest 83,147 +3 (82,442 +13), ank_rstore 17,284 +549 (16,756 +526), ank_regs 2,956 +123 (2,546 +187), ank_out 6,026 +356 (6,000 +496), ank_llr 183,721 +49 (179,862 +59), ank_qrd 2,519,510 cells and 614,552 registers +35 ps (2,489,636, +23). The layer stages and ank_pilot keep their figures of the pilot tracking landing and closure, not run again: stages 1, 2, 3, 15 and 16 at 40,869 +6, 110,516 +20, 128,864 +4, 194,019 +78 and 110,564 +12, ank_pilot 54,461 +0, ank_prior_line 22,439 +596. The paths between units are checked in syn/eight_boundaries.rst, whose split E covers ank_pilot's connections and the rotator's ports that pilot tracking moved; the code look-ahead's store read, which per-tone K adds, lands in a register of the rotator and was not run in a split | make synth-eight, make synth-split-E |
 
 ## Known issues
 
