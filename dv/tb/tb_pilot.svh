@@ -129,12 +129,14 @@ typedef struct {
   logic [15:0] value;
 } phase_write_t;
 
+// A tracked symbol, by the clock of its last admission
+typedef struct {
+  longint last_admit;
+  int packet;
+  int symbol;
+} tracked_t;
+
 function automatic void phase_writes(ref phase_write_t writes[$]);
-  typedef struct {
-    longint last_admit;
-    int packet;
-    int symbol;
-  } tracked_t;
   tracked_t tracked[$];
   longint ended;
   longint key;

@@ -169,12 +169,14 @@ endfunction
 int unsigned phase_writes_kept = 0;
 int unsigned phase_writes_dropped = 0;
 
+// A tracked symbol, by the clock of its last admission
+typedef struct {
+  longint last_admit;
+  int job;
+  int symbol;
+} tracked_t;
+
 function automatic void phase_soft_reset(longint first_reset_clock);
-  typedef struct {
-    longint last_admit;
-    int job;
-    int symbol;
-  } tracked_t;
   tracked_t tracked[$];
   longint ended;
   longint written;
