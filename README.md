@@ -272,14 +272,19 @@ database of make pnr.
 | issue | reason |
 |---|---|
 | six eight-antenna tests with priors and six with pilot tracking run only under make long (top_eight_prior_mixed, top_eight_prior_stall, top_eight_prior_alternate, top_eight_prior_late, top_eight_prior_proto_both, top_eight_prior_reset_mid top_eight_pilot_short, top_eight_pilot_mixed, top_eight_pilot_step, top_eight_pilot_proto, top_eight_pilot_reset and top_eight_pilot_regs) | each eight-antenna top-level run is a large simulation, which would take CI further past its budget; their corners run in CI at the full and small sizes, and top_eight_pilot_zero and top_eight_pilot_offsets run in CI |
+| four eight-antenna tests and two random seeds of per-tone K run only under make long (top_eight_kauto_stall, top_eight_kregs, top_eight_kauto_reset, top_eight_kauto_random_1, top_kauto_random_2 and top_kauto_random_3) | for CI time, as for the eight-antenna tests above; top_eight_kauto and top_eight_kauto_dr31 run in CI, and the corners of the others run in CI at the full and small sizes. The six passed in make long on the RTL of this commit |
 | six files are below 90% branch coverage: ank_core, ank_layer_rrot, ank_mcu, ank_mcu_u, ank_qrd_pass and ank_ram_sp | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); in ank_layer_rrot the saturation of the R rotation is reached only in the instances of the unit_layer_tap benches, never in a top-level bench, because entries that the QRD writes cannot saturate; the others are the KMAX of 8 or less in kmode_limit, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | slack on an ideal clock before buffering is negative on the full-size tops and most units (make synth) | on the full tops it is -529 ps (build S) and -465 ps (build J), from registers that drive a large fan-out with no buffer before buffering is added; the worst unit is ank_prior_line at eight antennas (-1,679 ps), where one inverter drives 55 pins of its slot registers. The synthesis estimate with buffering meets every one of them, and the routed small build and ank_qrd meet their copies of these paths; the full-size tops are not laid out |
-| build J's job records carry no per-vector tuser flags | a record is exactly the 32 LLR bytes of a vector, so the flags of a job's vectors are ORed into its status word (EXTR, PILOT and the error flags); the host tells pilot records from its own pilot list |
+| build J's job records carry no per-vector tuser flags | a record is exactly the 32 LLR bytes of a vector, so the flags of a job's vectors are ORed into its status word (EXTR, PILOT and the error flags); the host tells pilot records from its own pilot list. The K of each vector of an AUTO job is not written to memory either: CNT_K4 and CNT_K16 count them, and the host can find each tone's K from the same codes only by running the model |
 | the ring model gives APRIORI to every other job and pilot lists only to jobs without priors | software in the Murphi ring model may not choose APRIORI and PILOT freely, to keep each run under five minutes (the longest, ring_y_errors, takes 206 s). The model has the list reader's pointers, its reads and read errors, but neither the entries of a list nor the read priority; the list's marks are covered by the jobdma_list proof and the read priority by the proof of the AXI port |
 | the pilot list proof (dv/formal/jobdma_list) is bounded at depth 17 | each step costs about 2.5 times the one before (step 18 took 6 minutes); its covers are reached at steps 10 and 11 and a planted off-by-one fault is caught, and the DMA bench's list tests run the same properties as assertions |
 | the pilot ownership proof (dv/formal/pilot_own) runs at KMAX = 4 and takes the layers' phasor read one clock late | K=16 vectors, whose two halves share one table entry, are checked only by the same properties as assertions in simulation (top_pilot_mixed and the random cases), and the proof counts an entry in use until its vector enters the last pair's first stage, one clock after the real read |
 | the H burst cap of 3 beside an APRIORI job's y is measured only at 8 symbols a packet | at 5 symbols a packet with priors, the shortest packets with which build J runs at full rate, the next job's H may only just finish inside a job's 5,120 clocks; no make long run covers that load |
 | the LLR unit's timing margin moves with small changes | ank_llr met with 76 ps (94,887 cells) after its stage 5 difference became a carry-select subtraction and its stage 3 product two short products, but close variants of the same change ranged from -111 to +76 ps, because the stage 3 product and the stage 6 scaling are near-critical too. Build J met with 0 ps to spare on the RTL of this commit (make synth) |
+| the rotator meets the clock by 1 ps, and the small build by 11 ps | with the code look-ahead of per-tone K, ank_rotate met with 1 ps to spare (64,656 cells) and the small build S with 11 ps (244,801 cells) in make synth on the RTL of this commit, against +13 and +50 ps before it; the worst paths are the phase multiply's products (ank_rotate) and a QRD CORDIC step (small build), not the new logic, and the same rotator had +21 ps in another run of this landing, so the margin moves with small changes as the LLR unit's does |
+| the tone codes of one channel can differ by one between the four- and eight-antenna builds | the two QRDs round R differently, so about 1% of the tones of a channel get codes one apart (specification, Per-tone K), and DR31 holds up to that step; top_kauto_dr31 and top_eight_kauto_dr31 use a channel whose codes, cut and K agree on both builds |
+| the released throughput rows and the whole make long were not run on the per-tone K RTL | every packet now gets its codes and cut and its bank turns READY 4 clocks later than before (the specification's Per-tone K), a deliberate change of the QRD's latency; with a fixed K every output is bit-exact, as make test shows, but the released rate rows of make long (top_rate_full and the others) were not run again on this RTL. The three per-tone K rate rows and the six per-tone K tests of make long were run on it |
+| the eight-stream split runs do not cover the code look-ahead | the rotator's read of the code array and its return from ank_rstore are new paths between units at eight antennas; the read data lands in a register of the rotator and both units meet the clock alone (make synth-eight), but no split run of syn/eight_boundaries.rst covers this path |
 | the random long seeds and the 4x4, 8x8 and a priori accuracy steps were not run again after pilot tracking | packets without PILOT give the same LLRs bit for bit as before in every test of make test, and the throughput rows of make long were run again; the whole make long ran on the RTL before pilot tracking and the H cap of 3, and these accuracy steps at the a priori landing |
 | the eight-stream top is synthesized unit by unit, not in one piece | ank_qrd alone at eight antennas needs 10 GB and took 27 minutes, and runs of it were killed by the out-of-memory killer at 10 GB beside other jobs; the whole top would need about 20 GB free. The paths between units are checked from the units' estimates and, where those do not show a fit, by splitting the period between the two units (syn/eight_boundaries.rst); layer stages 3 to 14 take the figures of the synthesized stages of their parity, and stage 3 was synthesized in the splits |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
