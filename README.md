@@ -275,7 +275,7 @@ database of make pnr.
 | four eight-antenna tests and two random seeds of per-tone K run only under make long (top_eight_kauto_stall, top_eight_kregs, top_eight_kauto_reset, top_eight_kauto_random_1, top_kauto_random_2 and top_kauto_random_3) | for CI time, as for the eight-antenna tests above; top_eight_kauto and top_eight_kauto_dr31 run in CI, and the corners of the others run in CI at the full and small sizes. The six passed in make long on the RTL of this commit |
 | six files are below 90% branch coverage: ank_core, ank_layer_rrot, ank_mcu, ank_mcu_u, ank_qrd_pass and ank_ram_sp | lcov counts each instance's branches apart, and most of the missed ones are fixed by a parameter of that instance (ROOT, FIRST, PAIR, LEVEL, BUILD_J); in ank_layer_rrot the saturation of the R rotation is reached only in the instances of the unit_layer_tap benches, never in a top-level bench, because entries that the QRD writes cannot saturate; the others are the KMAX of 8 or less in kmode_limit, which no shipped build has, and an illegal constellation in ank_mcu that never arrives |
 | slack on an ideal clock before buffering is negative on the full-size tops and most units (make synth) | on the full tops it is -529 ps (build S) and -465 ps (build J), from registers that drive a large fan-out with no buffer before buffering is added; the worst unit is ank_prior_line at eight antennas (-1,679 ps), where one inverter drives 55 pins of its slot registers. The synthesis estimate with buffering meets every one of them, and the routed small build and ank_qrd meet their copies of these paths; the full-size tops are not laid out |
-| build J's job records carry no per-vector tuser flags | a record is exactly the 32 LLR bytes of a vector, so the flags of a job's vectors are ORed into its status word (EXTR, PILOT and the error flags); the host tells pilot records from its own pilot list. The K of each vector of an AUTO job is not written to memory either: CNT_K4 and CNT_K16 count them, and the host can find each tone's K from the same codes only by running the model |
+| build J's job records carry no per-vector tuser flags | a record is exactly the 32 LLR bytes of a vector, so the flags of a job's vectors are ORed into its status word (EXTR, PILOT and the error flags); the host tells pilot records from its own pilot list. The K of each vector of an AUTO job is not written to memory either, and only CNT_K4 and CNT_K16 count them |
 | the ring model gives APRIORI to every other job and pilot lists only to jobs without priors | software in the Murphi ring model may not choose APRIORI and PILOT freely, to keep each run under five minutes (the longest, ring_y_errors, takes 206 s). The model has the list reader's pointers, its reads and read errors, but neither the entries of a list nor the read priority; the list's marks are covered by the jobdma_list proof and the read priority by the proof of the AXI port |
 | the pilot list proof (dv/formal/jobdma_list) is bounded at depth 17 | each step costs about 2.5 times the one before (step 18 took 6 minutes); its covers are reached at steps 10 and 11 and a planted off-by-one fault is caught, and the DMA bench's list tests run the same properties as assertions |
 | the pilot ownership proof (dv/formal/pilot_own) runs at KMAX = 4 and takes the layers' phasor read one clock late | K=16 vectors, whose two halves share one table entry, are checked only by the same properties as assertions in simulation (top_pilot_mixed and the random cases), and the proof counts an entry in use until its vector enters the last pair's first stage, one clock after the real read |
