@@ -1323,6 +1323,10 @@ of the look-ahead are:
   its bank is READY;
 * a fixed-K packet is passed over in the first clock in which its bank is
   READY, and none of its codes is read;
+* a packet is started once: a bank that the look-ahead has started, by its
+  first read or by passing it over, is not started again until the rotator
+  takes it, so a short packet still READY behind the other bank's packet is
+  never read twice (found by the look-ahead proof, ownership/look);
 * a code read in clock ``c`` is registered in the rotator and can admit its
   vector from clock ``c + 2``.
 
@@ -1356,8 +1360,8 @@ the beat leaves, as CNT_VECTORS counts every beat.
 A context carries T16, T4 and SHARE16 from CFG_KSEL or the descriptor in
 every packet, but only an AUTO commit or job checks them. A fixed-K context
 can therefore hold values up to 127, which nothing of a fixed-K packet
-reads; its LIMIT stays within 11 bits (at most 2,032) and its CUT within 0
-to 64.
+reads. The derivation takes a SHARE16 above 64 as 64, so LIMIT stays from
+0 to 1,024, and CUT stays from 0 to 64.
 
 Pipeline and flow control
 -------------------------
