@@ -235,18 +235,18 @@ database of make pnr.
 | whole make long | every row passes | on the RTL before pilot tracking and before the H cap of 3: 30 passed, and the 31st, topj_prior_rate_full, failed as it was then listed (96.94%), in 1,413 s wall and 42.9 CPU-minutes at 3 jobs. The build J rows and the rate rows above were run again on later RTL as they say; the random long seeds were not run again after pilot tracking | make long |
 | QRD of 1,024 tones with its cut, full and small build | at most 2,200 clocks | bank READY with the packet's cut 2,192 clocks (full) and 2,106 (small) after the first matrix into the QRD, 2,197 and 2,111 after the first H beat, 5 clocks after the last store write | make test (unit_qrd, unit_qrd_small) |
 | QRD of 1,024 tones with its cut, eight-stream build | at most 4,500 clocks | bank READY with the packet's cut 4,452 clocks after the first matrix into the QRD, 4,459 after the first H beat, 5 clocks after the last store write | make test (unit_qrd_eight) |
-| BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0019 times: RTL BER 0.01111 against 0.01109 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.58 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER; make accuracy from a fresh clone with an empty HOME at the a priori landing, not run again since (packets without PILOT give the same LLRs bit for bit in every test) | make accuracy |
-| LLR sign agreement where the float LLR exceeds 2, 4x4 | at least 99.5% | 99.999% of 4,788,118 bits, same run | make accuracy |
+| BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0025 times: RTL BER 0.01027 against 0.01024 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.71 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER, on the RTL of the pilot tracking closure, in one make accuracy of a fresh clone beside other jobs (its steps after the 4x4 one run side by side at the 4x4 step's SNR, as make accuracy runs them in turn); packets with a fixed K give the same LLRs bit for bit on the per-tone K RTL (make test). At the a priori landing 1.0019 at 25.58 dB | make accuracy |
+| LLR sign agreement where the float LLR exceeds 2, 4x4 | at least 99.5% | 99.999% of 4,798,050 bits, same run | make accuracy |
 | BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0073 times: RTL BER 0.01019 against 0.01011 over 204,800 vectors at 24.76 dB, equal to the bit-true model's BER, at the a priori landing (SNR_EIGHT=24.76), not run again since | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.988% of 9,672,401 bits, same run | make accuracy |
 | the 4x4 targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
-| posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.58 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0021 times: RTL BER 0.001473 against 0.00147, equal to the bit-true model's, every LLR beat bit-exact with the model, at the a priori landing, not run again since | make accuracy |
-| extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | 100.000% of 4,884,409 bits | make accuracy |
-| float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.81 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.984% at K=4 and 100.000% at K=16 of 157,883 bits; extrinsic BER 0.004675 at K=4, at K=16 and exact; posterior BER 0.002606, 0.002437 and 0.002437 | make accuracy |
-| BER with PILOT, 4x4 64-QAM i.i.d. Rayleigh, 13 packets of 1,024 tones by 16 symbols with 16 BPSK pilot tones a symbol (A = 1), each stream turning by its own step drawn in ±0.5 degrees a symbol, PILOT_GAIN 0, 25.64 dB, 209,664 data vectors (5,031,936 bits) through the RTL | at most 1.1 times the float K=8 model with the same tracker | 1.0003 times: RTL BER 1.252e-2 (63,016 errors) against 1.252e-2 (62,999), equal to the bit-true model's, every LLR beat of both runs bit-exact with the model; the pilot step of make accuracy with SNR=25.64 (the operating point of release 1.0, 1.052e-2 for the float model without drift), 868 s wall at 4 jobs, on the RTL before the LLR unit's retiming, which leaves every LLR unchanged | make accuracy |
-| LLR sign agreement with the float tracker where its LLR exceeds 2, same run | at least 99.5% | 99.998% of 4,895,411 bits | make accuracy |
-| the RTL's BER with PILOT against the same vectors with PILOT clear | at most half | 0.4349 (1.252e-2 against 2.879e-2) | make accuracy |
-| float tracker against the float model without drift, same packets (reported) | reported | 1.191 (1.252e-2 against 1.052e-2); tracker at g = 1, 2 and 3: 1.222e-2, 1.375e-2 and 1.711e-2 (accuracy.py --pilot --float-only) | make accuracy |
+| posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.71 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0023 times: RTL BER 0.001398 against 0.001394, equal to the bit-true model's, every LLR beat bit-exact with the model, on the RTL of the pilot tracking closure, in one make accuracy of a fresh clone beside other jobs (its steps after the 4x4 one run side by side at the 4x4 step's SNR, as make accuracy runs them in turn); packets with a fixed K give the same LLRs bit for bit on the per-tone K RTL (make test) | make accuracy |
+| extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | 100.000% of 4,886,664 bits | make accuracy |
+| float K-best with priors against the exact soft-in soft-out detector, 2x2 16-QAM at 20.85 dB, sigma 2, 20,000 vectors (reported, no target) | reported | extrinsic sign agreement where the exact extrinsic exceeds 2: 99.984% at K=4 and 100.000% at K=16 of 157,837 bits; extrinsic BER 0.004962 at K=4 and 0.004894 at K=16 and exact; posterior BER 0.00285, 0.00265 and 0.00265, in the same make accuracy run | make accuracy |
+| BER with PILOT, 4x4 64-QAM i.i.d. Rayleigh, 13 packets of 1,024 tones by 16 symbols with 16 BPSK pilot tones a symbol (A = 1), each stream turning by its own step drawn in ±0.5 degrees a symbol, PILOT_GAIN 0, 25.71 dB, 209,664 data vectors (5,031,936 bits) through the RTL | at most 1.1 times the float K=8 model with the same tracker | 1.0003 times: RTL BER 1.206e-2 (60,700 errors) against 1.206e-2 (60,680), equal to the bit-true model's, every LLR beat of both runs bit-exact with the model, on the RTL of the pilot tracking closure, in one make accuracy of a fresh clone beside other jobs (its steps after the 4x4 one run side by side at the 4x4 step's SNR, as make accuracy runs them in turn); packets with a fixed K give the same LLRs bit for bit on the per-tone K RTL (make test) | make accuracy |
+| LLR sign agreement with the float tracker where its LLR exceeds 2, same run | at least 99.5% | 99.998% of 4,900,973 bits | make accuracy |
+| the RTL's BER with PILOT against the same vectors with PILOT clear | at most half | 0.4259 (1.206e-2 against 2.832e-2) | make accuracy |
+| float tracker against the float model without drift, same packets (reported) | reported | 1.1954 (1.206e-2 against 1.009e-2); at the pilot tracking landing, at 25.64 dB, the tracker at g = 1, 2 and 3 gave 1.222e-2, 1.375e-2 and 1.711e-2 (accuracy.py --pilot --float-only) | make accuracy |
 | BER with per-tone K, 4x4 64-QAM i.i.d. Rayleigh, AUTO at the reset settings (T16 64, T4 18, SHARE16 16), 204,800 vectors (25 packets of 1,024 tones by 8 symbols) through the RTL at 25.71 dB, the 4x4 step's operating point | at most 1.1 times the float K-best model run with each tone's K as the bit-true model chose it | 0.9976 times: RTL BER 0.009446 against 0.009469, equal to the bit-true model's BER, every LLR beat bit-exact with the model (the per-tone K step of make accuracy, run alone with the SNR of the 4x4 step's search) | make accuracy |
 | LLR sign agreement with that float model where its LLR exceeds 2, same run | at least 99.5% | 100.000% of 4,795,782 bits | make accuracy |
 | gain of per-tone K, same vectors, AUTO with the reset SHARE16 and T4 = 64 | BER at most BER_8 - (BER_8 - BER_16)/2 of the bit-true model | 0.009415 against the bound 0.009672 (BER_8 0.009934, BER_16 0.009410), K=16 on 17.42% of the tones | make accuracy |
