@@ -256,11 +256,11 @@ database of make pnr.
 | longer proofs | all decided and passing | a whole make formal-long on the RTL of the pilot tracking closure (fresh clone, empty HOME, beside other jobs) ran to its end in 4,828 s wall and 205 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 741 CPU-seconds, the K=8 distinct-key sorter task at eight lanes passes at depth 16 in 763 CPU-seconds, and the K=16, mixed and wide tasks stay undecided after their hour of CPU time each (3,602 CPU-seconds), as listed in the known issues | make formal-long |
 | planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas, 8 over the a priori input, 1 on the retire gate, 8 over pilot tracking and 8 over per-tone K | each caught or proved equivalent, at most two waived | 66 rows: 58 caught by their tests, 6 proved equivalent (rows 7, 13, 44, 49, 50 and 64) and 2 waived (rows 33 and 65), in the CI run above. Rows 60 to 67 over per-tone K (4 in control: the rotator's selection and three in the cut unit) are caught by unit_rotate, unit_qrd and unit_out, row 64 (the code unit's sign extension, whose extra bits are cut off again) is proved equivalent, and row 65 (the store's part-word flag after a flush, which every fill sets afresh before it is read) is waived with its reason in dv/mutants/waived.txt | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 17 of 17 runs pass with the prior and pilot list readers in the ring model: the configurations of the ring and retire models and 7 planted faults that each model must report, the longest (ring_y_errors) in 206 s | make model |
-| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of the pilot tracking closure, with the pilot tap's and the R rotation's products as leaf units: 317,725 cells (327,326 at the pilot tracking landing), 52% utilization, 0 DRC, 0 unrouted, setup WNS +138.0 ps and hold +32.2 ps at WC, +647.6 ps and +17.9 ps at BC, layout in 3,240 s and 4.6 GB beside other jobs, with the RAM macros placed by syn/pnr/macro_columns.tcl. On the RTL of the a priori closure alone: 284,534 cells, WC +154.4/+43.1 ps, BC +638.0/+17.5 ps | make pnr |
-| layout, ank_qrd at four antennas | as above | met on the RTL of this commit: 795,090 cells (-0.2% against 796,289 at the a priori landing; pilot tracking adds only context bits here), 52% utilization, 0 DRC, 0 unrouted, setup WNS +122.1 ps and hold +29.8 ps at WC, +720.9 ps and +16.1 ps at BC, layout in 56 minutes and 7.7 GB on one thread beside other jobs. On the RTL of the a priori closure alone: 795,855 cells, WC +12.8/+25.6 ps, BC +657.1/+15.1 ps | make pnr |
-| layout, ank_jobdma | as above | met on the RTL of this commit, with the pilot list reader and its 32x46 register-file macros: 72,090 cells (+15.9% against 62,218 at the a priori landing), 57% utilization, 0 DRC, 0 unrouted, setup WNS +184.9 ps and hold +9.8 ps at WC, +646.0 ps and +19.8 ps at BC, layout in 229 s. On the RTL of the a priori closure alone (prior reader's hold, H cap of 3): 61,533 cells, WC +185.3/+29.0 ps, BC +641.6/+12.5 ps | make pnr |
-| routed netlists equal to the RTL | each proved | the small build on the RTL of the pilot tracking closure: 90 of 90 kept units proved equal to their RTL in 2,967 s, with 18 leaves checked on every input value (8 column scales of 2^18 values, the 2 pilot tap PQ products of 2^20 and 4 low and 4 high byte slices of the R rotation of 2^24 each), and flat against hierarchical and routed against flat proved in 23 s each, so make pnr passes for it. ank_qrd and ank_jobdma proved in all three steps at the pilot tracking landing (ank_qrd 74 of 74 units with its 12 squarer leaves, ank_jobdma as one unit); the closure changes none of their RTL, and they were not run again on it | make pnr |
-| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this commit: 3,637 checks bit-exact each, control outputs known in all 10,813 clocks after reset | make gatesim, make gatesim-routed |
+| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this commit, with per-tone K: 339,173 cells (+6.8% against 317,725 on the RTL of the pilot tracking closure), 53% utilization, 0 DRC, 0 unrouted, setup WNS +22.8 ps and hold +13.4 ps at WC, +565.9 ps and +6.4 ps at BC, with the RAM macros placed by syn/pnr/macro_columns.tcl. On the RTL of the pilot tracking closure: 317,725 cells, 52%, WC +138.0/+32.2 ps, BC +647.6/+17.9 ps, layout in 3,240 s and 4.6 GB | make pnr |
+| layout, ank_qrd at four antennas | as above | met on the RTL of this commit: 797,830 cells (+0.3% against 795,090 at the pilot tracking landing, which the closure did not change), 52% utilization, 0 DRC, 0 unrouted, setup WNS +105.3 ps and hold +39.6 ps at WC, +633.3 ps and +15.1 ps at BC. The layout stopped at the fill cells when the disk filled beside other runs, after 4,446 s, and its last stages were run again from the routed database by the same flow and configuration | make pnr |
+| layout, ank_jobdma | as above | met on the RTL of this commit: 74,384 cells (+3.2% against 72,090 at the pilot tracking landing, which the closure did not change), 58% utilization, 0 DRC, 0 unrouted, setup WNS +160.7 ps and hold +13.1 ps at WC, +634.2 ps and +13.0 ps at BC | make pnr |
+| routed netlists equal to the RTL | each proved | on the RTL of this commit: the small build 90 of 90 kept units equal to their RTL in 2,654 s with its 18 leaves on every input value, flat against hierarchical in 26 s and routed against flat in 43 s, so make pnr passes for it; ank_jobdma in all three steps (172, 15 and 11 s). ank_qrd: flat against hierarchical (83 s) and routed against flat (17 s) proved, and 72 of its 74 units in make pnr's unit step, which left the top unit ank_qrd undecided at its memory budget after 1,749 s and one CORDIC instance without an answer when the disk was full; a second attempt, make eq-only EQ_BLOCK=qrd with each unit's own synthesis stages as hints, proved both (ank_qrd in 23 s, all 37 of its named units in 50 s), so every unit of ank_qrd is proved but make pnr as one run fails for it (see the known issues). On the RTL of the pilot tracking closure make pnr passed for the small build (90 of 90 units) | make pnr, make eq-only |
+| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this commit, 3,662 checks bit-exact each, control outputs known after reset; on the RTL of the pilot tracking closure 3,637 checks each, control outputs known in all 10,813 clocks after reset | make gatesim, make gatesim-routed |
 | clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 26 ps to spare on the RTL of this commit, with per-tone K: 1,608,885 cells and 375,319 registers, +1.1% cells against 1,592,118 (+75 ps) on the RTL of the pilot tracking closure. At the pilot tracking landing 1,579,277 cells and 373,218 registers (+6 ps); on the RTL of the a priori closure alone 1,505,303 cells (+3 ps) | make synth |
 | clock, slow corner, small build S | 384 MHz | met with 11 ps to spare on the RTL of this commit: 244,801 cells and 57,292 registers, +0.7% cells against 242,988 (+50 ps) on the RTL of the pilot tracking closure, with two more 256x32 RAM macros for the code arrays; 242,929 (+52 ps) at the pilot tracking landing and 218,968 (+21 ps) before it | make synth |
 | clock, slow corner, full build J and ank_jobdma | 384 MHz | build J met with 58 ps to spare on the RTL of this commit: 1,651,042 cells and 387,395 registers, +0.9% cells against 1,635,926 (+0 ps) at the pilot tracking landing. ank_jobdma alone met with 52 ps to spare: 48,758 cells and 12,290 registers with the per-tone K fields of the job table, against 48,030 (+22 ps) at the pilot tracking landing and 40,690 (+60 ps) at the a priori closure | make synth |
@@ -281,6 +281,7 @@ database of make pnr.
 | the pilot ownership proof (dv/formal/pilot_own) runs at KMAX = 4 and takes the layers' phasor read one clock late | K=16 vectors, whose two halves share one table entry, are checked only by the same properties as assertions in simulation (top_pilot_mixed and the random cases), and the proof counts an entry in use until its vector enters the last pair's first stage, one clock after the real read |
 | the H burst cap of 3 beside an APRIORI job's y is measured only at 8 symbols a packet | at 5 symbols a packet with priors, the shortest packets with which build J runs at full rate, the next job's H may only just finish inside a job's 5,120 clocks; no make long run covers that load |
 | the LLR unit's timing margin moves with small changes | ank_llr met with 76 ps (94,887 cells) after its stage 5 difference became a carry-select subtraction and its stage 3 product two short products, but close variants of the same change ranged from -111 to +76 ps, because the stage 3 product and the stage 6 scaling are near-critical too. Build J met with 0 ps to spare on the RTL of this commit (make synth) |
+| make pnr fails for ank_qrd as one run on the per-tone K RTL | its unit step left the top unit ank_qrd, which now holds the tone code and the cut unit, undecided at its memory budget after 1,749 s; a second attempt with make eq-only, which gives each unit its own synthesis stages as hints, proved it in 23 s, and every other unit, the flat and the routed steps are proved, so the routed ank_qrd is equal to its RTL unit by unit. make pnr's unit step does not take those hints, so the block still reports undecided there; giving that step the own stages, or making the code and cut units kept units of their own, is the fix, not run in this landing |
 | the rotator meets the clock by 1 ps, and the small build by 11 ps | with the code look-ahead of per-tone K, ank_rotate met with 1 ps to spare (64,656 cells) and the small build S with 11 ps (244,801 cells) in make synth on the RTL of this commit, against +13 and +50 ps before it; the worst paths are the phase multiply's products (ank_rotate) and a QRD CORDIC step (small build), not the new logic, and the same rotator had +21 ps in another run of this landing, so the margin moves with small changes as the LLR unit's does |
 | the tone codes of one channel can differ by one between the four- and eight-antenna builds | the two QRDs round R differently, so about 1% of the tones of a channel get codes one apart (specification, Per-tone K), and DR31 holds up to that step; top_kauto_dr31 and top_eight_kauto_dr31 use a channel whose codes, cut and K agree on both builds |
 | the released throughput rows and the whole make long were not run on the per-tone K RTL | every packet now gets its codes and cut and its bank turns READY 4 clocks later than before (the specification's Per-tone K), a deliberate change of the QRD's latency; with a fixed K every output is bit-exact, as make test shows, but the released rate rows of make long (top_rate_full and the others) were not run again on this RTL. The three per-tone K rate rows and the six per-tone K tests of make long were run on it |
