@@ -260,7 +260,7 @@ database of make pnr.
 | layout, ank_qrd at four antennas | as above | met on the RTL of this commit: 797,830 cells (+0.3% against 795,090 at the pilot tracking landing, which the closure did not change), 52% utilization, 0 DRC, 0 unrouted, setup WNS +105.3 ps and hold +39.6 ps at WC, +633.3 ps and +15.1 ps at BC. The layout stopped at the fill cells when the disk filled beside other runs, after 4,446 s, and its last stages were run again from the routed database by the same flow and configuration | make pnr |
 | layout, ank_jobdma | as above | met on the RTL of this commit: 74,384 cells (+3.2% against 72,090 at the pilot tracking landing, which the closure did not change), 58% utilization, 0 DRC, 0 unrouted, setup WNS +160.7 ps and hold +13.1 ps at WC, +634.2 ps and +13.0 ps at BC | make pnr |
 | routed netlists equal to the RTL | each proved | on the RTL of this commit: the small build 90 of 90 kept units equal to their RTL in 2,654 s with its 18 leaves on every input value, flat against hierarchical in 26 s and routed against flat in 43 s, so make pnr passes for it; ank_jobdma in all three steps (172, 15 and 11 s). ank_qrd: flat against hierarchical (83 s) and routed against flat (17 s) proved, and 72 of its 74 units in make pnr's unit step, which left the top unit ank_qrd undecided at its memory budget after 1,749 s and one CORDIC instance without an answer when the disk was full; a second attempt, make eq-only EQ_BLOCK=qrd with each unit's own synthesis stages as hints, proved both (ank_qrd in 23 s, all 37 of its named units in 50 s), so every unit of ank_qrd is proved but make pnr as one run fails for it (see the known issues). On the RTL of the pilot tracking closure make pnr passed for the small build (90 of 90 units) | make pnr, make eq-only |
-| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this commit, 3,662 checks bit-exact each, control outputs known after reset; on the RTL of the pilot tracking closure 3,637 checks each, control outputs known in all 10,813 clocks after reset | make gatesim, make gatesim-routed |
+| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this commit, 3,662 checks bit-exact each, control outputs known in all 10,857 clocks after reset; on the RTL of the pilot tracking closure 3,637 checks each, control outputs known in all 10,813 clocks after reset | make gatesim, make gatesim-routed |
 | clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 26 ps to spare on the RTL of this commit, with per-tone K: 1,608,885 cells and 375,319 registers, +1.1% cells against 1,592,118 (+75 ps) on the RTL of the pilot tracking closure. At the pilot tracking landing 1,579,277 cells and 373,218 registers (+6 ps); on the RTL of the a priori closure alone 1,505,303 cells (+3 ps) | make synth |
 | clock, slow corner, small build S | 384 MHz | met with 11 ps to spare on the RTL of this commit: 244,801 cells and 57,292 registers, +0.7% cells against 242,988 (+50 ps) on the RTL of the pilot tracking closure, with two more 256x32 RAM macros for the code arrays; 242,929 (+52 ps) at the pilot tracking landing and 218,968 (+21 ps) before it | make synth |
 | clock, slow corner, full build J and ank_jobdma | 384 MHz | build J met with 58 ps to spare on the RTL of this commit: 1,651,042 cells and 387,395 registers, +0.9% cells against 1,635,926 (+0 ps) at the pilot tracking landing. ank_jobdma alone met with 52 ps to spare: 48,758 cells and 12,290 registers with the per-tone K fields of the job table, against 48,030 (+22 ps) at the pilot tracking landing and 40,690 (+60 ps) at the a priori closure | make synth |
