@@ -232,7 +232,7 @@ database of make pnr.
 | throughput with per-tone K, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM in AUTO, SHARE16 = 16 and T16 = 64, channels such that LIMIT binds the cut, no backpressure | at least 97% of clocks carry a vector slot (a K=16 vector counts two) | 98.52%: 159,704 slots (131,072 vectors, 21.8% of the tones at K=16, the cut at code 12 in every packet) in 162,108 clocks from the first input beat, 100.00% from the first LLR beat, every beat bit-exact with the model. The load sets T16 = 64, T4 = 40 and SHARE16 = 16 itself, and it ran on the RTL of this commit but for the reset value of T4 in the package | make long (top_kauto_rate_full) |
 | throughput with per-tone K, build J, the same load against a 200-clock memory | at least 97% in slots | 98.26%: 160,288 slots (22.3% of the tones at K=16) in 163,130 clocks from the first read, every record bit-exact, on the same RTL as the row above | make long (topj_kauto_rate_full) |
 | throughput with per-tone K, eight-stream build, the same load with 8 streams | at least 96% in slots from the first input beat, 99.5% from the first LLR beat | 97.03% (158,432 slots, 20.9% of the tones at K=16, in 163,285 clocks) and 100.00%, on the same RTL as the rows above | make long (top_eight_kauto_rate_full) |
-| whole make long | every row passes | on the RTL before pilot tracking and before the H cap of 3: 30 passed, and the 31st, topj_prior_rate_full, failed as it was then listed (96.94%), in 1,413 s wall and 42.9 CPU-minutes at 3 jobs. The build J rows and the rate rows above were run again on later RTL as they say; the random long seeds were not run again after pilot tracking | make long |
+| whole make long | every row passes | on the RTL of the pilot tracking closure: 41 of 41 passed, the random long seeds and every rate row among them, in 9,199 s wall and 101.6 CPU-minutes at 4 jobs from a fresh clone beside other jobs, with the rate rows above at the figures they give (98.20%, 97.88%, 97.54%, 97.82%, 97.52% and 96.43%, unchanged). That clone's benches came before the short-symbol check of every boundary, whose eight-antenna test, top_eight_pilot_short, passed with seeds 1 to 3 on its own. On the per-tone K RTL the three per-tone K rate rows and the six per-tone K tests of make long were run, not the rest (see the known issues) | make long |
 | QRD of 1,024 tones with its cut, full and small build | at most 2,200 clocks | bank READY with the packet's cut 2,192 clocks (full) and 2,106 (small) after the first matrix into the QRD, 2,197 and 2,111 after the first H beat, 5 clocks after the last store write | make test (unit_qrd, unit_qrd_small) |
 | QRD of 1,024 tones with its cut, eight-stream build | at most 4,500 clocks | bank READY with the packet's cut 4,452 clocks after the first matrix into the QRD, 4,459 after the first H beat, 5 clocks after the last store write | make test (unit_qrd_eight) |
 | BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0025 times: RTL BER 0.01027 against 0.01024 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.71 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER, on the RTL of the pilot tracking closure, in one make accuracy of a fresh clone beside other jobs (its steps after the 4x4 one run side by side at the 4x4 step's SNR, as make accuracy runs them in turn); packets with a fixed K give the same LLRs bit for bit on the per-tone K RTL (make test). At the a priori landing 1.0019 at 25.58 dB | make accuracy |
@@ -286,7 +286,6 @@ database of make pnr.
 | the tone codes of one channel can differ by one between the four- and eight-antenna builds | the two QRDs round R differently, so about 1% of the tones of a channel get codes one apart (specification, Per-tone K), and DR31 holds up to that step; top_kauto_dr31 and top_eight_kauto_dr31 use a channel whose codes, cut and K agree on both builds |
 | the released throughput rows and the whole make long were not run on the per-tone K RTL | every packet now gets its codes and cut and its bank turns READY 4 clocks later than before (the specification's Per-tone K), a deliberate change of the QRD's latency; with a fixed K every output is bit-exact, as make test shows, but the released rate rows of make long (top_rate_full and the others) were not run again on this RTL. The three per-tone K rate rows and the six per-tone K tests of make long were run on it |
 | the eight-stream split runs do not cover the code look-ahead | the rotator's read of the code array and its return from ank_rstore are new paths between units at eight antennas; the read data lands in a register of the rotator and both units meet the clock alone (make synth-eight), but no split run of syn/eight_boundaries.rst covers this path |
-| the random long seeds and the 4x4, 8x8 and a priori accuracy steps were not run again after pilot tracking | packets without PILOT give the same LLRs bit for bit as before in every test of make test, and the throughput rows of make long were run again; the whole make long ran on the RTL before pilot tracking and the H cap of 3, and these accuracy steps at the a priori landing |
 | the eight-stream top is synthesized unit by unit, not in one piece | ank_qrd alone at eight antennas needs 10 GB and took 27 minutes, and runs of it were killed by the out-of-memory killer at 10 GB beside other jobs; the whole top would need about 20 GB free. The paths between units are checked from the units' estimates and, where those do not show a fit, by splitting the period between the two units (syn/eight_boundaries.rst); layer stages 3 to 14 take the figures of the synthesized stages of their parity, and stage 3 was synthesized in the splits |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
 | the whole-sorter proof on distinct keys at eight lanes for K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | with Yices its four tasks gave no verdict after an hour of CPU time each in a whole make formal-long run. With Bitwuzla, which the file now names, the K=8 task passed at depth 16 in 1,822 CPU-seconds, run alone with sby; the K=16 task had no verdict at its last step after an hour and a half of CPU time, and the mixed and wide tasks none at step 14 after an hour and a half of wall time beside other jobs, when they were stopped. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
