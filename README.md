@@ -237,8 +237,8 @@ database of make pnr.
 | QRD of 1,024 tones with its cut, eight-stream build | at most 4,500 clocks | bank READY with the packet's cut 4,452 clocks after the first matrix into the QRD, 4,459 after the first H beat, 5 clocks after the last store write | make test (unit_qrd_eight) |
 | BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0025 times: RTL BER 0.01027 against 0.01024 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.71 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER, on the RTL of the pilot tracking closure, in one make accuracy of a fresh clone beside other jobs (its steps after the 4x4 one run side by side at the 4x4 step's SNR, as make accuracy runs them in turn); packets with a fixed K give the same LLRs bit for bit on the per-tone K RTL (make test). At the a priori landing 1.0019 at 25.58 dB | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 4x4 | at least 99.5% | 99.999% of 4,798,050 bits, same run | make accuracy |
-| BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0073 times: RTL BER 0.01019 against 0.01011 over 204,800 vectors at 24.76 dB, equal to the bit-true model's BER, at the a priori landing (SNR_EIGHT=24.76), not run again since | make accuracy |
-| LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.988% of 9,672,401 bits, same run | make accuracy |
+| BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0062 times: RTL BER 0.009919 against 0.009857 over 204,800 vectors at 24.79 dB (the step's own search), equal to the bit-true model's BER, on the RTL of the pilot tracking closure in the make accuracy run of the 4x4 row. At the a priori landing 1.0073 at 24.76 dB | make accuracy |
+| LLR sign agreement where the float LLR exceeds 2, 8x8 | at least 99.5% | 99.989% of 9,676,892 bits, same run | make accuracy |
 | the 4x4 targets on one packet of 1,024 tones by 8 symbols | as above | ratio 0.9913, agreement 99.997% | make test (top_accuracy) |
 | posterior BER with APRIORI (sign of L_E + L_A), 4x4 64-QAM i.i.d. Rayleigh at 25.71 dB, Gaussian priors of sigma 2 quantized to the prior format, clip level at reset, 204,800 vectors through the RTL | at most 1.1 times the float K=8 model with priors | 1.0023 times: RTL BER 0.001398 against 0.001394, equal to the bit-true model's, every LLR beat bit-exact with the model, on the RTL of the pilot tracking closure, in one make accuracy of a fresh clone beside other jobs (its steps after the 4x4 one run side by side at the 4x4 step's SNR, as make accuracy runs them in turn); packets with a fixed K give the same LLRs bit for bit on the per-tone K RTL (make test) | make accuracy |
 | extrinsic sign agreement with the float K=8 model with priors where its extrinsic exceeds 2, same run | at least 99.5% | 100.000% of 4,886,664 bits | make accuracy |
