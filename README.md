@@ -288,7 +288,7 @@ database of make pnr.
 | the eight-stream split runs do not cover the code look-ahead | the rotator's read of the code array and its return from ank_rstore are new paths between units at eight antennas; the read data lands in a register of the rotator and both units meet the clock alone (make synth-eight), but no split run of syn/eight_boundaries.rst covers this path |
 | the eight-stream top is synthesized unit by unit, not in one piece | ank_qrd alone at eight antennas needs 10 GB and took 27 minutes, and runs of it were killed by the out-of-memory killer at 10 GB beside other jobs; the whole top would need about 20 GB free. The paths between units are checked from the units' estimates and, where those do not show a fit, by splitting the period between the two units (syn/eight_boundaries.rst); layer stages 3 to 14 take the figures of the synthesized stages of their parity, and stage 3 was synthesized in the splits |
 | the eight-stream build is not laid out | it is far past 40,000 cells, and the small build and ank_qrd at four antennas route the same RTL |
-| the whole-sorter proof on distinct keys at eight lanes for K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | with Yices its four tasks gave no verdict after an hour of CPU time each in a whole make formal-long run. With Bitwuzla, which the file now names, the K=8 task passed at depth 16 in 1,822 CPU-seconds, run alone with sby; the K=16 task had no verdict at its last step after an hour and a half of CPU time, and the mixed and wide tasks none at step 14 after an hour and a half of wall time beside other jobs, when they were stopped. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
+| the whole-sorter proof on distinct keys at eight lanes for K=16, with changing K and at the full PED width (dv/formal/sorter/sorter_long.sby), stays undecided and runs only under make formal-long | in the whole make formal-long run of the pilot tracking closure, with Bitwuzla, the K=8 task passed at depth 16 in 763 CPU-seconds, and the K=16, mixed and wide tasks gave no verdict after an hour of CPU time each (3,602 CPU-seconds), as in earlier runs with Yices and Bitwuzla. It is not needed for the K-best property: the test plan's section on that property carries K=8 and K=16 from decided proofs (every merge node on distinct keys, the 0-1 principle, the union lemma over the tree, and the whole sorter on two-valued keys in each K mode and with the K mode free per vector) |
 | the four-antenna ownership proof runs only under make formal-long | make formal proves it at two antennas. At four antennas it took 741 CPU-seconds in the whole make formal-long run of the pilot tracking closure and 1,092 CPU-seconds with the code arrays and cut of per-tone K (run alone, ONLY=ownership/ownership_4ant.sby), against 2,105 to 2,471 in earlier landings, so it stays outside the 10 CPU-minutes a task gets in make formal. make formal-long gives each task an hour of CPU time and at most three hours of wall time |
 | the proofs carry a prior from its framer to admission and through the delay lines, not through the rotator | the place task of the vector order proof follows each prior's packet, tone and symbol to admission, and prior_line proves the delay lines from the rotator's writes to every reader. The rotator's permutation of the prior bytes into detection order and its split by the packet's standard are checked only in simulation (the rotate unit bench and every top-level test bit-exact with the model) |
 | a counterexample of sorter/sorter_mix.sby ends as an error of the trace conversion, not as a failure with a trace | the solver finds the planted fault, but the witness conversion that follows stops with an error, with the old solver as with the new one; make formal counts the task as failed, so the fault is still reported, without a trace to read |
