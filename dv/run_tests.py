@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Runs the model tests, the unit benches and the top-level tests, and sums up.
 
-A top-level test named CASE@random runs CASE from a random register state.
+A top-level test named CASE@VARIANT runs CASE again with the plusargs of its
+own line, and CASE@random also starts it from a random register state.
 Each test list belongs to the bench in its folder (dv/tb for build S, dv/tbj
 for build J). A case whose build is small or eight runs on its bench built
 with that build's parameters. A case marked accuracy is scored after its

@@ -140,6 +140,7 @@ module tb_axi_mem #(
   bit                         extra_fixed = 1'b0;
   bit                         reorder = 1'b1;
   bit                         interleave = 1'b1;
+  bit                         turns = 1'b0;
   bit                         write_check = 1'b1;
   bit                         w_after_aw = 1'b0;
   bit                         check_reset_outputs = 1'b1;
@@ -170,6 +171,7 @@ module tb_axi_mem #(
   region_t                    regions                     [$];
   longint unsigned            serial_next = 0;
   longint unsigned            r_serial;
+  int unsigned                turn_id = IDS - 1;
   int unsigned                seed_pending = SEED;
 
   logic                       arready_r;
@@ -497,8 +499,8 @@ module tb_axi_mem #(
   endfunction
 
   // Picks the next read beat: the oldest burst of each ID may go once due,
-  // across IDs in any order when reordering, and a started burst keeps the
-  // channel unless interleaving is on.
+  // across IDs in any order when reordering, or the due IDs in turn, and a
+  // started burst keeps the channel unless interleaving is on.
   function automatic int pick_read();
     logic [IDS-1:0] seen = '0;
     int             eligible  [$];
@@ -510,8 +512,24 @@ module tb_axi_mem #(
       end
     end
     if (eligible.size() == 0) return -1;
+    if (turns) return next_turn(eligible);
     if (!reorder) return (eligible[0] == 0) ? 0 : -1;
     return eligible[$urandom%eligible.size()];
+  endfunction
+
+  // Due IDs in turn: the first ID after the one that started the last burst
+  function automatic int next_turn(input int eligible[$]);
+    int          best = -1;
+    int unsigned best_distance = IDS;
+    int unsigned distance;
+    foreach (eligible[e]) begin
+      distance = (reads[eligible[e]].id + IDS - turn_id - 1) % IDS;
+      if (distance < best_distance) begin
+        best_distance = distance;
+        best = eligible[e];
+      end
+    end
+    return best;
   endfunction
 
   function automatic void present_read(input int index);
@@ -521,6 +539,7 @@ module tb_axi_mem #(
     resp = reads[index].forced;
     if (resp == RESP_OKAY) resp = range_resp(CH_READ, addr);
     r_serial = reads[index].serial;
+    if (reads[index].sent == 0) turn_id = reads[index].id;
     rvalid_r <= 1'b1;
     rid_r    <= reads[index].id;
     rresp_r  <= resp;

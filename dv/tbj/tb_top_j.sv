@@ -33,6 +33,7 @@ module tb_top_j #(
   int unsigned     mem_ready = 100;
   bit              mem_reorder = 1'b1;
   bit              mem_interleave = 1'b1;
+  bit              mem_turns = 1'b0;
   int unsigned     post_batch = 4;
   int unsigned     post_gap = 50;
   int unsigned     post_ahead = 0;
@@ -473,6 +474,7 @@ module tb_top_j #(
     void'($value$plusargs("mem_ready=%d", mem_ready));
     void'($value$plusargs("mem_reorder=%d", mem_reorder));
     void'($value$plusargs("mem_interleave=%d", mem_interleave));
+    void'($value$plusargs("mem_turns=%d", mem_turns));
     void'($value$plusargs("post_batch=%d", post_batch));
     void'($value$plusargs("post_gap=%d", post_gap));
     void'($value$plusargs("post_ahead=%d", post_ahead));

@@ -12,6 +12,7 @@ function automatic void memory_knobs(int unsigned ready, int unsigned latency, i
   u_mem.extra_latency = extra;
   u_mem.reorder       = mem_reorder;
   u_mem.interleave    = mem_interleave;
+  u_mem.turns         = mem_turns;
 endfunction
 
 // APB
