@@ -141,7 +141,13 @@ the current packet's y is still streaming, which lets the next packet's QRD
 overlap the current packet's detection. H may run one packet ahead of the y
 stream's packet. A packet's first matrix enters the QRD only when a bank is
 FREE, so the H stream of a packet two ahead stops after at most five beats
-(seven in the eight-antenna build), which fill the ingest pipeline. The first y beat of a packet can be accepted
+(seven in the eight-antenna build), which fill the ingest pipeline. The QRD
+also takes a matrix in only one clock of every ``QRD_II``, the H beats of a
+tone (2 up to four antennas, 4 at eight), on a free-running count. A packet's
+first matrix, or the first after a pause of the source, can therefore wait up
+to ``QRD_II - 1`` clocks with a bank FREE, and ``o_h_tready`` is low for
+those clocks, in a full-rate packet after its fifth beat (seventh at eight
+antennas). The first y beat of a packet can be accepted
 from the clock after the packet's first H beat, and the later y beats only
 after its H has been decomposed. A source with one thread must therefore send
 all of a packet's H before its y.
@@ -185,7 +191,7 @@ address   name               access reset        content
                                                  streams 0 to 7
 0x028     CFG_N0             RW     0            N0, unsigned, 4 fractional bits
 0x02C     CFG_SIZE           RW     0x000703FF   [9:0] tones - 1, [27:16] symbols - 1
-0x030     CFG_RANK_THRESH    RW     0            [15:0] RANK_THRESH
+0x030     CFG_RANK_THRESH    RW     0            [15:0] RANK_THRESH, unsigned
 0x034     COMMIT             WO     -            any write commits the settings
 0x040     CNT_VECTORS        RC     0            vectors out
 0x044     CNT_PACKETS        RC     0            packets done
@@ -349,7 +355,8 @@ Idle
 
 STATUS.IDLE is high when both banks are FREE, the context queue is empty, no
 vector is in the pipeline or the output FIFO and no input stream is inside
-a packet.
+a packet. A stream that discards beats after a missing tlast is not inside a
+packet.
 
 Build J
 =======
@@ -440,7 +447,9 @@ offset bytes  field             content
                                 (APRIORI) is set and ignored otherwise
 ====== ====== ================= ================================================
 
-The settings are checked as a build S commit is (the Commit section). A job
+The settings are checked as a build S commit is (the Commit section). Any
+other bit of MODE, QAM and SIZE that the CFG register does not hold is
+ignored, so it never makes a job illegal. A job
 is also illegal when an address is not a multiple of 64 or has a bit set above
 bit 39. PRIOR_ADDR is checked only when APRIORI is set. An illegal job reads and writes no buffer. It retires in its turn with
 STATUS.ILLEGAL set and a vector count of zero.
@@ -565,7 +574,7 @@ Errors
 An error response (SLVERR or DECERR) never stops the ring:
 
 * on a descriptor read, the slot becomes a job with no data access and retires
-  in its turn with DESC_ERR set;
+  in its turn with DESC_ERR set and ILLEGAL clear;
 * on an H, y or prior read, the failed beats are replaced by zeros, so the
   job still yields all its vectors, and H_ERR, Y_ERR or PRIOR_ERR is set;
 * on an LLR write, LLR_ERR is set;
@@ -686,7 +695,7 @@ Interrupt events
 ``RING_TAIL`` advances at the end of the clock in which the status write's
 response is accepted, and JOB_DONE is raised in that clock. RING_EMPTY is
 raised in the same clock when ``RING_TAIL`` advances to equal ``RING_HEAD``
-and no fetched job is left.
+and no fetched job is left. The cancel of a soft reset raises no RING_EMPTY.
 BUS_ERR is raised in the clock after every R beat or B response with an
 error (SLVERR or DECERR), so the bit is set at the end of clock ``c + 1`` for
 a response transferred in clock ``c``.
@@ -709,8 +718,9 @@ awaited. Once nothing is outstanding the data path is reset for
 ``SOFT_RESET_CYCLES`` clocks as in build S. Every job that has not retired is
 then cancelled, so a read of ``RING_TAIL`` or ``RING_FETCH`` set up in any
 clock from the first clock of the data path reset to the end of the soft reset
-returns the value of ``RING_HEAD``. Cancelled jobs get no status write, so
-software owns their descriptors and buffers as soon as the soft reset ends.
+returns the value of ``RING_HEAD``. Cancelled jobs leave JOB_STATUS one clock
+later, in a read set up from ``D + 2``. They get no status write, so software
+owns their descriptors and buffers as soon as the soft reset ends.
 Fetching stays disabled until software sets ENABLE again.
 
 Take ``L`` as the clock in which the last outstanding response or the last
@@ -723,7 +733,7 @@ RING_BASE and RING_SIZE writes during the soft reset take effect, and a new
 RING_HEAD value is also taken by RING_TAIL at the end. A RING_SIZE write
 during the drain starts the cancel at once. From then on RING_TAIL and
 RING_FETCH read as RING_HEAD, and a status response that still arrives
-leaves them there and raises no RING_EMPTY event.
+raises JOB_DONE, leaves them there and raises no RING_EMPTY event.
 
 Block reset
 -----------
