@@ -311,13 +311,19 @@ stages, so the total is
 ``8 + 8 N_ANT (1 + ceil(log2(N_ANT + 1))) + d (N_ANT - 1) + t`` clocks, with
 ``d = 3`` and ``t = 0`` up to four antennas and ``d = 4`` and ``t = 3`` at
 eight. The last store write of a matrix thus comes 141 clocks (55 at
-``N_ANT = 2``, 355 at ``N_ANT = 8``) after the QRD takes it. With the last
-tone's second beat at clock 2,047 of a 1,024-tone packet, the packet's last
-store write comes by clock 2,192 (2,106 at ``N_ANT = 2``). At eight antennas
-the last tone's fourth beat enters at clock 4,095 and the last write comes by
-clock 4,454. The codes and cut of per-tone K take 5 more clocks before the
-bank turns READY (Per-tone K), within the 2,200 and 4,500 of the QRD speed
-targets.
+``N_ANT = 2``, 355 at ``N_ANT = 8``) after the QRD takes it.
+
+The QRD takes a matrix only in phase 0 of a free-running count of ``QRD_II``
+clocks. A packet's first matrix can therefore wait up to ``QRD_II - 1``
+clocks at the QRD's input, and ingest and the H port wait with it. The later
+matrices of a full-rate packet then arrive in phase 0. With the first H beat
+at clock 0 of a 1,024-tone packet at full rate, the last tone's second beat
+enters at clock 2,047 or 2,048 and the packet's last store write comes by
+clock 2,192 or 2,193 (2,106 or 2,107 at ``N_ANT = 2``). At eight antennas the
+last tone's fourth beat enters at clock 4,095 to 4,098 and the last write
+comes by clock 4,454 to 4,457. The codes and cut of per-tone K take 5 more
+clocks before the bank turns READY (Per-tone K), within the 2,200 and 4,500
+of the QRD speed targets.
 
 The R rows ride beside the array until the last stage, because slice ``p`` is
 written only when the pick that completes its order is made. At eight
@@ -577,8 +583,9 @@ exponent::
    PEN_SHIFT = 20 - INV_EXP - 2 e_t
    pen(a)    = min(rnd(|a| * nm, PEN_SHIFT), 2^20 - 1)
 
-``PEN_SHIFT`` lies from -56 to 41, and for ``PEN_SHIFT <= 0`` the rounding is
-a left shift. ``pen(0) = 0``, and ``pen(a) = 0`` for every ``a`` when
+``PEN_SHIFT`` lies from -56 to 42, or from -56 to 41 with ``N0 > 0``, and
+for ``PEN_SHIFT <= 0`` the rounding is a left shift. ``pen(0) = 0``, and
+``pen(a) = 0`` for every ``a`` when
 ``N0_ZERO`` is set. This is the inverse of the LLR scaling below: a
 difference of ``pen(a)`` in PEDC gives an LLR of about ``|a|``.
 
@@ -1215,9 +1222,10 @@ with ``KCODE_OFF = 24``. In quarter octaves of amplitude this is
 lies from -159 to 103 and needs 9 signed bits. Two cases replace the formula,
 the first ahead of the second:
 
-* a tone whose matrix from ingest is zero in every entry (H all zero in the
-  active columns, as after padding for an early H tlast or the zero fill of
-  a build J read error) gets code 63, so it never takes a K=16 place from a
+* a tone whose matrix ``A`` after ingest scaling is zero in every entry (H all
+  zero in the active columns, as after padding for an early H tlast or the
+  zero fill of a build J read error, or rounded to zero beside a large
+  ``N0``) gets code 63, so it never takes a K=16 place from a
   real tone. This holds with its rank flag set too, as it is in a
   zero-forcing packet, where such a tone's R is zero;
 * any other tone with its rank flag set gets code 0.
@@ -1287,12 +1295,15 @@ QRD latency with the cut        150             64              364
 =============================== =============== =============== ===============
 
 Before per-tone K the done came one clock after the last store write, so the
-bank turns READY 4 clocks later than it did. 1,024 tones are READY by clock
-2,197 at four antennas (2,111 at two) and 4,459 at eight, within the 2,200
-and 4,500 of the QRD speed targets, in AUTO packets and in every other
-packet, because every packet gets its codes and cut. The QRD testbenches
-assert these figures (make test, unit_qrd, unit_qrd_small and
-unit_qrd_eight). The rotator does not wait for the cut of a fixed-K packet.
+bank turns READY 4 clocks later than it did. Counted from the first H beat,
+1,024 tones are READY by clock 2,197 or 2,198 at four antennas (2,111 or 2,112
+at two) and 4,459 to 4,462 at eight, the later clocks when the first matrix
+waits for the QRD's phase (Latency). That is within the 2,200 and 4,500 of
+the QRD speed targets, in AUTO packets and in every other packet, because
+every packet gets its codes and cut. The QRD testbenches (make test,
+unit_qrd, unit_qrd_small and unit_qrd_eight) count from the clock in which
+the QRD takes the first matrix, so they assert these figures without the
+wait. The rotator does not wait for the cut of a fixed-K packet.
 
 Code array and admission
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1500,7 +1511,8 @@ READY       ACTIVE                              rotator admits the packet's firs
 ACTIVE      FREE                                the packet's last vector enters the FIFO
 =========== ================================== ================================
 
-Packets take banks alternately from bank 0 after reset. The bank bit travels
+Packets take banks alternately from bank 0 after reset and after a soft
+reset. The bank bit travels
 with every matrix and vector. The QRD writes only a FILLING bank and the
 rotator and layers read only an ACTIVE one. A bank's context is constant from
 its claim to its release. The one exception is the
@@ -1615,9 +1627,10 @@ exceed those of a fixed-K job and the sizing below holds for it.
 A job with APRIORI also reads one 32-byte prior record per vector. Per vector
 it then reads 48 + 64/S bytes with S symbols a packet (16 of y, 32 of priors
 and a tone's 64 bytes of H shared by its S vectors), so at 8 symbols the reads
-average 56 bytes a clock (y 16, priors 32, H 8), and the bus carries such jobs
-at one vector a clock only from 5 symbols a packet up (60.8 bytes a clock; at
-4 symbols the reads alone would fill the 64). While the next job's H streams,
+average 56 bytes a clock (y 16, priors 32, H 8), and by this arithmetic the
+bus can carry such jobs at one vector a clock only from 5 symbols a packet up
+(60.8 bytes a clock; at 4 symbols the reads alone would fill the 64), a bound
+and not a measured rate. While the next job's H streams,
 y and priors take 48 bytes a clock and H must do with the remaining 16. The
 fixed read priority (y, then priors, then H, then descriptors) only orders the
 address issue, though. The memory returns the due bursts of every ID in turn,
