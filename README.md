@@ -125,9 +125,9 @@ clock.
   that job has been granted, so at start-up the first QRD is not held back
   by priors, and while an APRIORI job's y streams the H reader keeps at most
   3 bursts of a later job in flight, so the priors keep their share of the
-  bus. With priors, build J runs at one vector a clock only from 5 symbols a
-  packet up, because a vector then needs 48 + 64/S bytes of reads on the
-  64-byte bus.
+  bus. With priors, build J can run at one vector a clock only from 5 symbols
+  a packet up, because a vector then needs 48 + 64/S bytes of reads on the
+  64-byte bus. That is a bound from the bus arithmetic, not a measured rate.
 - Pilot phase tracking in every build, with no build parameter. A packet with
   CFG_MODE bit 10 (PILOT) takes pilot marks and per-stream pilot codes on the
   y stream's tuser in build S, or from a pilot list after the y buffer in
@@ -233,8 +233,8 @@ database of make pnr.
 | throughput with per-tone K, build J, the same load against a 200-clock memory | at least 97% in slots | 98.26%: 160,288 slots (22.3% of the tones at K=16) in 163,130 clocks from the first read, every record bit-exact, on the same RTL as the row above | make long (topj_kauto_rate_full) |
 | throughput with per-tone K, eight-stream build, the same load with 8 streams | at least 96% in slots from the first input beat, 99.5% from the first LLR beat | 97.03% (158,432 slots, 20.9% of the tones at K=16, in 163,285 clocks) and 100.00%, on the same RTL as the rows above | make long (top_eight_kauto_rate_full) |
 | whole make long | every row passes | on the RTL of the pilot tracking closure: 41 of 41 passed, the random long seeds and every rate row among them, in 9,199 s wall and 101.6 CPU-minutes at 4 jobs from a fresh clone beside other jobs, with the rate rows above at the figures they give (98.20%, 97.88%, 97.54%, 97.82%, 97.52% and 96.43%, unchanged). That clone's benches came before the short-symbol check of every boundary, whose eight-antenna test, top_eight_pilot_short, passed with seeds 1 to 3 on its own. On the per-tone K RTL the three per-tone K rate rows and the six per-tone K tests of make long were run, not the rest (see the known issues) | make long |
-| QRD of 1,024 tones with its cut, full and small build | at most 2,200 clocks | bank READY with the packet's cut 2,192 clocks (full) and 2,106 (small) after the first matrix into the QRD, 2,197 and 2,111 after the first H beat, 5 clocks after the last store write | make test (unit_qrd, unit_qrd_small) |
-| QRD of 1,024 tones with its cut, eight-stream build | at most 4,500 clocks | bank READY with the packet's cut 4,452 clocks after the first matrix into the QRD, 4,459 after the first H beat, 5 clocks after the last store write | make test (unit_qrd_eight) |
+| QRD of 1,024 tones with its cut, full and small build | at most 2,200 clocks | bank READY with the packet's cut 2,192 clocks (full) and 2,106 (small) after the first matrix into the QRD, 5 clocks after the last store write. Counted from the first H beat, that is 2,197 to 2,198 (full) and 2,111 to 2,112 (small), the later figure when the first matrix waits a clock for the QRD's phase, a wait that the bench does not see because it counts from the QRD's first take | make test (unit_qrd, unit_qrd_small) |
+| QRD of 1,024 tones with its cut, eight-stream build | at most 4,500 clocks | bank READY with the packet's cut 4,452 clocks after the first matrix into the QRD, 5 clocks after the last store write. Counted from the first H beat, that is 4,459 to 4,462, the later figures when the first matrix waits up to 3 clocks for the QRD's phase, a wait that the bench does not see because it counts from the QRD's first take | make test (unit_qrd_eight) |
 | BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0025 times: RTL BER 0.01027 against 0.01024 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.71 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER, on the RTL of the pilot tracking closure, in one make accuracy of a fresh clone beside other jobs (its steps after the 4x4 one run side by side at the 4x4 step's SNR, as make accuracy runs them in turn); packets with a fixed K give the same LLRs bit for bit on the per-tone K RTL (make test). At the a priori landing 1.0019 at 25.58 dB | make accuracy |
 | LLR sign agreement where the float LLR exceeds 2, 4x4 | at least 99.5% | 99.999% of 4,798,050 bits, same run | make accuracy |
 | BER, 8x8 64-QAM i.i.d. Rayleigh, 200,000 vectors, eight-stream build, K=8 | at most 1.1 times the float K=8 model | 1.0062 times: RTL BER 0.009919 against 0.009857 over 204,800 vectors at 24.79 dB (the step's own search), equal to the bit-true model's BER, on the RTL of the pilot tracking closure in the make accuracy run of the 4x4 row. At the a priori landing 1.0073 at 24.76 dB | make accuracy |
@@ -280,7 +280,7 @@ database of make pnr.
 | the pilot list proof (dv/formal/jobdma_list) is bounded at depth 17 | each step costs about 2.5 times the one before (step 18 took 6 minutes); its covers are reached at steps 10 and 11 and a planted off-by-one fault is caught, and the DMA bench's list tests run the same properties as assertions |
 | the pilot ownership proof (dv/formal/pilot_own) runs at KMAX = 4 and takes the layers' phasor read one clock late | K=16 vectors, whose two halves share one table entry, are checked only by the same properties as assertions in simulation (top_pilot_mixed and the random cases), and the proof counts an entry in use until its vector enters the last pair's first stage, one clock after the real read |
 | the H burst cap of 3 beside an APRIORI job's y is measured only at 8 symbols a packet | at 5 symbols a packet with priors, the shortest packets with which build J runs at full rate, the next job's H may only just finish inside a job's 5,120 clocks; no make long run covers that load |
-| the LLR unit's timing margin moves with small changes | ank_llr met with 76 ps (94,887 cells) after its stage 5 difference became a carry-select subtraction and its stage 3 product two short products, but close variants of the same change ranged from -111 to +76 ps, because the stage 3 product and the stage 6 scaling are near-critical too. Build J met with 0 ps to spare on the RTL of this commit (make synth) |
+| the LLR unit's timing margin moves with small changes | ank_llr met with 12 ps to spare (92,527 cells) on the RTL of this commit (make synth), with its stage 5 difference as a carry-select subtraction and its stage 3 product as two short products. Close variants of this retiming ranged from -111 to +76 ps, because the stage 3 product and the stage 6 scaling are near-critical too. Build J met with 58 ps to spare on the same RTL |
 | make pnr fails for ank_qrd as one run on the per-tone K RTL | its unit step left the top unit ank_qrd, which now holds the tone code and the cut unit, undecided at its memory budget after 1,749 s; a second attempt with make eq-only, which gives each unit its own synthesis stages as hints, proved it in 23 s, and every other unit, the flat and the routed steps are proved, so the routed ank_qrd is equal to its RTL unit by unit. make pnr's unit step does not take those hints, so the block still reports undecided there; giving that step the own stages, or making the code and cut units kept units of their own, is the fix, not run in this landing |
 | the rotator meets the clock by 1 ps, and the small build by 11 ps | with the code look-ahead of per-tone K, ank_rotate met with 1 ps to spare (64,656 cells) and the small build S with 11 ps (244,801 cells) in make synth on the RTL of this commit, against +13 and +50 ps before it; the worst paths are the phase multiply's products (ank_rotate) and a QRD CORDIC step (small build), not the new logic, and the same rotator had +21 ps in another run of this landing, so the margin moves with small changes as the LLR unit's does |
 | the tone codes of one channel can differ by one between the four- and eight-antenna builds | the two QRDs round R differently, so about 1% of the tones of a channel get codes one apart (specification, Per-tone K), and DR31 holds up to that step; top_kauto_dr31 and top_eight_kauto_dr31 use a channel whose codes, cut and K agree on both builds |
