@@ -21,6 +21,7 @@ STANDARDS = {"802.11": 0, "38.211": 1}
 BUILDS = {"full": (4, 3, 16), "small": (2, 1, 4), "eight": (8, 3, 16)}
 BUILD_KEYS = ("n_ant", "qam_max", "kmax")
 FULL_SCALE = 32767
+FULL_SIGMA = 30000.0
 H_TUSER_MASK = (1 << 10) - 1
 Y_TUSER_MASK = (1 << 22) - 1
 
@@ -31,10 +32,10 @@ CASE_KEYS = {
 PILOT_PACKET_KEYS = {"pilot", "pilot_amp", "pilot_gain", "pilots", "drift", "decide_from", "scenario"}
 PACKET_KEYS = {
     "streams", "qam", "k", "std", "clip", "rank_thresh", "tones", "symbols", "snr_db", "n0reg",
-    "noise", "h_scale", "y_gain", "channel", "zero_tone", "singular_cols", "singular_eps", "perm",
-    "faults", "comment", "spare_rows", "rows", "rank_tones", "apriori", "prior", "repeat_of",
+    "noise", "h_scale", "y_gain", "channel", "zero_tone", "full_tones", "full_sigma", "singular_cols",
+    "singular_eps", "perm", "faults", "comment", "spare_rows", "rows", "rank_tones", "apriori", "prior", "repeat_of",
 } | PILOT_PACKET_KEYS | {"t16", "t4", "share16", "expect"}
-EXPECT_KEYS = {"codes", "cut", "limit", "k"}
+EXPECT_KEYS = {"codes", "cut", "limit", "k", "e_t"}
 CASE_NOTES = {"u_boundary"}
 FAULT_KEYS = {"stream", "kind", "beat", "count", "tuser", "tdata"}
 FAULT_STREAMS = ("h", "y", "prior")
@@ -47,9 +48,9 @@ DRIFT_KEYS = {"offset", "ramp", "step", "step_symbol"}
 # A packet drawn whole by the drift scenario of the pilot target (ankmodel.drift), from the
 # scenario's own seed, so that the float figures can be taken on the very vectors sent
 SCENARIO_KEYS = {"seed", "pilots"}
-SCENARIO_EXCLUDES = {"snr_db", "noise", "h_scale", "y_gain", "channel", "zero_tone", "singular_cols", "singular_eps",
-                     "perm", "faults", "spare_rows", "rows", "rank_tones", "apriori", "prior", "repeat_of", "pilots",
-                     "drift"}
+SCENARIO_EXCLUDES = {"snr_db", "noise", "h_scale", "y_gain", "channel", "zero_tone", "full_tones", "full_sigma",
+                     "singular_cols", "singular_eps", "perm", "faults", "spare_rows", "rows", "rank_tones", "apriori",
+                     "prior", "repeat_of", "pilots", "drift"}
 
 # Keys a repeated packet does not take from the packet it repeats
 NOT_REPEATED = {"faults", "apriori", "prior", "comment", "repeat_of", "pilot", "pilot_amp", "pilot_gain",
@@ -310,6 +311,11 @@ def channels(spec, rng, settings, n_ant=4):
             if fixed is None:
                 fixed = drawn_channel(spec, rng, scale, settings, width)
             h = fixed.copy()
+        elif kind == "full_tone":
+            # Entries of a full-scale tone clamp at 16 bits, so a QPSK stream reaches b = 32
+            full = t in spec.get("full_tones", [0])
+            h = drawn_channel(spec, rng, spec.get("full_sigma", FULL_SIGMA) * np.sqrt(2) if full else scale,
+                              settings, width)
         else:
             h = drawn_channel(spec, rng, scale, settings, width)
             if kind == "singular":
@@ -780,10 +786,10 @@ def run_from(settings, h_framed, y_framed, keep_debug, n_ant, prior_framed, coun
 
 
 def check_expected(n, expect, res):
-    """Refuses a case whose packet does not give the codes, cut, LIMIT or K it states, so a
-    directed case keeps testing what it was written for."""
+    """Refuses a case whose packet does not give the codes, cut, LIMIT, K or tone exponents it
+    states, so a directed case keeps testing what it was written for."""
     got = {"codes": res.codes, "cut": res.cut, "limit": res.limit,
-           "k": [v.k for v in res.vectors[:res.settings.tones]]}
+           "k": [v.k for v in res.vectors[:res.settings.tones]], "e_t": [t.e_t for t in res.tones]}
     for key, value in expect.items():
         if got[key] != value:
             raise ValueError(f"packet {n}: {key} is {got[key]}, the case expects {value}")

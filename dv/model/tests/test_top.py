@@ -95,3 +95,38 @@ class Settings(unittest.TestCase):
     def test_unknown_key(self):
         with self.assertRaises(ValueError):
             gen_top.check_keys({"packets": [{"stream": 4}]})
+
+
+class FullTone(unittest.TestCase):
+    @staticmethod
+    def packet(channel, build):
+        spec = {"streams": 4, "qam": "qpsk", "k": 4, "tones": 3, "n0reg": 0, "noise": False,
+                "channel": channel, "full_tones": [1]}
+        if channel == "rayleigh":
+            del spec["full_tones"]
+        return {"seed": "full_tone", "build": build, "packets": [spec]}
+
+    def test_lowest_exponent(self):
+        # b = 32 gives e_t = NT - 14: -2 up to four antennas, -3 at eight
+        for build, lowest, beats in (("full", -2, 2), ("eight", -3, 4)):
+            with tempfile.TemporaryDirectory() as folder:
+                full = gen_top.generate(self.packet("full_tone", build), os.path.join(folder, "full"))
+                plain = gen_top.generate(self.packet("rayleigh", build), os.path.join(folder, "plain"))
+                lines = {}
+                for name in ("full", "plain"):
+                    with open(os.path.join(folder, name, "h.hex")) as f:
+                        lines[name] = f.read().splitlines()
+            self.assertEqual([t.e_t for t in full[0].tones][1], lowest)
+            self.assertGreater(min(t.e_t for t in plain[0].tones), lowest)
+
+            # The other tones keep the draws of a Rayleigh packet
+            for t in (0, 2):
+                self.assertEqual(lines["full"][t * beats:(t + 1) * beats], lines["plain"][t * beats:(t + 1) * beats])
+            self.assertNotEqual(lines["full"][beats:2 * beats], lines["plain"][beats:2 * beats])
+
+    def test_expected_exponents(self):
+        case = self.packet("full_tone", "full")
+        case["packets"][0]["expect"] = {"e_t": [-2, -2, -2]}
+        with tempfile.TemporaryDirectory() as folder:
+            with self.assertRaises(ValueError):
+                gen_top.generate(case, folder)
