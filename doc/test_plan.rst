@@ -148,6 +148,9 @@ top_prior_reset_mid   block reset and soft reset once half of an APRIORI
                       beat after the reset, not what the reset cut
 top_prior_sched       a scheduled run with APRIORI packets, resets cutting
                       packets, racing and illegal commits
+top_n0zero_full*      N0 = 0 with tones near full scale beside ordinary ones,
+                      APRIORI clear and set, so that PEN_SHIFT reaches 40 at
+                      ``e_t = -2`` (42 at ``e_t = -3`` at eight antennas)
 topj_prior            build J, APRIORI and ordinary jobs, odd vector counts,
                       every K and both standards (also from a random state)
 topj_prior_errors     build J, prior reads with error responses and across 4 KB

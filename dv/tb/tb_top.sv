@@ -2017,7 +2017,7 @@ module tb_top #(
       "top_prior_mixed", "top_prior_alternate", "top_prior_late", "top_prior_thread", "top_prior_stall",
       "top_prior_rate_full", "top_pilot_zero", "top_pilot_offsets", "top_pilot_ramp", "top_pilot_step",
       "top_pilot_mixed", "top_pilot_alternate", "top_pilot_b2b", "top_pilot_stall", "top_pilot_prior",
-      "top_pilot_rate_full":
+      "top_pilot_rate_full", "top_n0zero_full":
       test_stream();
       "top_pilot_short": test_pilot_short();
       "top_pilot_proto": test_proto();
