@@ -461,9 +461,14 @@ module ank_mcu
   else $error("constellation above the build's largest");
 
   // Penalty conversion of the packet and tone: nm is normalized, and only a
-  // packet with priors has one
-  localparam int PEN_SHIFT_MIN = -56;
-  localparam int PEN_SHIFT_MAX = 41;
+  // packet with priors has one. A packet with N0 = 0 has INV_EXP = -16, one
+  // below any N0 > 0, and its shift counts here although its penalties are 0.
+  localparam int INV_EXP_MIN = -16;
+  localparam int INV_EXP_MAX = 16;
+  localparam int TONE_EXP_MIN = int'(norm_top(N_ANT)) + 18 - 32;
+  localparam int TONE_EXP_MAX = int'(norm_top(N_ANT)) + 18;
+  localparam int PEN_SHIFT_MIN = int'(PEN_BASE) - INV_EXP_MAX - 2 * TONE_EXP_MAX;
+  localparam int PEN_SHIFT_MAX = int'(PEN_BASE) - INV_EXP_MIN - 2 * TONE_EXP_MIN;
 
   logic pen_mant_ok;
   logic pen_shift_ok;
