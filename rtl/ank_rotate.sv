@@ -492,7 +492,7 @@ module ank_rotate
   // rnd(acc, 14 - e_t) rounds and shifts right for e_t < 14 and shifts left otherwise
   assign shift_signed = (EXP_W + 1)'(signed'(QONE_LOG2)) - (EXP_W + 1)'(sb2_r.meta.e_t);
 
-  // PEN_SHIFT = 20 - INV_EXP - 2 e_t, from -56 to 41
+  // PEN_SHIFT = 20 - INV_EXP - 2 e_t, from -56 to 42
   assign pen_shift = sb2_r.pen_shift - (PEN_SHIFT_W'(sb2_r.meta.e_t) <<< 1);
 
   always_ff @(posedge i_clk) begin
