@@ -582,7 +582,8 @@ rotate     admission, credits, K=16 pacing, z saturation, every e_t, the join
 mcu        every constellation, ``|u| = k|R|`` on both signs, negative R, u = 0,
            PED saturation, root and pass-through stages, penalties of each
            label bit of each constellation and standard, pen() at every
-           PEN_SHIFT from -56 to 41, nm at both ends, ignored bytes
+           PEN_SHIFT of the build (-56 to 40, and -54 to 42 at eight
+           antennas), nm at both ends, ignored bytes
 sortnet    networks of 1, 2, 3, 4 and 6 branches against a reference sort,
            ties, saturated and invalid branches, ordered lists unchanged
 layer      every stage of the full and small build against the

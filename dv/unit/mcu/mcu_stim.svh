@@ -10,8 +10,11 @@ localparam int LEVELS_MAX = 2 << QAM_MAX;
 // keep within one bit less there
 localparam int OFF_W = (N_ANT > 4) ? IQ_W - 1 : IQ_W;
 localparam longint OFF_MAX = (64'd1 << (OFF_W - 1)) - 1;
-localparam int PEN_SHIFT_MIN = -56;
-localparam int PEN_SHIFT_MAX = 41;
+// PEN_SHIFT range of the build, from INV_EXP of -16 (N0 = 0) to 16 and e_t
+// over its 33 values, whose lowest is -2, or -3 at eight antennas
+localparam int E_T_LOW = (N_ANT > 4) ? -3 : -2;
+localparam int PEN_SHIFT_MIN = 20 - 16 - 2 * (E_T_LOW + 32);
+localparam int PEN_SHIFT_MAX = 20 + 16 - 2 * E_T_LOW;
 
 // A smaller build drives every field beyond its antennas, list size and
 // constellations with zero, both what it takes in and what it gives out
