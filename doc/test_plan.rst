@@ -148,6 +148,9 @@ top_prior_reset_mid   block reset and soft reset once half of an APRIORI
                       beat after the reset, not what the reset cut
 top_prior_sched       a scheduled run with APRIORI packets, resets cutting
                       packets, racing and illegal commits
+top_n0zero_full*      N0 = 0 with tones near full scale beside ordinary ones,
+                      APRIORI clear and set, so that PEN_SHIFT reaches 40 at
+                      ``e_t = -2`` (42 at ``e_t = -3`` at eight antennas)
 topj_prior            build J, APRIORI and ordinary jobs, odd vector counts,
                       every K and both standards (also from a random state)
 topj_prior_errors     build J, prior reads with error responses and across 4 KB
@@ -579,7 +582,8 @@ rotate     admission, credits, K=16 pacing, z saturation, every e_t, the join
 mcu        every constellation, ``|u| = k|R|`` on both signs, negative R, u = 0,
            PED saturation, root and pass-through stages, penalties of each
            label bit of each constellation and standard, pen() at every
-           PEN_SHIFT from -56 to 41, nm at both ends, ignored bytes
+           PEN_SHIFT of the build (-56 to 40, and -54 to 42 at eight
+           antennas), nm at both ends, ignored bytes
 sortnet    networks of 1, 2, 3, 4 and 6 branches against a reference sort,
            ties, saturated and invalid branches, ordered lists unchanged
 layer      every stage of the full and small build against the
