@@ -55,6 +55,17 @@ read_sdc $sdc_file
 if {$split_sdc ne ""} {
   read_sdc $split_sdc
 }
+
+# Reset timing
+#
+# The estimate buffers the reset net as layout will, so we lift the false path
+# from i_rst_n before synthesize. Lifted after it, the reset would reach
+# report_checks but not the estimate or FLOW-040. The layout netlist keeps the
+# exception, and the layout flow lifts it at clock tree synthesis.
+if {!$for_layout} {
+  unset_path_exceptions -from [get_ports i_rst_n]
+}
+
 # The stages guide the proof of a block that is taken whole. They follow the
 # flat design, so they are of no use to the proof of a kept unit.
 if {$for_layout && [llength $units] + [llength $shared] == 0} {
@@ -67,9 +78,30 @@ if {$for_layout && [llength $units] + [llength $shared] == 0} {
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_design_area > $out_dir/area.txt
-report_estimate -path_count 1 > $out_dir/estimate.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 1 > $out_dir/worst_path.txt
 report_checks -path_count 20 -format end > $out_dir/worst_ends.txt
+
+# Worst reset paths, into registers and to outputs
+proc reset_heading {report title} {
+  set channel [open $report a]
+  puts $channel "== $title"
+  close $channel
+}
+
+if {!$for_layout} {
+  set reset_report $out_dir/reset.txt
+  set reset_port [get_ports i_rst_n]
+  close [open $reset_report w]
+  reset_heading $reset_report "from i_rst_n"
+  report_checks -from $reset_port >> $reset_report
+  reset_heading $reset_report "from i_rst_n to outputs"
+  report_checks -from $reset_port -to [all_outputs] >> $reset_report
+  reset_heading $reset_report "ends from i_rst_n"
+  report_checks -from $reset_port -path_count 20 -format end >> $reset_report
+  reset_heading $reset_report "ends from i_rst_n to outputs"
+  report_checks -from $reset_port -to [all_outputs] -path_count 20 -format end >> $reset_report
+}
 
 # Worst slack at each port bus, by ideal clock, for the split runs
 if {$split_sdc ne ""} {
