@@ -29,8 +29,11 @@ set_load 2.0 $data_outputs
 # Reset
 #
 # The reset has the same budgets as the other inputs, but its net reaches every
-# register and gets its buffers only during placement. It is therefore left out of
-# timing until then, and the layout flow lifts this exception at the start of
-# clock tree synthesis, so the routed design times it like any data input.
+# register and gets its buffers only during placement, so it is left out of
+# timing until then. The layout flow lifts this exception at the start of clock
+# tree synthesis. Synthesis lifts it as well, because its estimate buffers the
+# net as placement will, but keeps it for the netlist that goes to layout. The
+# synthesis estimate and the routed design thus time the reset like any data
+# input.
 set reset_port [get_ports i_rst_n]
 set_false_path -from $reset_port
