@@ -198,17 +198,16 @@ Findings
      - Fixed read priority y, then priors, then H. H gets the 16 bytes left
        and its QRD still ends well inside the job. Full rate needs at least
        5 symbols a packet, which the README states.
-     - topj_prior_rate_full in make long, DMA unit bench (read_priority,
-       no_starve). Address priority alone left H a third of the read data,
-       because the memory returns every ID's due bursts in turn, so the H
-       reader is also capped at 3 bursts in flight while an APRIORI job's y
-       streams and H works on a later job. A cap of 4 still let H take 15 to
-       18 bytes a clock and cost about 80 clocks of prior stalls per job. The
-       prior reader also starts a job only once every H burst of that job is
-       granted, so at start-up y and priors no longer take all 16 read slots
-       before job 0's H. The run reaches 97.54% from the first read (99.73%
-       from the first record) with pilot tracking and the list reader in the
-       RTL, and 97.61% (99.80%) before them.
+     - topj_prior_rate_full with its @turns and @oldest memories and
+       topj_prior_rate_5sym in make long, DMA unit bench (read_priority,
+       no_starve, h_pace). Address priority alone left H a third of the read
+       data when the memory returns every ID's due bursts in turn, so while
+       an APRIORI job's y streams, H of a later job is paced by the y vectors
+       that the core takes (specification, Read sizing). The prior reader
+       also starts a job only once every H burst of that job is granted, so
+       at start-up y and priors no longer take all 16 read slots before job
+       0's H. The runs reach 97.86% from the first read, 97.57% against
+       whole bursts in turn and 97.72% against whole bursts oldest first.
    * - DR22
      - A one-thread source presents y beat 0 and waits for its handshake
        before the prior beat, while y's ready waits for the prior's valid, so

@@ -1620,26 +1620,41 @@ at one vector a clock only from 5 symbols a packet up (60.8 bytes a clock; at
 4 symbols the reads alone would fill the 64). While the next job's H streams,
 y and priors take 48 bytes a clock and H must do with the remaining 16. The
 fixed read priority (y, then priors, then H, then descriptors) only orders the
-address issue, though. The memory returns the due bursts of every ID in turn,
-so an H reader with 8 bursts in flight would still take about a third of the
-read data, and the priors would fall behind. The H reader therefore keeps at
-most ``H_BURSTS_CAPPED`` (3) bursts in flight while the job whose y the core
-takes has APRIORI and H is read for a later job. H of the job whose y streams
-is never capped, because the core waits for it. Three 1 KB bursts per 216
-clocks allow at most 14 bytes a clock, so H stays under the 16 that y and
-priors leave free, and the next job's 64 KB of H takes about 5,000 clocks,
-inside the 8,192 of the current job. Its QRD still ends before the job
-changes. In flight at the 200-clock memory that is about 3.4 bursts of y, 6.8
-of priors and 3 of H, 13 of the 16 allowed.
+address issue, though. A memory may return the due bursts of the IDs in turn,
+one whole burst per ID, and then every H or y burst that is due puts 16 beats
+ahead of the next prior burst. The prior reader issues a burst once 112 beats
+are ahead of it, which last 224 clocks at half a beat a clock, so against the
+200-clock memory a prior burst can wait for little more than one other burst.
 
-A cap of 4 was not enough. In topj_prior_rate_full of make long, H then took
-15 to 18 bytes a clock for about 4,000 clocks of every job, more than the 16
-left beside y and priors, and the prior stream ran dry on about 80 clocks per
-job. These stalls were spread over the time that the next job's H was read,
-not bunched at the job change. The prior reader had its 8 bursts and all 128
-beats of its landing buffer in flight, so only a smaller share for H could
-help. With 3, H takes 12 to 14 bytes a clock and the priors run dry on about
-17 clocks per job.
+H is therefore paced while the job whose y the core takes has APRIORI and H is
+read for a later job. The H reader then earns its bursts from the y vectors
+that the core takes. Each vector earns the H job's beat count ``B``, each H
+burst costs ``H_PACE_COST`` (12) times the y job's vector count ``V``, and a
+burst is issued only while the credit is not negative. The credit starts at
+zero with the y job's first vector and grows only up to zero, so H saves no
+credit while it waits for landing room, and a burst counts as 16 beats
+whatever its length. For jobs of one size, H thus runs at 16/12 of the rate at
+which it would end together with the y job, one burst every 12 ``S`` vectors
+of a four-antenna job at ``S`` symbols a packet. At 8 symbols that is about 10
+bytes a clock, and at 5 symbols about the 16 that y and priors leave free.
+With the bursts that land before the job starts, the next job's H then ends
+about 2,600 clocks before the job change at 8 symbols and 1,500 at 5, so its
+QRD ends in time and the prior reader can start that job's priors early. H of
+the job whose y streams is never paced, because the core waits for it, and
+neither is H while the core waits between jobs, before the y job's first
+vector.
+
+A fixed interval between H bursts would have to suit the shortest jobs that
+run at full rate. At 5 symbols the next job's 65 bursts must go out in about
+4,500 clocks, one every 70 clocks, and at 8 symbols H would then take 14 bytes
+a clock where 8 are enough. Because the credit follows the core, each job
+length gets the H rate it needs, jobs of different sizes share in proportion,
+and the K=16 vectors of an AUTO job, which take two slots, slow H down with
+the core. When a prior burst comes late and the core waits, H stops too, and
+the priors catch up. Against whole bursts in turn at 5 symbols, costs of 10
+and 11 starve the priors, and costs of 13 to 15 lose more clocks than 12. In
+flight at the 200-clock memory there are about 3.4 bursts of y, 6.8 of priors
+and 2 to 3.5 of H, 12 to 14 of the 16 allowed.
 
 The prior reader starts a job only once the H reader has had every burst of
 that job granted. ``ank_job_rdissue`` reports the oldest job that still has a
@@ -1665,7 +1680,7 @@ Landing buffers of ``Y_LAND_BEATS``, ``H_LAND_BEATS`` and ``P_LAND_BEATS``
 and a burst is issued only when its beats fit beside the beats held and the
 beats of the reader's outstanding bursts. Up to 8 bursts of each reader and
 ``READS_OUT_MAX`` (16) in all can be outstanding, which is above the 11 that
-the peak needs without priors and the 13 with them.
+the peak needs without priors and the 14 with them.
 
 The LLR writer packs two records a beat, 32 bytes a clock at full rate. A
 beat leaves the write buffer when it is sent on W, not when its response
@@ -1755,7 +1770,8 @@ Rules the design keeps
 * RING_TAIL never passes RING_HEAD or RING_FETCH.
 * Outstanding reads never exceed 16 in all, nor 8 of one reader, and a
   reader's outstanding beats plus the beats it holds never exceed its landing
-  buffer. Under the cap an H burst is issued only with fewer than 3 in flight.
+  buffer. While H is paced, an H burst is issued only with a credit that is
+  not negative, and never in the two clocks after an H grant.
 * Read addresses are granted in a fixed priority, pilot list, y, priors, H,
   descriptors.
 * The list reader reads at most the ``ceil(PILOT_COUNT / 8)`` beats of a

@@ -3,14 +3,13 @@
 // The issue side reads every legal job's H buffer in bursts ahead of use. The
 // stream side walks the same jobs with its own pointer and sends each 64-byte
 // beat as the tone's two 256-bit H beats, low half first. A failed beat lands
-// as zeros and marks its job. With i_cap high the issue side keeps at most
-// BURSTS_CAPPED bursts in flight, which leaves the read data to y and priors.
+// as zeros and marks its job. The issue side sends a burst only while
+// i_pace_ok is high, which leaves the read data to y and priors.
 // Every job before o_issue_granted_ptr has all its H bursts granted.
 module ank_job_hread
   import ank_pkg::*;
 #(
-    parameter int unsigned DEPTH = H_LAND_BEATS,
-    parameter int unsigned BURSTS_CAPPED = 4
+    parameter int unsigned DEPTH = H_LAND_BEATS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,7 +25,7 @@ module ank_job_hread
     output logic                    o_req,
     output burst_t                  o_burst,
     input  logic                    i_grant,
-    input  logic                    i_cap,
+    input  logic                    i_pace_ok,
     input  logic                    i_r_valid,
     input  logic   [AXI_DATA_W-1:0] i_r_data,
     input  logic                    i_r_err,
@@ -64,8 +63,7 @@ module ank_job_hread
   end
 
   ank_job_rdissue #(
-      .DEPTH        (DEPTH),
-      .BURSTS_CAPPED(BURSTS_CAPPED)
+      .DEPTH(DEPTH)
   ) u_issue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -77,7 +75,7 @@ module ank_job_hread
       .o_req        (o_req),
       .o_burst      (o_burst),
       .i_grant      (i_grant),
-      .i_cap        (i_cap),
+      .i_allow      (i_pace_ok),
       .i_hold       (1'b0),
       .i_rlast      (i_r_valid && i_r_last),
       .o_head_slot  (o_err_slot),

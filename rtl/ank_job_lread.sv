@@ -90,7 +90,7 @@ module ank_job_lread
       .o_req        (o_req),
       .o_burst      (o_burst),
       .i_grant      (i_grant),
-      .i_cap        (1'b0),
+      .i_allow      (1'b1),
       .i_hold       (1'b0),
       .i_rlast      (i_r_valid && i_r_last),
       .o_head_slot  (o_err_slot),

@@ -85,7 +85,7 @@ module ank_job_pread
       .o_req        (o_req),
       .o_burst      (o_burst),
       .i_grant      (i_grant),
-      .i_cap        (1'b0),
+      .i_allow      (1'b1),
       .i_hold       (i_hold),
       .i_rlast      (i_r_valid && i_r_last),
       .o_head_slot  (o_err_slot),

@@ -4,18 +4,16 @@
 // bursts of up to 16 beats that stop at 4 KB boundaries. A burst is offered
 // once its beats fit the landing buffer beside the beats already reserved.
 // The length of the next burst is registered ahead, so a new burst can be
-// formed every other clock and several bursts are in flight at once. While
-// i_cap is high, a burst goes out only with fewer than BURSTS_CAPPED in
-// flight, and while i_hold is high the next legal job is not taken. The job
-// slot of every outstanding burst is queued to tell which job an error
-// response belongs to. Every job before o_granted_ptr has all its bursts
-// granted.
+// formed every other clock and several bursts are in flight at once. A burst
+// goes out only while i_allow is high, and while i_hold is high the next legal
+// job is not taken. The job slot of every outstanding burst is queued to tell
+// which job an error response belongs to. Every job before o_granted_ptr has
+// all its bursts granted.
 module ank_job_rdissue
   import ank_pkg::*;
 #(
     parameter int unsigned DEPTH = 128,
     parameter int unsigned BURSTS_OUT_MAX = 8,
-    parameter int unsigned BURSTS_CAPPED = BURSTS_OUT_MAX,
     localparam int unsigned RESERVE_W = $clog2(DEPTH + 1)
 ) (
     input logic i_clk,
@@ -32,7 +30,7 @@ module ank_job_rdissue
     output logic   o_req,
     output burst_t o_burst,
     input  logic   i_grant,
-    input  logic   i_cap,
+    input  logic   i_allow,
     input  logic   i_hold,
 
     // Bursts coming back and beats leaving the landing buffer
@@ -70,11 +68,9 @@ module ank_job_rdissue
   logic   [    OUT_W-1:0] out_r;
   logic                   room;
   logic                   form;
-  logic   [    OUT_W-1:0] out_max;
 
-  assign out_max = i_cap ? OUT_W'(BURSTS_CAPPED) : OUT_W'(BURSTS_OUT_MAX);
-  assign room = (32'(reserved_r) + 32'(burst_r.len) <= DEPTH) && (out_r < out_max);
-  assign o_req = req_r && room;
+  assign room = (32'(reserved_r) + 32'(burst_r.len) <= DEPTH) && (32'(out_r) < BURSTS_OUT_MAX);
+  assign o_req = req_r && room && i_allow;
   assign o_burst = burst_r;
   assign form = active_r && len_ok_r && (!req_r || i_grant);
 
@@ -178,8 +174,8 @@ module ank_job_rdissue
   a_bursts_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_r) <= BURSTS_OUT_MAX);
 
-  a_bursts_capped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant && i_cap |-> 32'(out_r) < BURSTS_CAPPED);
+  a_grant_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> i_allow);
 
   a_no_stray_rlast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rlast |-> (out_r != '0));

@@ -105,7 +105,6 @@ module ank_jobdma
   localparam int unsigned EV_JOB_DONE = 0;
   localparam int unsigned EV_RING_EMPTY = 1;
   localparam int unsigned EV_BUS_ERR = 2;
-  localparam int unsigned H_BURSTS_CAPPED = 3;
 
   // Data path reset, registered for its fan-out like the core's
   logic dp_rst_n_r;
@@ -355,32 +354,88 @@ module ank_jobdma
       .o_push_ptr  (push_ptr)
   );
 
-  // H read cap
-  // While an APRIORI job's y streams, a later job's H keeps at most
-  // H_BURSTS_CAPPED bursts in flight, because the memory serves every ID in
-  // turn. Three bursts leave H about 14 bytes a clock, under the 16 that y and
-  // priors leave free, where four took 17 and starved the priors.
-  logic [   SLOT_W-1:0] y_stream_slot;
-  logic [JOB_PTR_W-1:0] h_issue_ahead;
-  logic                 h_cap_r;
+  // H read pacing
+  // The memory may serve the due bursts of every ID in turn, so while an
+  // APRIORI job's y streams, H of a later job earns its bursts from the y
+  // vectors that the core takes. A vector earns the H job's beat count and a
+  // burst costs H_PACE_COST times the y job's vector count, so H runs at
+  // 16/H_PACE_COST times the rate that would end it with the y job. The credit
+  // starts with the y job's first vector, and a stalled core stops it.
+  localparam int unsigned H_PACE_COST = 12;
+  localparam int unsigned PACE_W = VEC_COUNT_W + 6;
 
-  // The issue pointer moves past a job once its bursts start, so H works on a
-  // later job than y only from two jobs ahead.
+  logic        [VEC_COUNT_W-1:0] y_vector;
+  logic                          y_accept;
+  logic        [     SLOT_W-1:0] y_stream_slot;
+  logic        [     SLOT_W-1:0] h_granted_slot;
+  logic        [  JOB_PTR_W-1:0] h_granted_lead;
+  logic        [  JOB_PTR_W-1:0] y_stream_lead;
+  logic                          h_pace_nxt;
+  logic                          h_pace_r;
+  logic                          y_accept_r;
+  logic                          h_grant_r;
+  logic        [     PACE_W-1:0] pace_earn_r;
+  logic        [     PACE_W-1:0] pace_cost_r;
+  logic        [     PACE_W-1:0] pace_net_r;
+  logic                          pace_debt;
+  logic        [     PACE_W-1:0] pace_step;
+  logic signed [     PACE_W-1:0] pace_credit_r;
+  logic                          h_pace_ok_r;
+
   assign y_stream_slot = y_stream_ptr[SLOT_W-1:0];
-  assign h_issue_ahead = h_issue_ptr - y_stream_ptr;
+  assign h_granted_slot = h_granted_ptr[SLOT_W-1:0];
+  assign h_granted_lead = h_granted_ptr - retire_ptr;
+  assign y_stream_lead = y_stream_ptr - retire_ptr;
 
+  assign h_pace_nxt = (y_stream_ptr != alloc_ptr_r) && legal[y_stream_slot] &&
+      jobs_r[y_stream_slot].ctx.apriori && (y_vector != '0) && (h_granted_lead > y_stream_lead);
+
+  // Earn, cost and their difference, registered ahead of the credit's adder
   always_ff @(posedge i_clk) begin
     if (!dp_rst_n) begin
-      h_cap_r <= 1'b0;
+      pace_earn_r <= '0;
+      pace_cost_r <= '0;
+      pace_net_r  <= '0;
     end else begin
-      h_cap_r <= (y_stream_ptr != alloc_ptr_r) && legal[y_stream_slot] &&
-          jobs_r[y_stream_slot].ctx.apriori && (h_issue_ahead > JOB_PTR_W'(1));
+      pace_earn_r <= PACE_W'(jobs_r[h_granted_slot].h_beats);
+      pace_cost_r <= PACE_W'(H_PACE_COST) * PACE_W'(jobs_r[y_stream_slot].vectors);
+      pace_net_r  <= pace_earn_r - pace_cost_r;
     end
   end
 
-  ank_job_hread #(
-      .BURSTS_CAPPED(H_BURSTS_CAPPED)
-  ) u_hread (
+  // Credit
+  assign pace_debt = pace_credit_r < 0;
+
+  always_comb begin
+    unique case ({
+      y_accept_r && pace_debt, h_grant_r
+    })
+      2'b10:   pace_step = pace_earn_r;
+      2'b01:   pace_step = -pace_cost_r;
+      2'b11:   pace_step = pace_net_r;
+      default: pace_step = '0;
+    endcase
+  end
+
+  // A grant reaches the credit two clocks later, so while pacing no burst
+  // goes out in the two clocks after a grant
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) begin
+      h_pace_r      <= 1'b0;
+      y_accept_r    <= 1'b0;
+      h_grant_r     <= 1'b0;
+      pace_credit_r <= '0;
+      h_pace_ok_r   <= 1'b1;
+    end else begin
+      h_pace_r      <= h_pace_nxt;
+      y_accept_r    <= y_accept;
+      h_grant_r     <= h_grant;
+      pace_credit_r <= h_pace_r ? pace_credit_r + signed'(pace_step) : '0;
+      h_pace_ok_r   <= !h_pace_r || (!pace_debt && !h_grant && !h_grant_r);
+    end
+  end
+
+  ank_job_hread u_hread (
       .i_clk              (i_clk),
       .i_rst_n            (dp_rst_n),
       .i_soft_req         (i_soft_req),
@@ -391,7 +446,7 @@ module ank_jobdma
       .o_req              (h_req),
       .o_burst            (h_burst),
       .i_grant            (h_grant),
-      .i_cap              (h_cap_r),
+      .i_pace_ok          (h_pace_ok_r),
       .i_r_valid          (r_h_valid),
       .i_r_data           (r_data),
       .i_r_err            (r_err),
@@ -409,8 +464,6 @@ module ank_jobdma
   );
 
   // Pilot marks between the list and the y reader
-  logic [ VEC_COUNT_W-1:0] y_vector;
-  logic                    y_accept;
   logic                    pilot_known;
   logic                    pilot;
   logic [LIST_CODES_W-1:0] pilot_codes;
@@ -483,10 +536,8 @@ module ank_jobdma
   // and out of the memory's turns while the first QRD waits for its H, and in
   // steady state H is jobs ahead. The hold waits only on H of the same job,
   // whose reads never wait on that job's priors, so it cannot close a loop.
-  logic [JOB_PTR_W-1:0] h_granted_lead;
   logic [JOB_PTR_W-1:0] p_issue_lead;
 
-  assign h_granted_lead = h_granted_ptr - retire_ptr;
   assign p_issue_lead = p_issue_ptr - retire_ptr;
   assign p_hold = (h_granted_lead <= p_issue_lead);
 
@@ -684,6 +735,18 @@ module ank_jobdma
 
   a_drained_before_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_rst |-> o_drained);
+
+  a_paced_grant_earned :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n) h_grant && $past(
+      h_pace_r
+  ) |-> $past(
+      !pace_debt && !h_grant && !h_grant_r
+  ));
+
+  a_pace_credit_range :
+  assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+                   (longint'(pace_credit_r) >= -longint'(2 * H_PACE_COST) * (longint'(1) << VEC_COUNT_W)) &&
+                   (longint'(pace_credit_r) < (longint'(1) << JOB_BEATS_W)));
 `endif
 
 endmodule

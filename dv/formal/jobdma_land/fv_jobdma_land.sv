@@ -7,8 +7,7 @@ module fv_jobdma_land
   import ank_pkg::*;
 #(
     parameter int unsigned DEPTH          = 20,
-    parameter int unsigned BURSTS_OUT_MAX = 8,
-    parameter int unsigned BURSTS_CAPPED  = 3
+    parameter int unsigned BURSTS_OUT_MAX = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,9 +18,9 @@ module fv_jobdma_land
     input logic [JOB_SLOTS-1:0][BEAT_ADDR_W-1:0] i_job_addr,
     input logic [JOB_SLOTS-1:0][JOB_BEATS_W-1:0] i_job_beats,
 
-    // Burst cap, hold, port grant, read data beats and bursts ending, beats
-    // leaving the buffer
-    input logic i_cap,
+    // Issue permit, hold, port grant, read data beats and bursts ending,
+    // beats leaving the buffer
+    input logic i_allow,
     input logic i_hold,
     input logic i_grant,
     input logic i_rbeat,
@@ -42,8 +41,7 @@ module fv_jobdma_land
 
   ank_job_rdissue #(
       .DEPTH         (DEPTH),
-      .BURSTS_OUT_MAX(BURSTS_OUT_MAX),
-      .BURSTS_CAPPED (BURSTS_CAPPED)
+      .BURSTS_OUT_MAX(BURSTS_OUT_MAX)
   ) dut (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -55,7 +53,7 @@ module fv_jobdma_land
       .o_req        (req),
       .o_burst      (burst),
       .i_grant      (grant),
-      .i_cap        (i_cap),
+      .i_allow      (i_allow),
       .i_hold       (i_hold),
       .i_rlast      (i_rlast),
       .o_head_slot  (head_slot),
@@ -87,6 +85,13 @@ module fv_jobdma_land
       held_r        <= held_r + COUNT_W'(i_rbeat) - COUNT_W'(i_beat_done);
       bursts_r      <= bursts_r + COUNT_W'(grant) - COUNT_W'(i_rlast);
     end
+  end
+
+  // Issue permit of the last clock
+  logic allow_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    allow_r <= i_allow;
   end
 
   // A legal job waiting under the hold, and the pointer in that clock
@@ -129,8 +134,8 @@ module fv_jobdma_land
       assert (!grant || (32'(outstanding_r) + 32'(held_r) + 32'(burst.len) <= DEPTH));
       assert (32'(bursts_r) <= BURSTS_OUT_MAX);
 
-      // under the cap a burst goes out only below the capped count
-      assert (!(grant && i_cap) || (32'(bursts_r) < BURSTS_CAPPED));
+      // a burst goes out only while the issue is allowed
+      assert (!req || i_allow);
 
       // every burst is 1 to 16 beats and stays in its 4 KB page
       assert (!req || ((burst.len != '0) && (32'(burst.len) <= BURST_BEATS_MAX)));
@@ -148,12 +153,13 @@ module fv_jobdma_land
     end
   end
 
-  // Reached: a full landing buffer, the burst limit and a grant at the cap
+  // Reached: a full landing buffer, the burst limit and a grant right after a
+  // clock without the permit
   always_comb begin
     if (started_r && i_rst_n) begin
       cover (32'(outstanding_r) + 32'(held_r) == DEPTH);
       cover (32'(bursts_r) == BURSTS_OUT_MAX);
-      cover (i_cap && grant && (32'(bursts_r) == BURSTS_CAPPED - 1));
+      cover (grant && !allow_r);
       cover (waiting_r && (JOB_PTR_W'(issue_ptr - granted_ptr) >= JOB_PTR_W'(2)));
     end
   end

@@ -757,6 +757,10 @@ module tb_jobdma;
   int              prior_over_h = 0;
   int              prior_page_ends = 0;
   int              priors_behind_h = 0;
+  int              pace_job = -1;
+  int              pace_bursts = 0;
+  int              pace_beats_max = 0;
+  int              paced_bursts = 0;
   bit              ar_prev_valid = 1'b0;
   bit              ar_prev_taken = 1'b0;
   bit              aw_prev_valid = 1'b0;
@@ -798,6 +802,41 @@ module tb_jobdma;
     aw_prev_taken = 1'b0;
     err_cycles.delete();
     pulse_cycles.delete();
+  endfunction
+
+  // H pacing (specification, Read sizing): once the core has taken the first
+  // y vector of an APRIORI job, the H bursts of later jobs keep within the
+  // credit that the y vectors taken so far can have earned. Each vector earns
+  // at most the largest H beat count seen, a burst costs H_PACE_COST times the
+  // y job's vector count, and up to two bursts may pass as the pacing starts.
+  localparam int H_PACE_COST = 12;
+
+  function automatic void h_pace_check(input int j);
+    int     y_job;
+    longint earned;
+    if (packets.size() == 0) return;
+    y_job = packets[0].job;
+    if (j == y_job || !jobs[y_job].apriori || packets[0].y_got == 0 ||
+        packets[0].y_got >= jobs[y_job].vectors) begin
+      return;
+    end
+    if (pace_job != y_job) begin
+      pace_job = y_job;
+      pace_bursts = 0;
+      pace_beats_max = 0;
+    end
+    pace_bursts++;
+    paced_bursts++;
+    if (jobs[j].h_beats > pace_beats_max) pace_beats_max = jobs[j].h_beats;
+    earned = longint'(packets[0].y_got) * longint'(pace_beats_max);
+    check(longint'(pace_bursts) <= 2 + earned / (longint'(H_PACE_COST) * jobs[y_job].vectors),
+          $sformatf(
+          "job %0d: H burst %0d of later jobs after %0d y vectors of APRIORI job %0d, above its pace",
+          j,
+          pace_bursts,
+          packets[0].y_got,
+          y_job
+          ));
   endfunction
 
   // A new address on AR, sorted to its reader and checked against that
@@ -848,6 +887,7 @@ module tb_jobdma;
         j = hread_q[0];
         burst.job = j;
         jobs[j].h_read = 1'b1;
+        h_pace_check(j);
         burst.first = hread_off;
         check(
             araddr == addr_t'(jobs[j].h_addr) + addr_t'(hread_off * BEAT_BYTES) &&
@@ -2052,6 +2092,7 @@ module tb_jobdma;
     fetch_model = 0;
     enable_model = 1'b0;
     retired_count = 0;
+    pace_job = -1;
     u_mem.clear_memory();
     u_mem.clear_errors();
     u_mem.clear_write_regions();

@@ -1823,6 +1823,40 @@ task automatic test_no_starve();
   finish_test();
 endtask
 
+// H pacing beside an APRIORI job's y: against a fast memory and a core that
+// takes every beat at once, the H reader could run jobs ahead of y, so the
+// bench's pace check must hold on many bursts of later jobs
+task automatic test_h_pace();
+  settings_t list[$];
+  int        ids [$];
+  int        paced_before;
+  settings_t s;
+
+  begin_test("h_pace");
+  setup_ring(addr_t'(40'hBE_0000_0000), 16);
+  u_mem.base_latency = 20;
+  u_mem.extra_latency = 0;
+  u_mem.pct_ar = 100;
+  u_mem.pct_r = 100;
+  pct_h = 100;
+  pct_y = 100;
+  pct_p = 100;
+  pct_apriori = 100;
+  paced_before = paced_bursts;
+  for (int n = 0; n < 6; n++) begin
+    s = sized(64 + $urandom % 64, 4 + $urandom % 5);
+    s.mode[9] = 1'b1;
+    list.push_back(s);
+  end
+  post_jobs(list, ids);
+  set_enable(1'b1);
+  wait_for(6, "h_pace");
+  check(paced_bursts - paced_before >= 10, $sformatf(
+        "only %0d H bursts went out beside an APRIORI job's y", paced_bursts - paced_before));
+  check_rest("h_pace");
+  finish_test();
+endtask
+
 // Settings of a PILOT job with a list of the given length and style
 function automatic settings_t with_list(input settings_t s, input int count, input int style);
   s.mode[10] = 1'b1;
@@ -2177,6 +2211,7 @@ initial begin
   if (selected("pilot_random")) begin
     for (int r = 0; r < 6; r++) test_random(100 + r, 50);
   end
+  if (selected("h_pace")) test_h_pace();
 
   check(u_h_rules.failures == 0 && u_y_rules.failures == 0 && u_p_rules.failures == 0,
         "stream rule assertions failed");
