@@ -179,7 +179,8 @@ filled bytes past each stream's bits to the same comparison.
 (QPSK at K=16, CLIP 16, priors of 31.75).
 
 make long adds the throughput runs with priors (``top_prior_rate_full``,
-``top_eight_prior_rate_full`` and ``topj_prior_rate_full``) and the
+``top_eight_prior_rate_full`` and ``topj_prior_rate_full``), build J's run
+against two more memory orders and at 5 symbols (table below) and the
 eight-antenna ``top_eight_prior_mixed``, ``top_eight_prior_stall``,
 ``top_eight_prior_alternate``, ``top_eight_prior_late`` (priors held back
 1,000 clocks, because the QRD takes 359), ``top_eight_prior_proto_both`` and
@@ -326,6 +327,26 @@ topj_pilot_rate_full       16 jobs of 1,024 tones by 8 symbols, 4x4 256-QAM K=8,
 topj_pilot_prior_rate_full the same load with APRIORI: at least 97% of clocks
                            from the first read (make long)
 ========================== =====================================================
+
+Build J's loads with priors also run against memories that return whole
+bursts, either the oldest due burst first or the due bursts of the IDs in
+turn, one burst per ID (``+mem_turns=1``), which is the order that the H
+pacing of the specification's Read sizing is sized for:
+
+================================ ===============================================
+run                              target
+================================ ===============================================
+topj_prior_rate_full@turns       at least 97% of clocks from the first read
+topj_prior_rate_full@oldest      at least 97% of clocks from the first read
+topj_pilot_prior_rate_full@turns at least 97% of clocks from the first read
+topj_prior_rate_5sym             16 jobs of 1,024 tones by 5 symbols, APRIORI:
+                                 at least 99.66% of clocks from the first
+                                 record and 96.20% from the first read (no
+                                 target is set at 5 symbols, and these are the
+                                 load's figures with H capped at 3 bursts in
+                                 flight instead of paced)
+topj_prior_rate_5sym@turns       the same against whole bursts in turn
+================================ ===============================================
 
 Per-tone K
 ~~~~~~~~~~
@@ -1397,4 +1418,8 @@ pilot_random    6 more rounds of the same kind with half the jobs taking pilot
 kauto           AUTO descriptors with T16, T4 and SHARE16 at 0, 64, 65 and 127,
                 fixed-K descriptors with those bits above 64 legal, and AUTO
                 jobs mixed with fixed-K jobs moving all their data
+h_pace          six APRIORI jobs against a 20-clock memory and a core that takes
+                every beat at once: the H bursts of later jobs keep to the pace
+                that the y vectors taken allow, which the bench checks on every
+                H burst of every test
 =============== ================================================================ ========

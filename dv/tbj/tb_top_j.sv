@@ -42,8 +42,8 @@ module tb_top_j #(
   bit              check_counters = 1'b0;
   int unsigned     max_cycles = 400000;
   int unsigned     hang_limit = 20000;
-  int unsigned     rate_min = 0;
-  int unsigned     rate_total_min = 0;
+  real             rate_min = 0.0;
+  real             rate_total_min = 0.0;
   bit              trace = 1'b0;
   string           same_records = "";
   bit              agree_check = 1'b0;
@@ -483,8 +483,8 @@ module tb_top_j #(
     void'($value$plusargs("check_counters=%d", check_counters));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("hang_limit=%d", hang_limit));
-    void'($value$plusargs("rate_min=%d", rate_min));
-    void'($value$plusargs("rate_total_min=%d", rate_total_min));
+    void'($value$plusargs("rate_min=%f", rate_min));
+    void'($value$plusargs("rate_total_min=%f", rate_total_min));
     void'($value$plusargs("trace=%d", trace));
     void'($value$plusargs("same_records=%s", same_records));
     void'($value$plusargs("agree_check=%d", agree_check));
@@ -510,8 +510,8 @@ module tb_top_j #(
       "topj_r3": test_r3();
       "topj_reset": test_reset();
       "topj_regs": test_regs();
-      "topj_prior", "topj_prior_random", "topj_prior_rate_full", "topj_prior_zero",
-      "topj_prior_strong", "topj_small_prior_random":
+      "topj_prior", "topj_prior_random", "topj_prior_rate_full", "topj_prior_rate_5sym",
+      "topj_prior_zero", "topj_prior_strong", "topj_small_prior_random":
       test_jobs();
       "topj_prior_errors": test_prior_errors();
       "topj_prior_reset", "topj_small_prior_reset": test_prior_reset();

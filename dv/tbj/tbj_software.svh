@@ -742,13 +742,13 @@ task automatic report_stats();
   // Slots equal records in fixed-K jobs
   if (rate_min > 0)
     check(span > 0 && slots_first >= rate_min, $sformatf(
-          "vector slots on %0.2f%% of clocks from the first record, at least %0d%%",
+          "vector slots on %0.2f%% of clocks from the first record, at least %0.2f%%",
           slots_first,
           rate_min
           ));
   if (rate_total_min > 0)
     check(total > 0 && slots_start >= rate_total_min, $sformatf(
-          "vector slots on %0.2f%% of clocks from the first read, at least %0d%%",
+          "vector slots on %0.2f%% of clocks from the first read, at least %0.2f%%",
           slots_start,
           rate_total_min
           ));
