@@ -222,10 +222,10 @@ database of make pnr.
 | throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,470 clocks from the first input beat), 2 clocks more than the a priori landing's 133,468 because the phase multiply lengthens the rotator by design (specification, Pipeline latency) | make long (top_rate_full) |
 | throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,468 clocks from the first input beat) on the RTL before pilot tracking | make long (top_prior_rate_full) |
 | throughput with PILOT, build S, the same load with 16 BPSK pilot tones a symbol, PILOT_GAIN 0 and a drift of up to 0.5 degrees a symbol | at least 97% | 98.20% (131,072 vectors in 133,470 clocks from the first input beat, 100.00% from the first LLR beat), the clocks of the load without pilots | make long (top_pilot_rate_full) |
-| throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a record | 97.88% (131,072 records in 133,909 clocks from the first read), against 97.90% at release 1.0 | make long (topj_rate_full) |
-| throughput with APRIORI, build J, the same load with priors | at least 97% | 97.54% (131,072 records in 134,377 clocks from the first read, 99.73% from the first record); 97.61% (134,278 clocks) before pilot tracking, and 96.80% at the a priori landing, before the prior reader waited for its job's H and the H cap fell to 3 bursts (seeds 2 and 3 of that RTL: 97.67% and 97.56%) | make long (topj_prior_rate_full) |
-| throughput with PILOT, build J, the same load with a pilot list of 16 BPSK tones a symbol | at least 97% | 97.82% (131,072 records in 133,996 clocks from the first read, 99.98% from the first record) | make long (topj_pilot_rate_full) |
-| throughput with PILOT and APRIORI, build J | at least 97% | 97.52% (131,072 records in 134,410 clocks from the first read, 99.74% from the first record) | make long (topj_pilot_prior_rate_full) |
+| throughput, build J, the same load against a 200-clock memory, ready always high | at least 97% of clocks deliver a record | 97.88% (131,072 records in 133,913 clocks from the first read), against 97.90% at release 1.0 | make long (topj_rate_full) |
+| throughput with APRIORI, build J, the same load with priors | at least 97% | 97.86% (131,072 records in 133,943 clocks from the first read, 99.98% from the first record). Against a memory that returns whole bursts of the due IDs in turn 97.57% (134,340 clocks, 99.69%), and with whole bursts oldest first 97.72% (134,134 clocks, 99.85%). At 5 symbols a packet (16 jobs of 1,024 tones by 5 symbols), where no target is set and the first QRD alone takes 3.4% of the clocks, 96.61% from the first read and 99.98% from the first record (84,794 and 81,936 clocks), and 96.60% and 99.98% in turn; those two rows check at least 96.20% and 99.66% | make long (topj_prior_rate_full, topj_prior_rate_full@turns, topj_prior_rate_full@oldest, topj_prior_rate_5sym, topj_prior_rate_5sym@turns) |
+| throughput with PILOT, build J, the same load with a pilot list of 16 BPSK tones a symbol | at least 97% | 97.81% (131,072 records in 134,000 clocks from the first read, 99.98% from the first record) | make long (topj_pilot_rate_full) |
+| throughput with PILOT and APRIORI, build J | at least 97% | 97.80% (131,072 records in 134,018 clocks from the first read, 99.96% from the first record); against a memory that returns whole bursts of the due IDs in turn 97.47% (134,477 clocks, 99.62%) | make long (topj_pilot_prior_rate_full, topj_pilot_prior_rate_full@turns) |
 | throughput, eight-stream build, 16 packets of 1,024 tones by 8 symbols, 8 streams of 256-QAM, K=8, no backpressure | at least 96% of clocks from the first input beat, at least 99.5% from the first LLR beat to the last | 96.43% (131,072 vectors in 135,919 clocks from the first input beat) and 100.00% from the first LLR beat; 135,917 clocks before pilot tracking (whole make long run) and 135,869 before the a priori input | make long (top_eight_rate_full) |
 | throughput with APRIORI, eight-stream build | as above | 96.44% (131,072 vectors in 135,917 clocks) and 100.00% from the first LLR beat, on the RTL before pilot tracking | make long (top_eight_prior_rate_full) |
 | throughput with PILOT, eight-stream build | as above | 96.43% (131,072 vectors in 135,919 clocks) and 100.00% from the first LLR beat | make long (top_eight_pilot_rate_full) |
@@ -279,7 +279,6 @@ database of make pnr.
 | the ring model gives APRIORI to every other job and pilot lists only to jobs without priors | software in the Murphi ring model may not choose APRIORI and PILOT freely, to keep each run under five minutes (the longest, ring_y_errors, takes 206 s). The model has the list reader's pointers, its reads and read errors, but neither the entries of a list nor the read priority; the list's marks are covered by the jobdma_list proof and the read priority by the proof of the AXI port |
 | the pilot list proof (dv/formal/jobdma_list) is bounded at depth 17 | each step costs about 2.5 times the one before (step 18 took 6 minutes); its covers are reached at steps 10 and 11 and a planted off-by-one fault is caught, and the DMA bench's list tests run the same properties as assertions |
 | the pilot ownership proof (dv/formal/pilot_own) runs at KMAX = 4 and takes the layers' phasor read one clock late | K=16 vectors, whose two halves share one table entry, are checked only by the same properties as assertions in simulation (top_pilot_mixed and the random cases), and the proof counts an entry in use until its vector enters the last pair's first stage, one clock after the real read |
-| the H burst cap of 3 beside an APRIORI job's y is measured only at 8 symbols a packet | at 5 symbols a packet with priors, the shortest packets with which build J runs at full rate, the next job's H may only just finish inside a job's 5,120 clocks; no make long run covers that load |
 | the LLR unit's timing margin moves with small changes | ank_llr met with 76 ps (94,887 cells) after its stage 5 difference became a carry-select subtraction and its stage 3 product two short products, but close variants of the same change ranged from -111 to +76 ps, because the stage 3 product and the stage 6 scaling are near-critical too. Build J met with 0 ps to spare on the RTL of this commit (make synth) |
 | make pnr fails for ank_qrd as one run on the per-tone K RTL | its unit step left the top unit ank_qrd, which now holds the tone code and the cut unit, undecided at its memory budget after 1,749 s; a second attempt with make eq-only, which gives each unit its own synthesis stages as hints, proved it in 23 s, and every other unit, the flat and the routed steps are proved, so the routed ank_qrd is equal to its RTL unit by unit. make pnr's unit step does not take those hints, so the block still reports undecided there; giving that step the own stages, or making the code and cut units kept units of their own, is the fix, not run in this landing |
 | the rotator meets the clock by 1 ps, and the small build by 11 ps | with the code look-ahead of per-tone K, ank_rotate met with 1 ps to spare (64,656 cells) and the small build S with 11 ps (244,801 cells) in make synth on the RTL of this commit, against +13 and +50 ps before it; the worst paths are the phase multiply's products (ank_rotate) and a QRD CORDIC step (small build), not the new logic, and the same rotator had +21 ps in another run of this landing, so the margin moves with small changes as the LLR unit's does |
