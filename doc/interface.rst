@@ -526,12 +526,16 @@ so write responses return in the order of the write addresses.
 * H, y, prior and pilot list buffers are read in bursts of 16 beats, shorter only at the
   end of the buffer or where a burst would cross a 4 KB boundary. A burst is
   issued only when its reader's landing buffer has room for all its beats. At
-  most 8 bursts of one reader and 16 read bursts in all are outstanding. While
-  the core takes the y of a job with APRIORI, at most 3 H bursts of a later
-  job are outstanding. When several readers could issue in the same clock,
-  the pilot list goes first, then y, priors, H and descriptors. Priors go before H, and H
-  is held to 3 bursts, so that a job's priors keep up with its y while the
-  next job's H streams.
+  most 8 bursts of one reader and 16 read bursts in all are outstanding. When
+  several readers could issue in the same clock, the pilot list goes first,
+  then y, priors, H and descriptors.
+* While the core takes the y of a job with APRIORI (from its first vector)
+  and H is read for a later job, H bursts are paced by a credit so that the
+  job's priors keep up with its y. A y vector that the core takes while the
+  credit is negative adds the H job's beat count, every H burst subtracts 12
+  times the y job's vector count, and an H burst is issued only while the
+  credit is not negative and no H burst was granted in the two clocks before
+  (specification, Read sizing).
 * LLR bursts follow the same length rule. A burst's address is issued only
   when all its beats are in the write buffer, and its W beats follow in
   address order with ``o_axi_wvalid`` high from the clock its address is first

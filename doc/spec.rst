@@ -1644,8 +1644,8 @@ read for a later job. The H reader then earns its bursts from the y vectors
 that the core takes. Each vector earns the H job's beat count ``B``, each H
 burst costs ``H_PACE_COST`` (12) times the y job's vector count ``V``, and a
 burst is issued only while the credit is not negative. The credit starts at
-zero with the y job's first vector and grows only up to zero, so H saves no
-credit while it waits for landing room, and a burst counts as 16 beats
+zero with the y job's first vector, and a vector adds to it only while it is
+negative, so H saves no credit while it waits for landing room, and a burst counts as 16 beats
 whatever its length. For jobs of one size, H thus runs at 16/12 of the rate at
 which it would end together with the y job, one burst every 12 ``S`` vectors
 of a four-antenna job at ``S`` symbols a packet. At 8 symbols that is about 10

@@ -123,11 +123,13 @@ clock.
   at most 8 outstanding per reader and 16 in all, read priority y, then
   priors, then H). The prior reader starts a job only once every H burst of
   that job has been granted, so at start-up the first QRD is not held back
-  by priors, and while an APRIORI job's y streams the H reader keeps at most
-  3 bursts of a later job in flight, so the priors keep their share of the
-  bus. With priors, build J can run at one vector a clock only from 5 symbols
-  a packet up, because a vector then needs 48 + 64/S bytes of reads on the
-  64-byte bus. That is a bound from the bus arithmetic, not a measured rate.
+  by priors, and while an APRIORI job's y streams the H reads of a later job
+  are paced by the y vectors that the core takes, so the priors keep their
+  share of the bus even against a memory that serves the IDs in turn. With
+  priors, build J can run at one vector a clock only from 5 symbols a packet
+  up, because a vector then needs 48 + 64/S bytes of reads on the 64-byte
+  bus. That is a bound from the bus arithmetic, and make long measures the
+  5-symbol load (see the results).
 - Pilot phase tracking in every build, with no build parameter. A packet with
   CFG_MODE bit 10 (PILOT) takes pilot marks and per-stream pilot codes on the
   y stream's tuser in build S, or from a pilot list after the y buffer in
