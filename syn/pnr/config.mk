@@ -97,6 +97,11 @@ export PLACE_DENSITY_LB_ADDON ?= 0.10
 # The reset joins timing once placement has buffered it
 export PRE_CTS_TCL      = $(CONFIG_DIR)reset_timing.tcl
 
+# The DMA's many port paths need more hold buffers than the flow's repair adds
+ifeq ($(BLOCK),jobdma)
+export POST_CTS_TCL     = $(CONFIG_DIR)hold_repair.tcl
+endif
+
 # Slack of each corner and unrouted nets beside the flow's own report
 export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)final_report.tcl
 
