@@ -234,7 +234,7 @@ database of make pnr.
 | throughput with per-tone K, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM in AUTO, SHARE16 = 16 and T16 = 64, channels such that LIMIT binds the cut, no backpressure | at least 97% of clocks carry a vector slot (a K=16 vector counts two) | 98.52%: 159,704 slots (131,072 vectors, 21.8% of the tones at K=16, the cut at code 12 in every packet) in 162,108 clocks from the first input beat, 100.00% from the first LLR beat, every beat bit-exact with the model. The load sets T16 = 64, T4 = 40 and SHARE16 = 16 itself, and it ran on the RTL of this commit but for the reset value of T4 in the package | make long (top_kauto_rate_full) |
 | throughput with per-tone K, build J, the same load against a 200-clock memory | at least 97% in slots | 98.26%: 160,288 slots (22.3% of the tones at K=16) in 163,130 clocks from the first read, every record bit-exact, on the same RTL as the row above | make long (topj_kauto_rate_full) |
 | throughput with per-tone K, eight-stream build, the same load with 8 streams | at least 96% in slots from the first input beat, 99.5% from the first LLR beat | 97.03% (158,432 slots, 20.9% of the tones at K=16, in 163,285 clocks) and 100.00%, on the same RTL as the rows above | make long (top_eight_kauto_rate_full) |
-| whole make long | every row passes | on the RTL of the pilot tracking closure: 41 of 41 passed, the random long seeds and every rate row among them, in 9,199 s wall and 101.6 CPU-minutes at 4 jobs from a fresh clone beside other jobs, with the rate rows above at the figures they give (98.20%, 97.88%, 97.54%, 97.82%, 97.52% and 96.43%, unchanged). That clone's benches came before the short-symbol check of every boundary, whose eight-antenna test, top_eight_pilot_short, passed with seeds 1 to 3 on its own. On the per-tone K RTL the three per-tone K rate rows and the six per-tone K tests of make long were run, not the rest (see the known issues) | make long |
+| whole make long | every row passes | every row passed on the RTL of this commit, in parts rather than as one run: the 37 rows of build S without per-tone K in two runs at 3 jobs (813 s and 447 s wall, 87 CPU-minutes), the 10 rows of build J on the DMA of this commit, and the 8 per-tone K rows of build S at the per-tone K landing, whose build S RTL differs from this commit's only in an assertion of ank_mcu and a comment of ank_rotate | make long |
 | QRD of 1,024 tones with its cut, full and small build | at most 2,200 clocks | bank READY with the packet's cut 2,192 clocks (full) and 2,106 (small) after the first matrix into the QRD, 5 clocks after the last store write. Counted from the first H beat, that is 2,197 to 2,198 (full) and 2,111 to 2,112 (small), the later figure when the first matrix waits a clock for the QRD's phase, a wait that the bench does not see because it counts from the QRD's first take | make test (unit_qrd, unit_qrd_small) |
 | QRD of 1,024 tones with its cut, eight-stream build | at most 4,500 clocks | bank READY with the packet's cut 4,452 clocks after the first matrix into the QRD, 5 clocks after the last store write. Counted from the first H beat, that is 4,459 to 4,462, the later figures when the first matrix waits up to 3 clocks for the QRD's phase, a wait that the bench does not see because it counts from the QRD's first take | make test (unit_qrd_eight) |
 | BER, 4x4 64-QAM i.i.d. Rayleigh, 200,000 vectors, full build S, K=8 | at most 1.1 times the float K=8 model | 1.0025 times: RTL BER 0.01027 against 0.01024 over 204,800 vectors (25 packets of 1,024 tones by 8 symbols) at 25.71 dB, from the LLRs at the RTL's output port, equal to the bit-true model's BER, on the RTL of the pilot tracking closure, in one make accuracy of a fresh clone beside other jobs (its steps after the 4x4 one run side by side at the 4x4 step's SNR, as make accuracy runs them in turn); packets with a fixed K give the same LLRs bit for bit on the per-tone K RTL (make test). At the a priori landing 1.0019 at 25.58 dB | make accuracy |
@@ -285,7 +285,6 @@ database of make pnr.
 | make pnr fails for ank_qrd as one run on the per-tone K RTL | its unit step left the top unit ank_qrd, which now holds the tone code and the cut unit, undecided at its memory budget after 1,749 s; a second attempt with make eq-only, which gives each unit its own synthesis stages as hints, proved it in 23 s, and every other unit, the flat and the routed steps are proved, so the routed ank_qrd is equal to its RTL unit by unit. make pnr's unit step does not take those hints, so the block still reports undecided there; giving that step the own stages, or making the code and cut units kept units of their own, is the fix, not run in this landing |
 | several units meet the clock by a few picoseconds | in make synth on the RTL of this commit ank_layer stage 7 met with 1 ps to spare, ank_mcu stage 1 with 2 ps, ank_llr with 2, ank_rotate and ank_pilot with 4, ank_ingest with 9 and ank_qrd with 10, and at eight antennas the layer stages 1 to 3 and ank_pilot with 1 ps; synthesis trades spare time for area, so such margins move with small changes (ank_qrd went from +51 to +10 ps when make synth began to time the reset), and a small change can turn one negative |
 | the tone codes of one channel can differ by one between the four- and eight-antenna builds | the two QRDs round R differently, so about 1% of the tones of a channel get codes one apart (specification, Per-tone K), and DR31 holds up to that step; top_kauto_dr31 and top_eight_kauto_dr31 use a channel whose codes, cut and K agree on both builds |
-| the released throughput rows and the whole make long were not run on the per-tone K RTL | every packet now gets its codes and cut and its bank turns READY 4 clocks later than before (the specification's Per-tone K), a deliberate change of the QRD's latency; with a fixed K every output is bit-exact, as make test shows, but the released rate rows of make long (top_rate_full and the others) were not run again on this RTL. The three per-tone K rate rows and the six per-tone K tests of make long were run on it |
 | the H pacing's cost of 12 was chosen by measurement, and its margin against whole bursts in turn is thin | topj_prior_rate_full@turns meets 97% by 786 clocks (97.57%, 134,340 clocks against 135,125), and the figure moves by a few tenths of a percent with where the buffers lie against 4 KB pages, because a memory that serves the IDs in turn counts bursts, not beats. Costs of 10 to 15 all met 97% at 8 symbols, but at 5 symbols against whole bursts in turn the result was not monotonic in the cost (from the first record 96.93% at 10, 98.21% at 11, 99.98% at 12 and 99.65% to 98.83% at 13 to 15), so 12 rests on these runs and not on a bound |
 | the QRD benches do not measure the first matrix's wait | unit_qrd, unit_qrd_small and unit_qrd_eight count the QRD's time from the clock it takes the first matrix, so the wait of up to QRD_II - 1 clocks for the QRD's phase is not in their figures or their check. The figures from the first H beat in the results table add that wait by arithmetic and were seen once in a top-level run at each antenna count; at four antennas they leave 2 clocks to the 2,200 of the QRD speed target |
 | the eight-stream split runs do not cover the code look-ahead | the rotator's read of the code array and its return from ank_rstore are new paths between units at eight antennas; the read data lands in a register of the rotator and both units meet the clock alone (make synth-eight), but no split run of syn/eight_boundaries.rst covers this path |
