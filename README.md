@@ -258,7 +258,7 @@ database of make pnr.
 | longer proofs | all decided and passing | a whole make formal-long on the RTL of the pilot tracking closure (fresh clone, empty HOME, beside other jobs) ran to its end in 4,828 s wall and 205 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 741 CPU-seconds, the K=8 distinct-key sorter task at eight lanes passes at depth 16 in 763 CPU-seconds, and the K=16, mixed and wide tasks stay undecided after their hour of CPU time each (3,602 CPU-seconds), as listed in the known issues | make formal-long |
 | planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas, 8 over the a priori input, 1 on the retire gate, 8 over pilot tracking and 8 over per-tone K | each caught or proved equivalent, at most two waived | 66 rows: 58 caught by their tests, 6 proved equivalent (rows 7, 13, 44, 49, 50 and 64) and 2 waived (rows 33 and 65), in the CI run above. Rows 60 to 67 over per-tone K (4 in control: the rotator's selection and three in the cut unit) are caught by unit_rotate, unit_qrd and unit_out, row 64 (the code unit's sign extension, whose extra bits are cut off again) is proved equivalent, and row 65 (the store's part-word flag after a flush, which every fill sets afresh before it is read) is waived with its reason in dv/mutants/waived.txt | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 17 of 17 runs pass with the prior and pilot list readers in the ring model: the configurations of the ring and retire models and 7 planted faults that each model must report, the longest (ring_y_errors) in 206 s | make model |
-| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this commit, with per-tone K: 339,173 cells (+6.8% against 317,725 on the RTL of the pilot tracking closure), 53% utilization, 0 DRC, 0 unrouted, setup WNS +22.8 ps and hold +13.4 ps at WC, +565.9 ps and +6.4 ps at BC, with the RAM macros placed by syn/pnr/macro_columns.tcl. The small build's RTL changed since that layout only in an assertion of ank_mcu, which synthesis does not read, and the synthesized ank_mcu is the same byte for byte, so the layout was not run again. On the RTL of the pilot tracking closure: 317,725 cells, 52%, WC +138.0/+32.2 ps, BC +647.6/+17.9 ps, layout in 3,240 s and 4.6 GB | make pnr |
+| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this commit, with per-tone K: 339,173 cells (+6.8% against 317,725 on the RTL of the pilot tracking closure), 53% utilization, 0 DRC, 0 unrouted, setup WNS +22.8 ps and hold +13.4 ps at WC, +565.9 ps and +6.4 ps at BC, with the RAM macros placed by syn/pnr/macro_columns.tcl. The small build's RTL changed since that layout only in an assertion of ank_mcu, which synthesis does not read, and the synthesized ank_mcu of stage 1 at the small size is the same byte for byte with and without it, so the layout was not run again. On the RTL of the pilot tracking closure: 317,725 cells, 52%, WC +138.0/+32.2 ps, BC +647.6/+17.9 ps, layout in 3,240 s and 4.6 GB | make pnr |
 | layout, ank_qrd at four antennas | as above | met on the RTL of this commit: 797,830 cells (+0.3% against 795,090 at the pilot tracking landing, which the closure did not change), 52% utilization, 0 DRC, 0 unrouted, setup WNS +105.3 ps and hold +39.6 ps at WC, +633.3 ps and +15.1 ps at BC. The layout stopped at the fill cells when the disk filled beside other runs, after 4,446 s, and its last stages were run again from the routed database by the same flow and configuration | make pnr |
 | layout, ank_jobdma | as above | met on the RTL of this commit, with the paced H reads: 81,928 cells, 59% utilization, 0 DRC, 0 unrouted, setup WNS +75.9 ps and hold +23.2 ps at WC, +594.1 ps and +23.0 ps at BC, with a second hold repair after the clock tree (syn/pnr/hold_repair.tcl), because the flow's own repair stopped at its cap on hold buffers and left hold at -9.4 ps at WC in the first attempt on this RTL (84,171 cells) | make pnr |
 | routed netlists equal to the RTL | each proved | on the RTL of this commit: the small build 90 of 90 kept units equal to their RTL in 2,654 s with its 18 leaves on every input value, flat against hierarchical in 26 s and routed against flat in 43 s, so make pnr passes for it; ank_jobdma of the paced H reads in all three steps (41, 2 and 5 s). ank_qrd: flat against hierarchical (83 s) and routed against flat (17 s) proved, and 72 of its 74 units in make pnr's unit step, which left the top unit ank_qrd undecided at its memory budget after 1,749 s and one CORDIC instance without an answer when the disk was full; a second attempt, make eq-only EQ_BLOCK=qrd with each unit's own synthesis stages as hints, proved both (ank_qrd in 23 s, all 37 of its named units in 50 s), so every unit of ank_qrd is proved but make pnr as one run fails for it (see the known issues). On the RTL of the pilot tracking closure make pnr passed for the small build (90 of 90 units) | make pnr, make eq-only |
