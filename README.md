@@ -219,8 +219,8 @@ database of make pnr.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| unit benches, top-level tests and model tests | all pass | 203 of 203 pass in the .ci/run of a clean clone of this commit's RTL with an empty HOME: the model tests (with the per-tone K model's at every step of lg4, the cut and the selection), the unit benches and the top-level tests of build S at the full, small and eight-antenna sizes and of build J at the full and small sizes, with priors, with pilot tracking, with per-tone K and with them together; every build S LLR beat (tuser K code included), PILOT_PHASE read and K counter and every build J record, status word, PILOT_PHASE read and K counter bit-exact with the model | make test |
-| CI run | about half an hour on 8 cores, at most 90 minutes on 2 | passed in 1,547 s wall and 123 CPU-minutes on 8 processors, from a clean clone with an empty HOME (CI=true), beside three layout runs, accuracy runs and long runs of this landing (load average about 35): by stage, lint 2.5, elab 0.1, mutants 6.0, formal 28.0, test 28.5 and coverage 57.9 CPU-minutes. No 2-core run of this commit was measured; at the a priori landing 144 CPU-minutes took 74 minutes on 2 cores | bash .ci/run |
+| unit benches, top-level tests and model tests | all pass | 206 of 206 pass in the .ci/run of a clean clone of this commit's RTL with an empty HOME: the model tests (with the per-tone K model's at every step of lg4, the cut and the selection), the unit benches and the top-level tests of build S at the full, small and eight-antenna sizes and of build J at the full and small sizes, with priors, with pilot tracking, with per-tone K and with them together; every build S LLR beat (tuser K code included), PILOT_PHASE read and K counter and every build J record, status word, PILOT_PHASE read and K counter bit-exact with the model | make test |
+| CI run | about half an hour on 8 cores, at most 90 minutes on 2 | passed in 957 s wall and 121 CPU-minutes on 8 processors, from a clean clone with an empty HOME (CI=true), beside a layout run at first (load average up to 18): by stage, lint 2.2, elab 0.2, mutants 5.8, formal 32.3, test 33.4 and coverage 46.9 CPU-minutes. No 2-core run of this commit was measured; at the a priori landing 144 CPU-minutes took 74 minutes on 2 cores | bash .ci/run |
 | throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,474 clocks from the first input beat), 4 clocks more than at the pilot tracking landing because a bank turns READY 4 clocks later with per-tone K (specification, Per-tone K) | make long (top_rate_full) |
 | throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,474 clocks from the first input beat) | make long (top_prior_rate_full) |
 | throughput with PILOT, build S, the same load with 16 BPSK pilot tones a symbol, PILOT_GAIN 0 and a drift of up to 0.5 degrees a symbol | at least 97% | 98.20% (131,072 vectors in 133,474 clocks from the first input beat, 100.00% from the first LLR beat), the clocks of the load without pilots | make long (top_pilot_rate_full) |
@@ -253,8 +253,8 @@ database of make pnr.
 | LLR sign agreement with that float model where its LLR exceeds 2, same run | at least 99.5% | 100.000% of 4,795,782 bits | make accuracy |
 | gain of per-tone K, same vectors, AUTO with the reset SHARE16 and T4 = 64 | BER at most BER_8 - (BER_8 - BER_16)/2 of the bit-true model | 0.009415 against the bound 0.009672 (BER_8 0.009934, BER_16 0.009410), K=16 on 17.42% of the tones | make accuracy |
 | cost of K=4, same vectors, the reset T4 against T4 = 64 | at least 25% of the tones at K=4 and a BER at most 1.02 times | 71.93% of the tones at K=4 (10.65% at K=8, 17.42% at K=16) and 1.0033 times; BER_4 of the bit-true model 0.01181 | make accuracy |
-| line and branch coverage of rtl/ | 90% each | 99.6% of lines (3,965 of 3,981) and 93.1% of branches (73,314 of 78,770) as lcov counts Verilator's data, over the simulation tests of make test in the CI run above, with reasoned exclusions, every required cover point reached (the per-tone K ones among them); ank_core, ank_layer_rrot, ank_mcu, ank_mcu_u, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
-| proofs in CI | all decided and passing | 67 of 67 tasks pass in 968 s wall and 27.7 CPU-minutes in the CI run above: among them the store's ownership proof with the code arrays and the cut (unbounded), ownership/look on the rotator's code look-ahead (every code read of a READY bank or of the ACTIVE bank being admitted, every AUTO vector admitted with its own code; unbounded), klimit (the cut unit at 2-bit codes and 4 tones with the rotator's selection: no symbol carries more K=16 vectors than LIMIT; unbounded), kcut (the cut unit's CUT at 5 tones), the vector order proof from the y input through the LLR unit with K free per vector (unbounded, 2 antennas, 16-QAM, K up to 16, the tags with the K mode and the AUTO flag by k-induction of depth 25), pilot_own (unbounded by k-induction of depth 12), the DMA ring-order proof on the retire unit's own gate, the pilot list proof (bounded, depth 17), the per-path sorting network, the prior delay lines and reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, credits (also at 512 entries) and the other DMA proofs | make formal |
+| line and branch coverage of rtl/ | 90% each | 99.6% of lines (3,987 of 4,003) and 93.1% of branches (73,203 of 78,652) as lcov counts Verilator's data, over the simulation tests of make test in the CI run above, with reasoned exclusions, every required cover point reached (the per-tone K ones among them); ank_core, ank_layer_rrot, ank_mcu, ank_mcu_u, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
+| proofs in CI | all decided and passing | 67 of 67 tasks pass in 879 s wall and 32.0 CPU-minutes in the CI run above: among them the store's ownership proof with the code arrays and the cut (unbounded), ownership/look on the rotator's code look-ahead (every code read of a READY bank or of the ACTIVE bank being admitted, every AUTO vector admitted with its own code; unbounded), klimit (the cut unit at 2-bit codes and 4 tones with the rotator's selection: no symbol carries more K=16 vectors than LIMIT; unbounded), kcut (the cut unit's CUT at 5 tones), the vector order proof from the y input through the LLR unit with K free per vector (unbounded, 2 antennas, 16-QAM, K up to 16, the tags with the K mode and the AUTO flag by k-induction of depth 25), pilot_own (unbounded by k-induction of depth 12), the DMA ring-order proof on the retire unit's own gate, the pilot list proof (bounded, depth 17), the per-path sorting network, the prior delay lines and reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, credits (also at 512 entries) and the other DMA proofs | make formal |
 | longer proofs | all decided and passing | a whole make formal-long on the RTL of the pilot tracking closure (fresh clone, empty HOME, beside other jobs) ran to its end in 4,828 s wall and 205 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 741 CPU-seconds, the K=8 distinct-key sorter task at eight lanes passes at depth 16 in 763 CPU-seconds, and the K=16, mixed and wide tasks stay undecided after their hour of CPU time each (3,602 CPU-seconds), as listed in the known issues | make formal-long |
 | planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas, 8 over the a priori input, 1 on the retire gate, 8 over pilot tracking and 8 over per-tone K | each caught or proved equivalent, at most two waived | 66 rows: 58 caught by their tests, 6 proved equivalent (rows 7, 13, 44, 49, 50 and 64) and 2 waived (rows 33 and 65), in the CI run above. Rows 60 to 67 over per-tone K (4 in control: the rotator's selection and three in the cut unit) are caught by unit_rotate, unit_qrd and unit_out, row 64 (the code unit's sign extension, whose extra bits are cut off again) is proved equivalent, and row 65 (the store's part-word flag after a flush, which every fill sets afresh before it is read) is waived with its reason in dv/mutants/waived.txt | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 17 of 17 runs pass with the prior and pilot list readers in the ring model: the configurations of the ring and retire models and 7 planted faults that each model must report, the longest (ring_y_errors) in 206 s | make model |
