@@ -22,7 +22,8 @@ result.txt, units.txt with a row per step, and result.txt with one line for
 the whole block that syn/pnr_report.py reads. With --reuse, a step whose
 reference, candidate, boxes and job lines are byte for byte those of a step
 that passed in the given earlier folder, under the same eqcheck, takes that
-proof over instead of running again.
+proof over instead of running again. The hints line and the hints themselves
+are left out of that match, with or without hints on either side.
 
 With --only, the whole plan is written but only the named steps run, each
 named by its netlist module or by its RTL module with parameters after @
@@ -205,8 +206,9 @@ def same_bytes(first, second):
 
 
 def reused(step, args, folder, settings, clocks):
-    """The previous run's proof of a step whose inputs and claim are unchanged."""
-    if not args.reuse or args.hints or args.own_stages:
+    """The previous run's proof of a step whose inputs and claim are unchanged. Hints
+    only guide the search, so their line and folder are left out of the match."""
+    if not args.reuse:
         return None
     previous = args.reuse / folder.name
     result = previous / "result.txt"
@@ -221,7 +223,7 @@ def reused(step, args, folder, settings, clocks):
     expected = eq_step.claim_lines(step["module"], step["name"], args.libs, clocks, True, None,
                                    settings)
     kept = [line for line in (previous / "job.yaml").read_text().splitlines()
-            if not line.startswith(("threads:", "budget_", "report_json:", "log_file:"))]
+            if not line.startswith(("threads:", "budget_", "report_json:", "log_file:", "hints:"))]
     if kept != expected:
         return None
     try:
