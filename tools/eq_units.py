@@ -29,8 +29,10 @@ With --only, the whole plan is written but only the named steps run, each
 named by its netlist module or by its RTL module with parameters after @
 (ank_qrd_stage@STAGE=0), so one module can be tried again on its own.
 With --own-stages each step that runs takes as hints the stages of its RTL
-module synthesized alone, with the same boxes (unit_stages.tcl). eqcheck
-believes nothing in hints, so the claim stays that of the step.
+module synthesized alone, with the same boxes (unit_stages.tcl), and with
+--own-stages-for only the steps of the RTL modules named. That synthesis
+runs within the step's wall budget. eqcheck believes nothing in hints, so the
+claim stays that of the step.
 
 Under make -j the steps share the cores with the other recipes of that make:
 a step runs on the slot that make gave this recipe or on a token of make's
@@ -284,18 +286,28 @@ class Slots:
 
 
 def own_stages(step, args, threads):
-    """Stages of the step's RTL module synthesized alone, or None if synthesis fails."""
+    """Stages of the step's RTL module synthesized alone, or None if synthesis fails.
+    The synthesis runs within the step's wall budget."""
     folder = args.dir / "stages" / step["name"].replace("$", "_")
     folder.mkdir(parents=True)
     command = ["gatesyn", str(TOOLS_DIR / "unit_stages.tcl"), step["module"], str(folder),
                " ".join(args.units)] + list(step["parameters"])
     with open(folder / "synth.log", "w") as log:
-        done = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                              env=dict(os.environ, SYNTH_THREADS=str(threads)))
+        try:
+            done = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                  env=dict(os.environ, SYNTH_THREADS=str(threads)),
+                                  timeout=args.wall)
+        except subprocess.TimeoutExpired:
+            log.write(f"\nstopped at the step's wall budget of {args.wall} s\n")
+            return None
     stages = folder / "stages"
     if done.returncode != 0 or not (stages / "hints.lec").is_file():
         return None
     return stages
+
+
+def takes_own_stages(step, args):
+    return args.own_stages or step["module"] in args.own_stages_for
 
 
 def run_leaf(step, args, folder):
@@ -321,21 +333,23 @@ def run_step(step, args, threads, rss):
     earlier = reused(step, args, folder, settings, clocks)
     if earlier:
         return earlier
-    hints = None
+    hints = stages = None
+    start = time.monotonic()
     if args.hints and step["units"] == 0 and step["name"] == args.top:
         hints = args.hints
-    elif args.own_stages:
-        hints = own_stages(step, args, threads)
-        if hints is None:
-            return dict(step, verdict="failed", seconds=0,
+    elif takes_own_stages(step, args):
+        hints = stages = own_stages(step, args, threads)
+        if stages is None:
+            return dict(step, verdict="failed", seconds=round(time.monotonic() - start),
                         detail=f"no stages of {step['module']} alone (stages/*/synth.log)")
+    synthesis = time.monotonic() - start
     command = [sys.executable, str(TOOLS_DIR / "eq_step.py"),
                "--name", step["name"], "--dir", str(folder),
                "--top", step["module"], "--candidate-top", step["name"],
                "--golden", str(step["golden"]), "--boxes", str(step["boxes"]),
                "--candidate", str(step["candidate"]),
                "--libs", *args.libs, "--threads", str(threads),
-               "--wall", str(args.wall), "--rss", str(rss)]
+               "--wall", str(max(1, int(args.wall - synthesis))), "--rss", str(rss)]
     if clocks:
         command += ["--clock", *clocks]
     if hints:
@@ -344,11 +358,17 @@ def run_step(step, args, threads, rss):
         command += ["--set", line]
     with open(args.dir / f"{step['name'].replace('$', '_')}.log", "w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+
+    # The step's folder keeps its own copy of the stages
+    if stages:
+        shutil.rmtree(stages, ignore_errors=True)
     result = folder / "result.txt"
     match = RESULT_RE.match(result.read_text().strip()) if result.is_file() else None
     if not match:
-        return dict(step, verdict="failed", seconds=0, detail="no result line")
-    return dict(step, verdict=match.group(3), seconds=int(match.group(4)), detail=match.group(5))
+        return dict(step, verdict="failed", seconds=round(time.monotonic() - start),
+                    detail="no result line")
+    return dict(step, verdict=match.group(3), seconds=round(synthesis) + int(match.group(4)),
+                detail=match.group(5))
 
 
 def selected(step, name):
@@ -392,6 +412,8 @@ def main():
                         help="run these steps alone: a netlist module or MODULE@NAME=VALUE..")
     parser.add_argument("--own-stages", action="store_true",
                         help="hints for each step from its module synthesized alone")
+    parser.add_argument("--own-stages-for", nargs="*", default=[], metavar="MODULE",
+                        help="the same for the steps of these RTL modules alone")
     parser.add_argument("--reuse", type=Path,
                         help="the previous run's folder, whose proofs of unchanged steps stand")
     args = parser.parse_args()

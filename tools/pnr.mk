@@ -27,6 +27,7 @@ pnr_params   = $(call pnr_setting,$(1),params)
 pnr_units    = $(call pnr_setting,$(1),SYNTH_KEEP_MODULES)
 pnr_shared   = $(call pnr_setting,$(1),SYNTH_SHARED_MODULES)
 pnr_leaves   = $(call pnr_setting,$(1),EQ_LEAF_MODULES)
+pnr_hinted   = $(call pnr_setting,$(1),EQ_HINTED_MODULES)
 
 # Stock flow with laypnr and the layout constraints
 pnr_flow_dir = $(abspath $(PNR_DIR))/$(1)/flow
@@ -51,11 +52,12 @@ EQ_STEP = python3 tools/eq_step.py --threads $(PNR_THREADS) --wall $(EQ_WALL_S) 
 
 # The RTL against the synthesized netlist, unit by unit. A leaf unit is run
 # through every input value by Poppy with the cell models (eq_leaf.py) in place
-# of eqcheck. Mode replace holds
-# each power-up of the netlist to one of the RTL, after EQ_RESET_CYCLES clocks
-# of reset. Up to EQ_JOBS steps run side by side and share PNR_THREADS threads
-# and EQ_UNITS_RSS_GB of memory. Under make -j each step beyond the first also
-# takes a slot of that make.
+# of eqcheck. A unit of EQ_HINTED_MODULES takes as hints the stages of its
+# module synthesized alone (unit_stages.tcl), within its wall budget. Mode
+# replace holds each power-up of the netlist to one of the RTL, after
+# EQ_RESET_CYCLES clocks of reset. Up to EQ_JOBS steps run side by side and
+# share PNR_THREADS threads and EQ_UNITS_RSS_GB of memory. Under make -j each
+# step beyond the first also takes a slot of that make.
 EQ_RTL_SETTINGS = --set 'mode: replace' --set 'reset: {i_rst_n: 0}' \
                   --set 'reset_cycles: $(EQ_RESET_CYCLES)' --set 'golden_x: free' \
                   --set 'coarse_cells: true'
@@ -126,13 +128,13 @@ $(call pnr_results,$(1))/6_final.v: $(PNR_DIR)/$(1)/synth/netlist.v $(PNR_CONFIG
 # only on a proof. The previous run's unit folder stays as units.last, so a
 # module whose inputs and job have not changed keeps its proof.
 $(PNR_DIR)/$(1)/eq/units/pass: $(PNR_DIR)/$(1)/synth/netlist.v tools/eq_units.py tools/eq_step.py \
-		tools/unit_ref.tcl tools/eq_leaf.py $(LEAF_BENCHES)
+		tools/unit_ref.tcl tools/unit_stages.tcl tools/eq_leaf.py $(LEAF_BENCHES)
 	rm -rf $(PNR_DIR)/$(1)/eq/units.last $(PNR_DIR)/$(1)/eq/pass
 	if [ -d $(PNR_DIR)/$(1)/eq/units ]; then mv $(PNR_DIR)/$(1)/eq/units $(PNR_DIR)/$(1)/eq/units.last; fi
 	$(EQ_UNITS) --dir $(PNR_DIR)/$(1)/eq/units --reuse $(PNR_DIR)/$(1)/eq/units.last \
 		--netlist $(PNR_DIR)/$(1)/synth/netlist_hier.v \
 		--top $$(call pnr_module,$(1)) --params $$(call pnr_params,$(1)) --units $$(call pnr_units,$(1)) $$(call pnr_shared,$(1)) \
-		--leaves $$(call pnr_leaves,$(1)) \
+		--leaves $$(call pnr_leaves,$(1)) --own-stages-for $$(call pnr_hinted,$(1)) \
 		$$(if $$(wildcard $(PNR_DIR)/$(1)/synth/stages),--hints $(PNR_DIR)/$(1)/synth/stages) $(EQ_RTL_SETTINGS)
 	touch $$@
 
