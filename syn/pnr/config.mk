@@ -25,6 +25,11 @@
 # slice, and the pilot tap's products by PQ are leaves whole. The squarers are
 # leaves only where the stages are units: at two antennas no output of the
 # QRD reads them, so synthesis leaves them out and they have no module.
+#
+# A hinted unit's proof is guided by the stages of its own module synthesized
+# alone. The QRD's top at four antennas, which holds the tone code and the cut,
+# ran out of its memory share without them. The passes and chains took two to
+# six times the CPU time with such hints, so the other units go without.
 BLOCK ?= mimo_s_small
 CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
@@ -50,6 +55,7 @@ block_shared_qrd          = $(qrd_shared)
 block_shared_qrd2         = $(qrd_shared)
 block_leaves_mimo_s_small = ank_col_scale ank_layer_rrot_low ank_layer_rrot_high ank_pilot_tap_pq
 block_leaves_qrd          = ank_qrd_square
+block_hinted_qrd          = ank_qrd
 
 block_macros_mimo_s_small = fakeram7_128x64 fakeram7_256x32 fakeregfile_128x64
 block_macros_jobdma       = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
@@ -65,6 +71,7 @@ export VERILOG_TOP_PARAMS = $(block_params_$(BLOCK))
 export SYNTH_KEEP_MODULES = $(block_units_$(BLOCK))
 export SYNTH_SHARED_MODULES = $(block_shared_$(BLOCK))
 export EQ_LEAF_MODULES  = $(block_leaves_$(BLOCK))
+export EQ_HINTED_MODULES = $(block_hinted_$(BLOCK))
 export VERILOG_FILES    = $(SYNTH_NETLIST_FILES)
 export SDC_FILE         = $(CONFIG_DIR)../ank.sdc
 
