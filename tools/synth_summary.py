@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Collect the per-unit synthesis results into one table."""
+"""Collect the per-unit synthesis results into one table, and fail if a unit
+misses the clock or was not timed as its constraints say."""
 
 import argparse
 import re
@@ -17,6 +18,7 @@ RESET_SECTION_RE = re.compile(r"^== (.+)$")
 ENDPOINT_RE = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)$")
 STARTPOINT_RE = re.compile(r"^Startpoint (\S+),")
 NO_PATH = "no path is found"
+SDC_WARNING_RE = re.compile(r"^Warning: \[(SDC-\d+)\].*$", re.M)
 
 COLUMNS = ("unit", "cells", "registers", "area um2", "slack ps",
            "ideal ps", "reset ps", "reset out ps", "worst path")
@@ -60,6 +62,12 @@ def read_unit(folder):
     match = RESULT_RE.search(log)
     if not match:
         raise ValueError(f"{folder}: no result line in synth.log")
+
+    # A constraint that synthesis could not apply is only a warning there
+    skipped = SDC_WARNING_RE.findall(log)
+    if skipped:
+        raise ValueError(f"{folder}: synth.log has {len(skipped)} constraint warnings "
+                         f"({', '.join(sorted(set(skipped)))}), so the run was not timed as written")
     cells, registers, area, period, verdict, margin = match.groups()
     slack = int(margin) if verdict == "met with" else -int(margin)
 
@@ -110,6 +118,7 @@ def main():
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("folders", nargs="+", type=Path)
     args = parser.parse_args()
+    args.out.unlink(missing_ok=True)
 
     rows = []
     failed = []
@@ -118,6 +127,9 @@ def main():
             rows.append(read_unit(folder))
         except (OSError, ValueError) as error:
             failed.append(str(error))
+    if not failed and len({row["period"] for row in rows}) != 1:
+        failed.append("the units were timed at unlike periods: "
+                      + " ".join(f"{row['unit']}={row['period']}" for row in rows))
     if failed:
         print("\n".join(failed), file=sys.stderr)
         return 1
@@ -153,7 +165,8 @@ def main():
 
     args.out.parent.mkdir(parents=True, exist_ok=True)
     args.out.write_text("\n".join(lines) + "\n")
-    return 0
+    print("\n".join(lines))
+    return 1 if missed else 0
 
 
 if __name__ == "__main__":

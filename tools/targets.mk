@@ -40,7 +40,8 @@ synth_module  = $(firstword $(subst @, ,$(1)))
 synth_params  = $(wordlist 2,99,$(subst @, ,$(1)))
 SYNTH_RESULTS = $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(call synth_name,$(unit))/synth.log)
 SYNTH_INPUTS  = $(shell cat rtl/ank_core.f rtl/ank_mimo_s.f rtl/ank_mimo_j.f rtl/macros.f | grep -v '^-f' | sort -u) \
-                syn/ank.sdc tools/synth.tcl
+                rtl/ank_core.f rtl/ank_mimo_s.f rtl/ank_mimo_j.f rtl/macros.f \
+                syn/ank.sdc tools/synth.tcl tools/design_inputs.tcl
 
 split_unit    = $(firstword $(subst :, ,$(1)))
 split_sdc     = syn/split/$(lastword $(subst :, ,$(1))).sdc
@@ -54,7 +55,6 @@ SPLIT_NAMES   = $(sort $(foreach entry,$(SPLIT_EIGHT),$(call split_name,$(entry)
 # Slow corner synthesis and timing, outside CI
 synth: $(SYNTH_RESULTS)
 	python3 tools/synth_summary.py --out $(SYNTH_SUMMARY) $(dir $(SYNTH_RESULTS))
-	cat $(SYNTH_SUMMARY)
 
 synth-eight:
 	$(MAKE) -j1 synth SYNTH_UNITS="$(SYNTH_EIGHT)" SYNTH_SUMMARY=$(SYNTH_DIR)/summary_eight.txt
@@ -83,7 +83,6 @@ endef
 define split_target
 synth-split-$(1): $(call split_logs,$(1))
 	python3 tools/synth_summary.py --out $(SPLIT_DIR)/summary_$(1).txt $$(dir $$^)
-	cat $(SPLIT_DIR)/summary_$(1).txt
 endef
 
 $(foreach entry,$(SPLIT_EIGHT),$(eval $(call split_unit_run,$(entry))))
