@@ -14,7 +14,16 @@ UNROUTED_RE = re.compile(r"^unrouted nets (\d+)$")
 CELLS_RE = re.compile(r"^cells (\d+)$")
 AREA_RE = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$")
 VIOLATIONS_RE = re.compile(r"Number of violations = (\d+)\.")
+CLOCK_RE = re.compile(r"^clock (\S+) period ([\d.]+) sources (\d+)$")
+WARNINGS_RE = re.compile(r"^constraint warnings (\d+)$")
 CORNERS = ("WC", "BC")
+# The clock that the constraints state, and the commands that would take a
+# path out of timing or time it otherwise
+CONSTRAINTS = Path(__file__).resolve().parent / "ank.sdc"
+PERIOD_RE = re.compile(r"^set clock_period (\d+(?:\.\d+)?)\s*$", re.M)
+EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+              "set_disable_timing", "set_clock_groups", "set_case_analysis")
+PORTS_RE = re.compile(r"\[get_ports \{([^}]*)\}\]")
 # Equivalence steps in the order they run: the RTL against the hierarchical
 # netlist unit by unit, the flat netlist against the hierarchical one, and the
 # flat netlist against the routed one
@@ -38,7 +47,8 @@ def read_layout_report(path):
             continue
         patterns = ((CORNER_RE, "corner"), (SETUP_RE, "setup"), (TNS_RE, "tns"),
                     (HOLD_RE, "hold"), (UNROUTED_RE, "unrouted"),
-                    (CELLS_RE, "cells"), (AREA_RE, "area"))
+                    (CELLS_RE, "cells"), (AREA_RE, "area"), (CLOCK_RE, "clock"),
+                    (WARNINGS_RE, "warnings"))
         for pattern, key in patterns:
             match = pattern.match(line)
             if match:
@@ -55,6 +65,9 @@ def read_layout_report(path):
         elif key == "area":
             figures["area"] = float(match.group(1))
             figures["utilization"] = float(match.group(2))
+        elif key == "clock":
+            figures.setdefault("clocks", []).append(
+                (match.group(1), float(match.group(2)), int(match.group(3))))
         else:
             figures[key] = int(match.group(1))
     for corner in CORNERS:
@@ -62,10 +75,50 @@ def read_layout_report(path):
         for key in ("setup", "tns", "hold"):
             if key not in found:
                 raise ReportError(f"{path}: no {key} figure at corner {corner}")
-    for key in ("cells", "area", "unrouted"):
+    for key in ("cells", "area", "unrouted", "clocks", "warnings"):
         if key not in figures:
             raise ReportError(f"{path}: no {key} figure")
     return figures
+
+
+def stated_period():
+    """The clock period of the release constraints."""
+    found = PERIOD_RE.findall(CONSTRAINTS.read_text()) if CONSTRAINTS.is_file() else []
+    if len(found) != 1:
+        raise ReportError(f"{CONSTRAINTS}: no single clock period")
+    return float(found[0])
+
+
+def read_constraints(path):
+    """Exceptions in force at the final timing, and the ports whose minimum and
+    maximum delays are not both given apart, from the constraints it wrote."""
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    text = path.read_text().replace("\\\n", " ")
+    exceptions = []
+    delays = {}
+    for line in text.splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] in EXCEPTIONS:
+            exceptions.append(" ".join(words))
+        elif words[0] in ("set_input_delay", "set_output_delay"):
+            try:
+                value = float(words[1])
+            except (IndexError, ValueError):
+                raise ReportError(f"{path}: cannot parse '{line.strip()}'") from None
+            ports = [port for group in PORTS_RE.findall(line) for port in group.split()]
+            if not ports:
+                raise ReportError(f"{path}: no port in '{line.strip()}'")
+            kinds = [kind for kind in ("min", "max") if f"-{kind}" in words] or ["min", "max"]
+            for port in ports:
+                for kind in kinds:
+                    delays.setdefault(port, {"min": [], "max": []})[kind].append(value)
+    together = sorted(port for port, found in delays.items()
+                      if not found["min"] or not found["max"]
+                      or max(found["min"]) >= min(found["max"]))
+    return exceptions, together
 
 
 def read_drc_count(report, log):
@@ -134,6 +187,10 @@ def read_block(flow_dir):
     except ReportError as error:
         errors.append(str(error))
     try:
+        figures["exceptions"], figures["together"] = read_constraints(reports / "6_layout.sdc")
+    except ReportError as error:
+        errors.append(str(error))
+    try:
         figures["steps"] = read_equivalence(flow_dir.parent / "eq")
     except ReportError as error:
         errors.append(str(error))
@@ -147,8 +204,24 @@ def read_block(flow_dir):
     return figures, errors
 
 
-def misses(figures):
+def misses(figures, period):
     found = []
+    clocks = figures.get("clocks", [])
+    if "clocks" in figures and len(clocks) != 1:
+        found.append(f"{len(clocks)} clocks timed, not one")
+    for name, clock_period, sources in clocks:
+        if clock_period != period:
+            found.append(f"clock {name} timed at {clock_period:g} ps, not the stated {period:g} ps")
+        if sources == 0:
+            found.append(f"clock {name} reaches no port")
+    if figures.get("warnings"):
+        found.append(f"{figures['warnings']} kinds of constraint warning (6_constraint_check.rpt)")
+    for exception in figures.get("exceptions", []):
+        found.append(f"timing exception in force: {exception}")
+    together = figures.get("together", [])
+    if together:
+        found.append(f"{len(together)} ports without separate minimum and maximum delays, "
+                     f"such as {', '.join(together[:4])}")
     for corner, slack in figures.get("corners", {}).items():
         if slack["setup"] < 0:
             found.append(f"setup slack {slack['setup']} ps at {corner}")
@@ -195,8 +268,13 @@ def main():
     parser.add_argument("flow_dirs", nargs="+", type=Path,
                         help="the flow's work folder of each block")
     args = parser.parse_args()
+    try:
+        period = stated_period()
+    except ReportError as error:
+        print(f"FAIL {error}")
+        return 1
 
-    header = ["block", "cells", "area um2", "util %"]
+    header = ["block", "cells", "area um2", "util %", "clock ps"]
     for corner in CORNERS:
         header += [f"{corner} WNS", f"{corner} TNS", f"{corner} hold"]
     header += ["DRC", "unrouted", "RTL=units", "flat=hier", "flat=routed", "equal"]
@@ -207,7 +285,8 @@ def main():
         figures, errors = read_block(flow_dir)
         blocks.append(figures)
         row = [figures["block"], cell(figures, "cells"), cell(figures, "area", form="{:.0f}"),
-               cell(figures, "utilization", form="{:.0f}")]
+               cell(figures, "utilization", form="{:.0f}"),
+               " ".join(f"{clock[1]:g}" for clock in figures.get("clocks", [])) or "-"]
         for corner in CORNERS:
             for key in ("setup", "tns", "hold"):
                 row.append(cell(figures, "corners", corner, key, form="{:.1f}"))
@@ -216,7 +295,7 @@ def main():
                 "yes" if figures["equal"] else "no"]
         rows.append(row)
         failed += [f"{figures['block']}: {error}" for error in errors]
-        failed += [f"{figures['block']}: {miss}" for miss in misses(figures)]
+        failed += [f"{figures['block']}: {miss}" for miss in misses(figures, period)]
 
     print("Slacks in ps. WNS and hold are the worst setup and hold slacks, TNS the sum of "
           "negative setup slacks. The equivalence columns give each step's verdict and run time.")

@@ -1,4 +1,5 @@
-# Slack at each corner, size and unrouted nets, for the layout report
+# Slack at each corner, size, unrouted nets, clocks and constraint checks, for the
+# layout report
 set layout_report $::env(REPORTS_DIR)/6_layout.rpt
 set channel [open $layout_report w]
 
@@ -36,6 +37,30 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $channel "unrouted nets $unrouted"
+
+# Clocks as timed
+foreach clock [all_clocks] {
+  set sources [llength [get_property $clock sources]]
+  puts $channel "clock [get_name $clock] period [get_property $clock period] sources $sources"
+}
+
+# Ports without delays, registers without a clock, ends without a check and
+# loops, each of which the slacks above would pass over
+set check_report $::env(REPORTS_DIR)/6_constraint_check.rpt
+check_setup -verbose -no_input_delay -no_output_delay -no_clock -unconstrained_endpoints \
+  -loops -multiple_clock -generated_clocks > $check_report
+set check_channel [open $check_report]
+set warnings 0
+foreach line [split [read $check_channel] "\n"] {
+  if {[string match "Warning*" $line]} {
+    incr warnings
+  }
+}
+close $check_channel
+puts $channel "constraint warnings $warnings"
 close $channel
+
+# Constraints as timed, for the report's check of exceptions and port delays
+write_sdc -no_timestamp $::env(REPORTS_DIR)/6_layout.sdc
 
 report_design_area >> $layout_report
