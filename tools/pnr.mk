@@ -110,6 +110,8 @@ $(PNR_DIR)/$(1)/synth/netlist.v: $(SYNTH_INPUTS) tools/design_inputs.tcl $(PNR_C
 		gatesyn tools/synth.tcl $$(call pnr_module,$(1)) $(PNR_DIR)/$(1)/synth $$(call pnr_params,$(1)) \
 		> $(PNR_DIR)/$(1)/synth/synth.log 2>&1 || { tail -20 $(PNR_DIR)/$(1)/synth/synth.log; exit 1; }
 
+# The flow writes 6_final.v before its last steps, so a failed run removes it
+# and the next make pnr lays the block out again.
 $(call pnr_results,$(1))/6_final.v: $(PNR_DIR)/$(1)/synth/netlist.v $(PNR_CONFIG) syn/pnr/reset_timing.tcl \
 		syn/pnr/final_report.tcl syn/pnr/macro_columns.tcl
 	rm -rf $(call pnr_flow_dir,$(1)) $(PNR_DIR)/$(1)/eq/gate $(PNR_DIR)/$(1)/eq/pass
@@ -117,7 +119,7 @@ $(call pnr_results,$(1))/6_final.v: $(PNR_DIR)/$(1)/synth/netlist.v $(PNR_CONFIG
 	/usr/bin/time -f "layout: %e s wall, %U s user, %M kB" \
 		$(PNR_FLOW) BLOCK=$(1) WORK_HOME=$(call pnr_flow_dir,$(1)) \
 		SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/netlist.v) \
-		> $(call pnr_flow_dir,$(1))/flow.log 2>&1 || { tail -30 $(call pnr_flow_dir,$(1))/flow.log; exit 1; }
+		> $(call pnr_flow_dir,$(1))/flow.log 2>&1 || { tail -30 $(call pnr_flow_dir,$(1))/flow.log; rm -f $$@; exit 1; }
 
 # Equivalence in three steps. The RTL against the hierarchical netlist, one
 # kept module at a time, and the flat netlist against the hierarchical one
