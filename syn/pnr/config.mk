@@ -4,7 +4,8 @@
 #
 # BLOCK picks the block, and the caller passes its netlist as SYNTH_NETLIST_FILES.
 # mimo_s_small is build S at two antennas, 16-QAM and K=4, qrd and qrd2 are the
-# QRD at four and at two antennas, and jobdma is the DMA of the full build J.
+# QRD at four and at two antennas, jobdma is the DMA of the full build J, and
+# sorter is the sorter of the full build, the only place of its halves at K=16.
 # Each block names its top, the top's parameters and its RAM macros. Its units
 # are the modules that synthesis keeps, so that each is proved equal to its
 # own RTL. Units of SYNTH_KEEP_MODULES are built where they stand, and units of
@@ -37,6 +38,7 @@ block_top_mimo_s_small = ank_mimo_s
 block_top_qrd          = ank_qrd
 block_top_qrd2         = ank_qrd
 block_top_jobdma       = ank_jobdma
+block_top_sorter       = ank_sorter
 
 block_params_mimo_s_small = N_ANT 2 QAM_MAX 1 KMAX 4
 block_params_qrd          = N_ANT 4
@@ -61,7 +63,7 @@ block_macros_mimo_s_small = fakeram7_128x64 fakeram7_256x32 fakeregfile_128x64
 block_macros_jobdma       = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 ifeq ($(block_top_$(BLOCK)),)
-$(error BLOCK must be one of mimo_s_small, qrd, qrd2 or jobdma)
+$(error BLOCK must be one of mimo_s_small, qrd, qrd2, jobdma or sorter)
 endif
 
 export PLATFORM         = asap7
