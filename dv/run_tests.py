@@ -343,6 +343,8 @@ def main():
     parser.add_argument("--list", default="dv/tb/tests.txt,dv/tbj/tests.txt",
                         help="comma-separated top-level test lists")
     parser.add_argument("--no-units", action="store_true", help="only the listed top-level tests")
+    parser.add_argument("--no-known-issues", action="store_true",
+                        help="count every failure, listed as a known issue or not")
     parser.add_argument("--files", default="",
                         help="file list in place of each bench's files.f, such as a netlist's")
     parser.add_argument("--vectors", default="",
@@ -391,7 +393,7 @@ def main():
         results.append((name, status, note))
         cpu_total += cpu
 
-    listed = known_issues()
+    listed = {} if args.no_known_issues else known_issues()
     passed = [r for r in results if r[1] == "PASS"]
     known = [r for r in results if r[1] == "FAIL" and r[0] in listed]
     failed = [r for r in results if r[1] == "FAIL" and r[0] not in listed]
