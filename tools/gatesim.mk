@@ -19,14 +19,15 @@ GATESIM_SIM     = poppy sim --timescale 1ns/10ps -nospecify \
 .PHONY: gatesim
 
 # One build S test on the netlist, bit-exact with the model, control outputs
-# checked for X out of reset
+# checked for X out of reset. Every failure counts, even of a test that the
+# known issues list.
 gatesim: $(GATESIM_DIR)/synth.log
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
 	@test -s $(GATESIM_NETLIST) || { echo "no netlist at $(GATESIM_NETLIST)"; exit 1; }
 	@for model in $(CELL_MODELS); do \
 		test -s $$model || { echo "no cell model $$model"; exit 1; }; done
 	SIM="$(GATESIM_SIM)" SIM_SMALL="$(GATESIM_PARAMS)" python3 dv/run_tests.py \
-		--build $(BUILD)/gatesim --seed $(SEED) --jobs 1 --no-units \
+		--build $(BUILD)/gatesim --seed $(SEED) --jobs 1 --no-units --no-known-issues \
 		--list dv/tb/tests_gate.txt --files dv/tb/files_gate.f --timeout 3600
 
 # The same test on the routed small build that make pnr leaves behind
@@ -38,5 +39,5 @@ gatesim-routed:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts"; exit 1; }
 	@test -s $(GATESIM_ROUTED) || { echo "no routed netlist at $(GATESIM_ROUTED)"; exit 1; }
 	SIM="$(subst $(GATESIM_NETLIST),$(GATESIM_ROUTED),$(GATESIM_SIM))" SIM_SMALL="$(GATESIM_PARAMS)" \
-		python3 dv/run_tests.py --build $(BUILD)/gatesim-routed --seed $(SEED) --jobs 1 --no-units \
+		python3 dv/run_tests.py --build $(BUILD)/gatesim-routed --seed $(SEED) --jobs 1 --no-units --no-known-issues \
 		--list dv/tb/tests_gate.txt --files dv/tb/files_gate.f --timeout 3600

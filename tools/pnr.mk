@@ -8,7 +8,7 @@
 # units and macros are settings of the layout configuration.
 
 PNR_DIR     ?= $(BUILD)/pnr
-PNR_BLOCKS  ?= mimo_s_small jobdma qrd
+PNR_BLOCKS  ?= mimo_s_small jobdma qrd sorter
 PNR_CONFIG   = syn/pnr/config.mk
 PNR_CORES   ?= $(JOBS)
 PNR_THREADS ?= $(PNR_CORES)
@@ -17,6 +17,7 @@ EQ_RESET_CYCLES ?= 8
 EQ_RSS_GB   ?= 12
 EQ_UNITS_RSS_GB ?= $(EQ_RSS_GB)
 EQ_JOBS     ?= 4
+EQ_GATE_SHARES ?= 3
 EQ_GATE_ENGINE ?= eqcheck
 
 # Settings of one block, read from the layout configuration when a recipe runs
@@ -78,13 +79,14 @@ EQ_GATE_SETTINGS = $(EQ_GATE_SETTINGS_$(EQ_GATE_ENGINE))
 # Every block's chain side by side under one make -j of PNR_CORES slots, each
 # step on one thread and one slot. Each unit step gets EQ_RSS_GB over
 # PNR_CORES of memory, so the unit steps that hold slots at one time stay
-# within EQ_RSS_GB, and a block's two netlist-to-netlist steps get its share
-# of EQ_RSS_GB. Layouts take no more than their slot because the flow runs
+# within EQ_RSS_GB. A block's two netlist-to-netlist steps get EQ_RSS_GB over
+# EQ_GATE_SHARES (4 GB), because they take a minute or less, seldom meet those
+# of another block, and the largest (qrd's flat step) peaks near 3 GB. Layouts take no more than their slot because the flow runs
 # its stages one at a time.
 pnr_share = $(shell awk 'BEGIN { printf "%.1f", $(1) / $(2) }')
 PNR_SIDE_BY_SIDE = PNR_THREADS=1 \
                    EQ_UNITS_RSS_GB=$(call pnr_share,$(EQ_RSS_GB) * $(EQ_JOBS),$(PNR_CORES)) \
-                   EQ_RSS_GB=$(call pnr_share,$(EQ_RSS_GB),$(words $(PNR_BLOCKS)))
+                   EQ_RSS_GB=$(call pnr_share,$(EQ_RSS_GB),$(EQ_GATE_SHARES))
 
 # Layout and equivalence of every block, each to its end even where another
 # fails or one of its own steps does, then the gate-level runs and the table of
