@@ -168,11 +168,21 @@ clock.
   mid-traffic. The accuracy targets are measured on the LLRs that the RTL
   puts on its output port.
 
-The 2x2 16-QAM K=4 build (whole), ank_qrd alone at four antennas and
-ank_jobdma alone are taken to routing by make pnr. The full-size builds S and
-J go through make synth. The eight-stream build is not laid out: it is far
-past 40,000 cells, and the small build and ank_qrd at four antennas route the
-same RTL. make synth-eight synthesizes it unit by unit (see the results).
+make pnr takes four blocks to routing, from one configuration
+(syn/pnr/config.mk) and one SDC (syn/ank.sdc): the 2x2 16-QAM K=4 build S
+whole, ank_qrd alone at four antennas, ank_jobdma alone (the DMA of the full
+build J) and ank_sorter alone at the full size (37,000 cells, the only place
+of its halves at K=16). The full-size builds are past 40,000 cells, so they
+are laid out at these reduced sizes and unit by unit, and every unit that a
+shipped build holds is laid out in one of the four blocks. Sizes that are not
+laid out are the core's units at four and eight antennas, 64- and 256-QAM and
+K=8 and 16 (other than the sorter and ank_qrd at four antennas), and the
+parts of build J outside the DMA: its top ank_mimo_j, which only connects the
+core to the DMA, and the selects, ring register window, interrupt bits and
+job event counters that BUILD_J adds to ank_core and ank_regs (see the known
+issues). The full-size builds S and J go through
+make synth, and the eight-stream build through make synth-eight unit by unit
+(see the results).
 
 ## Running
 
@@ -187,7 +197,7 @@ make formal-long  # the longer proofs of dv/formal/long_proofs.txt, an hour of C
 make model        # Murphi models of the descriptor ring (outside CI)
 make long         # throughput runs and long random seeds (outside CI)
 make accuracy     # BER and LLR agreement on 200,000 vectors through the RTL, 4x4, 8x8, 4x4 with priors, 4x4 with drifting phases and pilot tracking, 4x4 with per-tone K, then the float K-best against the exact soft-in soft-out detector (outside CI)
-make synth        # slow-corner synthesis of units and tops (outside CI)
+make synth        # slow-corner synthesis of units and tops, fails on a missed clock (outside CI)
 make synth-eight  # slow-corner synthesis of the eight-stream build, unit by unit (outside CI)
 make synth-split-E # the eight-stream units of split E, with the port shares of syn/split/E_*.sdc (outside CI)
 make pnr          # layout, equivalence and the gate-level run (outside CI)
@@ -220,7 +230,7 @@ database of make pnr.
 | figure | target | measured | make target |
 |---|---|---|---|
 | unit benches, top-level tests and model tests | all pass | 206 of 206 pass in the .ci/run of a clean clone of this commit's RTL with an empty HOME: the model tests (with the per-tone K model's at every step of lg4, the cut and the selection), the unit benches and the top-level tests of build S at the full, small and eight-antenna sizes and of build J at the full and small sizes, with priors, with pilot tracking, with per-tone K and with them together; every build S LLR beat (tuser K code included), PILOT_PHASE read and K counter and every build J record, status word, PILOT_PHASE read and K counter bit-exact with the model | make test |
-| CI run | about half an hour on 8 cores, at most 90 minutes on 2 | passed in 957 s wall and 121 CPU-minutes on 8 processors, from a clean clone with an empty HOME (CI=true), beside a layout run at first (load average up to 18): by stage, lint 2.2, elab 0.2, mutants 5.8, formal 32.3, test 33.4 and coverage 46.9 CPU-minutes. No 2-core run of this commit was measured; at the a priori landing 144 CPU-minutes took 74 minutes on 2 cores | bash .ci/run |
+| CI run | about half an hour on 8 cores, at most 90 minutes on 2 | passed in 2,628 s wall and 194 CPU-minutes on 8 processors, from a clean clone of this commit's code with an empty HOME (CI=true), beside a whole make pnr (load average 20 to 24): by stage, lint 3.0, elab 0.2, mutants 8.7, formal 41.1, test 58.8 and coverage 82.3 CPU-minutes. Alone on the machine, the RTL before this commit's flow changes passed in 957 s and 121 CPU-minutes. No 2-core run of this commit was measured; at the a priori landing 144 CPU-minutes took 74 minutes on 2 cores | bash .ci/run |
 | throughput, build S, 16 packets of 1,024 tones by 8 symbols, 4x4 256-QAM, K=8, no backpressure | at least 97% of clocks deliver a vector | 98.20% (131,072 vectors in 133,474 clocks from the first input beat), 4 clocks more than at the pilot tracking landing because a bank turns READY 4 clocks later with per-tone K (specification, Per-tone K) | make long (top_rate_full) |
 | throughput with APRIORI, build S, the same load with Gaussian priors | at least 97% | 98.20% (131,072 vectors in 133,474 clocks from the first input beat) | make long (top_prior_rate_full) |
 | throughput with PILOT, build S, the same load with 16 BPSK pilot tones a symbol, PILOT_GAIN 0 and a drift of up to 0.5 degrees a symbol | at least 97% | 98.20% (131,072 vectors in 133,474 clocks from the first input beat, 100.00% from the first LLR beat), the clocks of the load without pilots | make long (top_pilot_rate_full) |
@@ -254,15 +264,16 @@ database of make pnr.
 | gain of per-tone K, same vectors, AUTO with the reset SHARE16 and T4 = 64 | BER at most BER_8 - (BER_8 - BER_16)/2 of the bit-true model | 0.009415 against the bound 0.009672 (BER_8 0.009934, BER_16 0.009410), K=16 on 17.42% of the tones | make accuracy |
 | cost of K=4, same vectors, the reset T4 against T4 = 64 | at least 25% of the tones at K=4 and a BER at most 1.02 times | 71.93% of the tones at K=4 (10.65% at K=8, 17.42% at K=16) and 1.0033 times; BER_4 of the bit-true model 0.01181 | make accuracy |
 | line and branch coverage of rtl/ | 90% each | 99.6% of lines (3,987 of 4,003) and 93.1% of branches (73,203 of 78,652) as lcov counts Verilator's data, over the simulation tests of make test in the CI run above, with reasoned exclusions, every required cover point reached (the per-tone K ones among them); ank_core, ank_layer_rrot, ank_mcu, ank_mcu_u, ank_qrd_pass and ank_ram_sp are below 90% of branches (see the known issues) | make coverage |
-| proofs in CI | all decided and passing | 67 of 67 tasks pass in 879 s wall and 32.0 CPU-minutes in the CI run above: among them the store's ownership proof with the code arrays and the cut (unbounded), ownership/look on the rotator's code look-ahead (every code read of a READY bank or of the ACTIVE bank being admitted, every AUTO vector admitted with its own code; unbounded), klimit (the cut unit at 2-bit codes and 4 tones with the rotator's selection: no symbol carries more K=16 vectors than LIMIT; unbounded), kcut (the cut unit's CUT at 5 tones), the vector order proof from the y input through the LLR unit with K free per vector (unbounded, 2 antennas, 16-QAM, K up to 16, the tags with the K mode and the AUTO flag by k-induction of depth 25), pilot_own (unbounded by k-induction of depth 12), the DMA ring-order proof on the retire unit's own gate, the pilot list proof (bounded, depth 17), the per-path sorting network, the prior delay lines and reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, credits (also at 512 entries) and the other DMA proofs | make formal |
+| proofs in CI | all decided and passing | 67 of 67 tasks pass in 1,561 s wall and 41.1 CPU-minutes in the CI run above: among them the store's ownership proof with the code arrays and the cut (unbounded), ownership/look on the rotator's code look-ahead (every code read of a READY bank or of the ACTIVE bank being admitted, every AUTO vector admitted with its own code; unbounded), klimit (the cut unit at 2-bit codes and 4 tones with the rotator's selection: no symbol carries more K=16 vectors than LIMIT; unbounded), kcut (the cut unit's CUT at 5 tones), the vector order proof from the y input through the LLR unit with K free per vector (unbounded, 2 antennas, 16-QAM, K up to 16, the tags with the K mode and the AUTO flag by k-induction of depth 25), pilot_own (unbounded by k-induction of depth 12), the DMA ring-order proof on the retire unit's own gate, the pilot list proof (bounded, depth 17), the per-path sorting network, the prior delay lines and reader, the whole sorter on distinct keys of 2 PED bits at K=4 over eight lanes and at the small build, every K mode on two-valued keys, the K mode free per vector, every merge node, the MCU order, output order and release bound, credits (also at 512 entries) and the other DMA proofs | make formal |
 | longer proofs | all decided and passing | a whole make formal-long on the RTL of the pilot tracking closure (fresh clone, empty HOME, beside other jobs) ran to its end in 4,828 s wall and 205 CPU-minutes: the four-antenna ownership proof passes, unbounded, in 741 CPU-seconds, the K=8 distinct-key sorter task at eight lanes passes at depth 16 in 763 CPU-seconds, and the K=16, mixed and wide tasks stay undecided after their hour of CPU time each (3,602 CPU-seconds), as listed in the known issues | make formal-long |
 | planted faults, 30 drawn across the units, 6 more in the DMA, 6 at eight antennas, 8 over the a priori input, 1 on the retire gate, 8 over pilot tracking and 8 over per-tone K | each caught or proved equivalent, at most two waived | 66 rows: 58 caught by their tests, 6 proved equivalent (rows 7, 13, 44, 49, 50 and 64) and 2 waived (rows 33 and 65), in the CI run above. Rows 60 to 67 over per-tone K (4 in control: the rotator's selection and three in the cut unit) are caught by unit_rotate, unit_qrd and unit_out, row 64 (the code unit's sign extension, whose extra bits are cut off again) is proved equivalent, and row 65 (the store's part-word flag after a flush, which every fill sets afresh before it is read) is waived with its reason in dv/mutants/waived.txt | make mutants |
 | descriptor-ring protocol models | no error, no deadlock | 17 of 17 runs pass with the prior and pilot list readers in the ring model: the configurations of the ring and retire models and 7 planted faults that each model must report, the longest (ring_y_errors) in 206 s | make model |
-| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this commit, with per-tone K: 339,173 cells (+6.8% against 317,725 on the RTL of the pilot tracking closure), 53% utilization, 0 DRC, 0 unrouted, setup WNS +22.8 ps and hold +13.4 ps at WC, +565.9 ps and +6.4 ps at BC, with the RAM macros placed by syn/pnr/macro_columns.tcl. The small build's RTL changed since that layout only in an assertion of ank_mcu, which synthesis does not read, and the synthesized ank_mcu of stage 1 at the small size is the same byte for byte with and without it, so the layout was not run again. On the RTL of the pilot tracking closure: 317,725 cells, 52%, WC +138.0/+32.2 ps, BC +647.6/+17.9 ps, layout in 3,240 s and 4.6 GB | make pnr |
-| layout, ank_qrd at four antennas | as above | met on the RTL of this commit: 797,830 cells (+0.3% against 795,090 at the pilot tracking landing, which the closure did not change), 52% utilization, 0 DRC, 0 unrouted, setup WNS +105.3 ps and hold +39.6 ps at WC, +633.3 ps and +15.1 ps at BC. The layout stopped at the fill cells when the disk filled beside other runs, after 4,446 s, and its last stages were run again from the routed database by the same flow and configuration | make pnr |
-| layout, ank_jobdma | as above | met on the RTL of this commit, with the paced H reads: 81,928 cells, 59% utilization, 0 DRC, 0 unrouted, setup WNS +75.9 ps and hold +23.2 ps at WC, +594.1 ps and +23.0 ps at BC, with a second hold repair after the clock tree (syn/pnr/hold_repair.tcl), because the flow's own repair stopped at its cap on hold buffers and left hold at -9.4 ps at WC in the first attempt on this RTL (84,171 cells) | make pnr |
-| routed netlists equal to the RTL | each proved | on the RTL of this commit: the small build 90 of 90 kept units equal to their RTL in 2,654 s with its 18 leaves on every input value, flat against hierarchical in 26 s and routed against flat in 43 s, so make pnr passes for it; ank_jobdma of the paced H reads in all three steps (41, 2 and 5 s). ank_qrd: flat against hierarchical (83 s) and routed against flat (17 s) proved, and 72 of its 74 units in make pnr's unit step, which left the top unit ank_qrd undecided at its memory budget after 1,749 s and one CORDIC instance without an answer when the disk was full; a second attempt, make eq-only EQ_BLOCK=qrd with each unit's own synthesis stages as hints, proved both (ank_qrd in 23 s, all 37 of its named units in 50 s), so every unit of ank_qrd is proved but make pnr as one run fails for it (see the known issues). On the RTL of the pilot tracking closure make pnr passed for the small build (90 of 90 units) | make pnr, make eq-only |
-| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this commit, 3,662 checks bit-exact each, control outputs known in all 10,857 clocks after reset; on the RTL of the pilot tracking closure 3,637 checks each, control outputs known in all 10,813 clocks after reset | make gatesim, make gatesim-routed |
+| layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this commit in a plain make pnr from a clean clone: 339,173 cells, 53% utilization, 0 DRC, 0 unrouted, setup WNS +22.8 ps and hold +13.4 ps at WC, +565.9 ps and +6.4 ps at BC, the one clock at 2,604 ps, no timing exception in force, every port with its own minimum and maximum delay and no warning from the timer's constraint check, with the RAM macros placed by syn/pnr/macro_columns.tcl; layout in 1,587 s and 4.8 GB | make pnr |
+| layout, ank_qrd at four antennas | as above | met on the RTL of this commit in the same make pnr: 797,830 cells, 52% utilization, 0 DRC, 0 unrouted, setup WNS +105.3 ps and hold +39.6 ps at WC, +633.3 ps and +15.1 ps at BC, constraints as above; layout in 2,722 s and 7.7 GB | make pnr |
+| layout, ank_jobdma | as above | met on the RTL of this commit in the same make pnr: 81,928 cells, 59% utilization, 0 DRC, 0 unrouted, setup WNS +75.9 ps and hold +23.2 ps at WC, +594.1 ps and +23.0 ps at BC, constraints as above, with a second hold repair after the clock tree (syn/pnr/hold_repair.tcl), because the flow's own repair stops at its cap on hold buffers (hold -9.4 ps at WC without it) | make pnr |
+| layout, ank_sorter at the full size | as above | met on the RTL of this commit, with the block's chain run alone by the recipes of make pnr: 37,442 cells, 55% utilization, 0 DRC, 0 unrouted, setup WNS +270.9 ps and hold +41.8 ps at WC, +1,078.8 ps and +20.9 ps at BC, constraints as above; layout in 232 s and 0.7 GB | make pnr |
+| routed netlists equal to the RTL | each proved | on the RTL of this commit, in the plain make pnr above: the small build 90 of 90 kept units equal to their RTL in 831 s with its 18 leaves on every input value, flat against hierarchical in 15 s and routed against flat in 13 s; ank_qrd 74 of 74 units in 1,237 s (its top unit, which holds the tone code and the cut, in 50 s with the stages of its own synthesis as hints), 41 s and 45 s; ank_jobdma 62, 3 and 6 s; ank_sorter, in its own run, 18, 3 and 8 s | make pnr |
+| gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this commit in the make pnr above, 3,662 checks bit-exact each, control outputs known in all 10,857 clocks after reset; these runs count every failure, even of a test that the known issues list | make gatesim, make gatesim-routed |
 | clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 23 ps to spare on the RTL of this commit, with the reset timed like any data input: 1,606,814 cells and 375,319 registers; the reset's latest paths in the estimate leave +118 ps (to o_llr_tvalid) and +270 ps (into the enables of the store's RAMs) | make synth |
 | clock, slow corner, small build S | 384 MHz | met with 60 ps to spare on the RTL of this commit, with the reset timed: 245,046 cells and 57,290 registers, the reset's latest path +158 ps (to o_h_tready) | make synth |
 | clock, slow corner, full build J and ank_jobdma | 384 MHz | build J met with 37 ps to spare on the RTL of this commit, with the reset timed and the paced H reads: 1,654,332 cells and 387,493 registers, the reset's latest path +162 ps (to o_axi_bready). ank_jobdma alone met with 13 ps to spare: 49,750 cells and 12,386 registers, 96 more than with the cap of 3 H bursts, the reset's latest path +373 ps (to o_axi_arvalid) | make synth |
@@ -282,7 +293,10 @@ database of make pnr.
 | the pilot list proof (dv/formal/jobdma_list) is bounded at depth 17 | each step costs about 2.5 times the one before (step 18 took 6 minutes); its covers are reached at steps 10 and 11 and a planted off-by-one fault is caught, and the DMA bench's list tests run the same properties as assertions |
 | the pilot ownership proof (dv/formal/pilot_own) runs at KMAX = 4 and takes the layers' phasor read one clock late | K=16 vectors, whose two halves share one table entry, are checked only by the same properties as assertions in simulation (top_pilot_mixed and the random cases), and the proof counts an entry in use until its vector enters the last pair's first stage, one clock after the real read |
 | the LLR unit's timing margin moves with small changes | ank_llr met with 2 ps to spare (92,516 cells) in make synth on the RTL of this commit, with its stage 5 difference as a carry-select subtraction and its stage 3 product as two short products. Close variants of this retiming ranged from -111 to +76 ps, because the stage 3 product and the stage 6 scaling are near-critical too, and the same RTL met with 12 ps before synthesis timed the reset |
-| make pnr fails for ank_qrd as one run on the per-tone K RTL | its unit step left the top unit ank_qrd, which now holds the tone code and the cut unit, undecided at its memory budget after 1,749 s; a second attempt with make eq-only, which gives each unit its own synthesis stages as hints, proved it in 23 s, and every other unit, the flat and the routed steps are proved, so the routed ank_qrd is equal to its RTL unit by unit. make pnr's unit step does not take those hints, so the block still reports undecided there; giving that step the own stages, or making the code and cut units kept units of their own, is the fix, not run in this landing |
+| build J is laid out only in its DMA | ank_jobdma is laid out whole, and every unit of the core is laid out in the small build S, but build J's top ank_mimo_j (connections only) and what BUILD_J adds to ank_core and ank_regs (the context source select, the ring register window, three interrupt bits and the job event counters) are laid out at no size. A small build J block (ank_mimo_j at two antennas) would cover them; it was not added, because it takes a layout as long as the small build S's |
+| make pnr needs about 32 GB of free disk | a whole run leaves 31 GB in build/pnr, most of it the databases of each stage of ank_qrd's layout (15 GB); the flow keeps them, and a full disk stops a layout |
+| the netlist-to-routed proof by the open tools proves less | EQ_GATE_ENGINE=dsec, which make pnr does not use unless asked, proves the netlists equal from the all-zero state only and leaves out the inputs of any cell whose Liberty file gives no function, and make eq-selftest has no case that it must find equal; the report does not mark a block whose routed proof was made this way |
+| a unit step of a module without i_clk takes no earlier proof over | eq_step.py falls back to the clock i_clk for a module given none, which the match of earlier proofs in eq_units.py does not expect, so such a module is proved again on each run; no unit of the four blocks is such a module |
 | several units meet the clock by a few picoseconds | in make synth on the RTL of this commit ank_layer stage 7 met with 1 ps to spare, ank_mcu stage 1 with 2 ps, ank_llr with 2, ank_rotate and ank_pilot with 4, ank_ingest with 9 and ank_qrd with 10, and at eight antennas the layer stages 1 to 3 and ank_pilot with 1 ps; synthesis trades spare time for area, so such margins move with small changes (ank_qrd went from +51 to +10 ps when make synth began to time the reset), and a small change can turn one negative |
 | the tone codes of one channel can differ by one between the four- and eight-antenna builds | the two QRDs round R differently, so about 1% of the tones of a channel get codes one apart (specification, Per-tone K), and DR31 holds up to that step; top_kauto_dr31 and top_eight_kauto_dr31 use a channel whose codes, cut and K agree on both builds |
 | the H pacing's cost of 12 was chosen by measurement, and its margin against whole bursts in turn is thin | topj_prior_rate_full@turns meets 97% by 786 clocks (97.57%, 134,340 clocks against 135,125), and the figure moves by a few tenths of a percent with where the buffers lie against 4 KB pages, because a memory that serves the IDs in turn counts bursts, not beats. Costs of 10 to 15 all met 97% at 8 symbols, but at 5 symbols against whole bursts in turn the result was not monotonic in the cost (from the first record 96.93% at 10, 98.21% at 11, 99.98% at 12 and 99.65% to 98.83% at 13 to 15), so 12 rests on these runs and not on a bound |
