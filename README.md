@@ -271,8 +271,8 @@ database of make pnr.
 | layout, small build S whole (2x2, 16-QAM, K=4) | every net routed, no DRC, no negative setup or hold at WC and BC at 2,604 ps | met on the RTL of this commit in a plain make pnr from a clean clone: 339,173 cells, 53% utilization, 0 DRC, 0 unrouted, setup WNS +22.8 ps and hold +13.4 ps at WC, +565.9 ps and +6.4 ps at BC, the one clock at 2,604 ps, no timing exception in force, every port with its own minimum and maximum delay and no warning from the timer's constraint check, with the RAM macros placed by syn/pnr/macro_columns.tcl; layout in 1,587 s and 4.8 GB | make pnr |
 | layout, ank_qrd at four antennas | as above | met on the RTL of this commit in the same make pnr: 797,830 cells, 52% utilization, 0 DRC, 0 unrouted, setup WNS +105.3 ps and hold +39.6 ps at WC, +633.3 ps and +15.1 ps at BC, constraints as above; layout in 2,722 s and 7.7 GB | make pnr |
 | layout, ank_jobdma | as above | met on the RTL of this commit in the same make pnr: 81,928 cells, 59% utilization, 0 DRC, 0 unrouted, setup WNS +75.9 ps and hold +23.2 ps at WC, +594.1 ps and +23.0 ps at BC, constraints as above, with a second hold repair after the clock tree (syn/pnr/hold_repair.tcl), because the flow's own repair stops at its cap on hold buffers (hold -9.4 ps at WC without it) | make pnr |
-| layout, ank_sorter at the full size | as above | met on the RTL of this commit, with the block's chain run alone by the recipes of make pnr: 37,442 cells, 55% utilization, 0 DRC, 0 unrouted, setup WNS +270.9 ps and hold +41.8 ps at WC, +1,078.8 ps and +20.9 ps at BC, constraints as above; layout in 232 s and 0.7 GB | make pnr |
-| routed netlists equal to the RTL | each proved | on the RTL of this commit, in the plain make pnr above: the small build 90 of 90 kept units equal to their RTL in 831 s with its 18 leaves on every input value, flat against hierarchical in 15 s and routed against flat in 13 s; ank_qrd 74 of 74 units in 1,237 s (its top unit, which holds the tone code and the cut, in 50 s with the stages of its own synthesis as hints), 41 s and 45 s; ank_jobdma 62, 3 and 6 s; ank_sorter, in its own run, 18, 3 and 8 s | make pnr |
+| layout, ank_sorter at the full size | as above | met on the RTL of this commit in the whole make pnr of this commit's code (four blocks, 1 hour 19 minutes beside the CI run, which also met every figure above): 37,442 cells, 55% utilization, 0 DRC, 0 unrouted, setup WNS +270.9 ps and hold +41.8 ps at WC, +1,078.8 ps and +20.9 ps at BC, constraints as above; layout in 232 s and 0.7 GB | make pnr |
+| routed netlists equal to the RTL | each proved | on the RTL of this commit, in the plain make pnr above: the small build 90 of 90 kept units equal to their RTL in 831 s with its 18 leaves on every input value, flat against hierarchical in 15 s and routed against flat in 13 s; ank_qrd 74 of 74 units in 1,237 s (its top unit, which holds the tone code and the cut, in 50 s with the stages of its own synthesis as hints), 41 s and 45 s; ank_jobdma 62, 3 and 6 s; ank_sorter 38, 5 and 8 s in the four-block run, which proved every block again (qrd's units in 2,685 s beside the CI run) | make pnr |
 | gate-level run, small build's synthesized and routed netlists | one top-level test bit-exact, control outputs known out of reset from X | top_small_random_2 passed on both netlists of the RTL of this commit in the make pnr above, 3,662 checks bit-exact each, control outputs known in all 10,857 clocks after reset; these runs count every failure, even of a test that the known issues list | make gatesim, make gatesim-routed |
 | clock, slow corner, full build S | 384 MHz (2,604 ps) | met with 23 ps to spare on the RTL of this commit, with the reset timed like any data input: 1,606,814 cells and 375,319 registers; the reset's latest paths in the estimate leave +118 ps (to o_llr_tvalid) and +270 ps (into the enables of the store's RAMs) | make synth |
 | clock, slow corner, small build S | 384 MHz | met with 60 ps to spare on the RTL of this commit, with the reset timed: 245,046 cells and 57,290 registers, the reset's latest path +158 ps (to o_h_tready) | make synth |
